@@ -1,0 +1,314 @@
+// Acanthus-FEC shared definitions
+package acf_pkg;
+
+  // Bus widths
+  localparam int unsigned APB_ADDR_WIDTH = 12;
+  localparam int unsigned WORD_WIDTH = 32;
+  localparam int unsigned STRB_WIDTH = WORD_WIDTH / 8;
+  localparam int unsigned TAG_WIDTH = 8;
+  localparam int unsigned SLOT_COUNT = 8;
+  localparam int unsigned SLOT_WIDTH = 3;
+  localparam int unsigned BANK_COUNT = 2;
+  localparam int unsigned READS_WIDTH = 2;
+  localparam int unsigned OP_WIDTH = 2;
+  localparam int unsigned PASS_COUNT = 3;
+  localparam int unsigned PASS_WIDTH = 2;
+  localparam int unsigned IN_USER_WIDTH = 1 + PASS_WIDTH + TAG_WIDTH;
+  localparam int unsigned OUT_USER_WIDTH = TAG_WIDTH;
+
+  // Input TUSER fields
+  localparam int unsigned IN_USER_TAG_LSB = 0;
+  localparam int unsigned IN_USER_PASS_LSB = TAG_WIDTH;
+  localparam int unsigned IN_USER_FIRST_BIT = TAG_WIDTH + PASS_WIDTH;
+
+  // Job tracking
+  localparam int unsigned PENDING_DEPTH = 16;
+  localparam int unsigned PENDING_INDEX_WIDTH = 4;
+  localparam int unsigned FLIGHT_COUNT = 4;
+  localparam int unsigned JOB_INDEX_WIDTH = 2;
+  localparam int unsigned LIVE_COUNT_WIDTH = 5;
+
+  // Codes
+  localparam int unsigned CODE_COUNT = 3;
+  localparam int unsigned CODE_WIDTH = 2;
+  localparam int unsigned MAX_N = 1023;
+  localparam int unsigned MAX_K = 813;
+  localparam int unsigned MAX_Q = 32;
+  localparam int unsigned MAX_PARITY = 210;
+  localparam int unsigned MAX_BUNDLES = 33;
+  localparam int unsigned POS_WIDTH = 10;
+  localparam int unsigned MAX_WORDS = 32;
+  localparam int unsigned WORD_INDEX_WIDTH = 5;
+  localparam int unsigned BIT_INDEX_WIDTH = 5;
+  localparam int unsigned BIT_COUNT_WIDTH = 11;
+  localparam int unsigned ITER_WIDTH = 4;
+  localparam int unsigned MAX_ITERATIONS = 8;
+
+  typedef enum logic [CODE_WIDTH-1:0] {
+    CODE_63_45    = 2'd0,
+    CODE_255_191  = 2'd1,
+    CODE_1023_813 = 2'd2
+  } code_e;
+
+  typedef enum logic [OP_WIDTH-1:0] {
+    OP_DECODE = 2'd0,
+    OP_ENCODE = 2'd1
+  } op_e;
+
+  // Completion status
+  localparam int unsigned STATUS_WIDTH = 3;
+  typedef enum logic [STATUS_WIDTH-1:0] {
+    STATUS_OK            = 3'd0,
+    STATUS_UNCORRECTABLE = 3'd1,
+    STATUS_PROFILE_ERROR = 3'd2,
+    STATUS_FRAMING_ERROR = 3'd3,
+    STATUS_INVALID       = 3'd4,
+    STATUS_ABORTED       = 3'd5
+  } status_e;
+
+  // Decoding stage that ended a job
+  localparam int unsigned STAGE_WIDTH = 2;
+  typedef enum logic [STAGE_WIDTH-1:0] {
+    STAGE_NONE  = 2'd0,
+    STAGE_HARD  = 2'd1,
+    STAGE_SOFT1 = 2'd2,
+    STAGE_SOFT3 = 2'd3
+  } stage_e;
+
+  // Fixed-point widths of the iterative path (planning values)
+  localparam int unsigned CHAN_LLR_WIDTH = 5;
+  localparam int unsigned LLR_WIDTH = 7;
+  localparam int unsigned MSG_MAG_WIDTH = 6;
+  localparam int unsigned BUNDLE_SUM_WIDTH = 12;
+  localparam int unsigned SCALE_WIDTH = 4;
+  localparam int unsigned LANE_COUNT = 16;
+  localparam int unsigned CONTEXT_COUNT = 2;
+  localparam int unsigned CONTEXT_WIDTH = 1;
+  localparam logic signed [CHAN_LLR_WIDTH-1:0] CHAN_LLR_MAX = 5'sd15;
+
+  // Profile layout: four 32-bit words per bank, each stored with a parity bit
+  localparam int unsigned PROFILE_WORDS = 4;
+  localparam int unsigned PROFILE_WORD_WIDTH = 2;
+  localparam int unsigned MAP1_ENTRIES = 2;
+  localparam int unsigned MAP3_ENTRIES = 8;
+
+  localparam int unsigned CFG_CODE_LSB = 0;
+  localparam int unsigned CFG_SHORTEN_LSB = 4;
+  localparam int unsigned CFG_KMAX_LSB = 16;
+  localparam int unsigned CFG_TAU_LSB = 20;
+  localparam int unsigned CFG_LAMBDA_LSB = 24;
+  localparam int unsigned CFG_POLICY_LSB = 28;
+  localparam logic [WORD_WIDTH-1:0] CFG_WRITABLE_MASK = 32'h7FFF_3FF3;
+  localparam logic [WORD_WIDTH-1:0] MAP_WRITABLE_MASK = 32'h1F1F_1F1F;
+
+  localparam int unsigned POLICY_WIDTH = 3;
+  localparam int unsigned POLICY_HARD = 0;
+  localparam int unsigned POLICY_SOFT1 = 1;
+  localparam int unsigned POLICY_SOFT3 = 2;
+
+  typedef struct packed {
+    logic [2:0]             policy;
+    logic [SCALE_WIDTH-1:0] lambda8;
+    logic [SCALE_WIDTH-1:0] tau8;
+    logic [ITER_WIDTH-1:0]  kmax;
+    logic [POS_WIDTH-1:0]   shortening;
+    code_e                  code;
+  } profile_cfg_t;
+
+  typedef struct packed {
+    profile_cfg_t                                cfg;
+    logic [MAP1_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] map1;
+    logic [MAP3_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] map3;
+  } profile_t;
+
+  // Reset contents of every profile bank and staging profile
+  localparam logic [WORD_WIDTH-1:0] PROFILE_RESET_CFG = 32'h7445_0002;
+  localparam logic [WORD_WIDTH-1:0] PROFILE_RESET_MAP1 = 32'h0000_1A06;
+  localparam logic [WORD_WIDTH-1:0] PROFILE_RESET_MAP3_LO = 32'h1C04_040C;
+  localparam logic [WORD_WIDTH-1:0] PROFILE_RESET_MAP3_HI = 32'h141C_1C04;
+
+  // Register map (byte addresses)
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_STATUS = 12'h004;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ABORT = 12'h008;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_COMMIT = 12'h00C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_COMMIT_STATUS = 12'h010;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_PARITY_INJECT = 12'h014;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_DROP_COUNT = 12'h018;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_LIVE_BASE = 12'h040;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_PROFILE_BASE = 12'h100;
+  localparam int unsigned PROFILE_SLOT_STRIDE = 'h40;
+  localparam int unsigned PROFILE_STAGING_OFFSET = 'h00;
+  localparam int unsigned PROFILE_BANK0_OFFSET = 'h10;
+  localparam int unsigned PROFILE_BANK1_OFFSET = 'h20;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_OUT_BASE = 12'h400;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_STATUS = 12'h400;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_ENABLE = 12'h404;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_COUNTER_BASE = 12'h500;
+  localparam int unsigned COUNTER_SLOT_STRIDE = 'h40;
+  localparam int unsigned COUNTER_CORRECTED_OFFSET = 'h00;
+  localparam int unsigned COUNTER_UNCORRECTABLE_OFFSET = 'h04;
+  localparam int unsigned COUNTER_HISTOGRAM_OFFSET = 'h08;
+  localparam int unsigned HISTOGRAM_BINS = MAX_ITERATIONS + 1;
+  localparam logic [WORD_WIDTH-1:0] BLOCK_ID = 32'h4143_4631;
+
+  // Interrupt status bits
+  localparam int unsigned IRQ_WIDTH = 5;
+  localparam int unsigned IRQ_DONE = 0;
+  localparam int unsigned IRQ_UNCORRECTABLE = 1;
+  localparam int unsigned IRQ_ERROR = 2;
+  localparam int unsigned IRQ_DROP = 3;
+  localparam int unsigned IRQ_COMMIT = 4;
+
+  // Where a job's output data comes from
+  typedef enum logic [2:0] {
+    SOURCE_NONE         = 3'd0,
+    SOURCE_HARD_STAGING = 3'd1,
+    SOURCE_ENC_STAGING  = 3'd2,
+    SOURCE_READ0        = 3'd3,
+    SOURCE_SOFT_STAGING = 3'd4
+  } source_e;
+
+  // What the ingress does with the passes of a dispatched job
+  typedef enum logic [1:0] {
+    ROUTE_SINK = 2'd0,
+    ROUTE_HARD = 2'd1,
+    ROUTE_ENC  = 2'd2,
+    ROUTE_SOFT = 2'd3
+  } route_e;
+
+  // Job fields that travel with a stream of words
+  typedef struct packed {
+    logic [JOB_INDEX_WIDTH-1:0] job;
+    code_e                      code;
+    logic [POS_WIDTH-1:0]       shortening;
+  } word_meta_t;
+
+  // Completion record handed from job tracking to the output unit
+  typedef struct packed {
+    logic [JOB_INDEX_WIDTH-1:0] job;
+    logic                       bound;
+    logic                       owner;
+    logic [TAG_WIDTH-1:0]       tag;
+    status_e                    status;
+    logic                       retry;
+    stage_e                     stage;
+    logic [ITER_WIDTH-1:0]      iterations;
+    logic [BIT_COUNT_WIDTH-1:0] corrected;
+    logic [SLOT_WIDTH-1:0]      slot;
+    logic                       bank;
+    source_e                    source;
+    logic [BIT_COUNT_WIDTH-1:0] bit_count;
+  } done_t;
+
+  // SRAM regions: one per in-flight job, 32 words of 32 bits
+  localparam int unsigned SRAM_DEPTH = 256;
+  localparam int unsigned SRAM_ADDR_WIDTH = 8;
+  localparam int unsigned REGION_ADDR_WIDTH = JOB_INDEX_WIDTH + WORD_INDEX_WIDTH;
+  localparam int unsigned SRAM_READ_LATENCY = 2;
+
+  // Code parameters
+  function automatic int unsigned code_n(code_e code);
+    case (code)
+      CODE_63_45:   return 63;
+      CODE_255_191: return 255;
+      default:      return 1023;
+    endcase
+  endfunction
+
+  function automatic int unsigned code_k(code_e code);
+    case (code)
+      CODE_63_45:   return 45;
+      CODE_255_191: return 191;
+      default:      return 813;
+    endcase
+  endfunction
+
+  function automatic int unsigned code_q(code_e code);
+    case (code)
+      CODE_63_45:   return 8;
+      CODE_255_191: return 16;
+      default:      return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned code_parity(code_e code);
+    return code_n(code) - code_k(code);
+  endfunction
+
+  function automatic int unsigned code_j1(code_e code);
+    return code_q(code) - 2;
+  endfunction
+
+  function automatic int unsigned code_bundles(code_e code);
+    return code_q(code) + 1;
+  endfunction
+
+  // Bits on the wire for one pass
+  function automatic logic [BIT_COUNT_WIDTH-1:0] pass_bits(
+      code_e code, logic [POS_WIDTH-1:0] shortening, op_e op);
+    logic [BIT_COUNT_WIDTH-1:0] length;
+    length = (op == OP_ENCODE) ? BIT_COUNT_WIDTH'(code_k(code)) : BIT_COUNT_WIDTH'(code_n(code));
+    return length - BIT_COUNT_WIDTH'(shortening);
+  endfunction
+
+  // 32-bit beats for a given number of bits
+  function automatic logic [WORD_INDEX_WIDTH:0] bits_to_words(logic [BIT_COUNT_WIDTH-1:0] bits);
+    return (WORD_INDEX_WIDTH + 1)'((bits + BIT_COUNT_WIDTH'(WORD_WIDTH - 1)) >> BIT_INDEX_WIDTH);
+  endfunction
+
+  // Zero bits put ahead of a pass so that it ends on a word boundary
+  function automatic logic [BIT_INDEX_WIDTH-1:0] pad_bits(logic [BIT_COUNT_WIDTH-1:0] bits);
+    return BIT_INDEX_WIDTH'(-bits);
+  endfunction
+
+  // Profile word checks: a write whose word fails here is refused
+  function automatic logic cfg_word_valid(logic [WORD_WIDTH-1:0] word);
+    logic [ CODE_WIDTH-1:0] code;
+    logic [  POS_WIDTH-1:0] shortening;
+    logic [ ITER_WIDTH-1:0] kmax;
+    logic [SCALE_WIDTH-1:0] tau8;
+    logic [SCALE_WIDTH-1:0] lambda8;
+    code = word[CFG_CODE_LSB+:CODE_WIDTH];
+    shortening = word[CFG_SHORTEN_LSB+:POS_WIDTH];
+    kmax = word[CFG_KMAX_LSB+:ITER_WIDTH];
+    tau8 = word[CFG_TAU_LSB+:SCALE_WIDTH];
+    lambda8 = word[CFG_LAMBDA_LSB+:SCALE_WIDTH];
+    if ((word & ~CFG_WRITABLE_MASK) != '0) return 1'b0;
+    if (code > CODE_WIDTH'(CODE_1023_813)) return 1'b0;
+    if (32'(shortening) >= code_k(code_e'(code))) return 1'b0;
+    if (kmax == '0 || kmax > ITER_WIDTH'(MAX_ITERATIONS)) return 1'b0;
+    if (tau8 == '0 || tau8 > SCALE_WIDTH'(8)) return 1'b0;
+    if (lambda8 == '0 || lambda8 > SCALE_WIDTH'(8)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Map words hold 5-bit LLRs in -15..+15 at the low bits of each byte
+  function automatic logic map_word_valid(logic [WORD_WIDTH-1:0] word, int unsigned entries);
+    if ((word & ~MAP_WRITABLE_MASK) != '0) return 1'b0;
+    for (int unsigned entry = 0; entry < 4; entry++) begin
+      if (entry >= entries && word[entry*8+:8] != '0) return 1'b0;
+      if (word[entry*8+:CHAN_LLR_WIDTH] == 5'b10000) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Unpack the four profile words
+  function automatic profile_t profile_unpack(logic [PROFILE_WORDS-1:0][WORD_WIDTH-1:0] words);
+    profile_t profile;
+    profile.cfg.code = code_e'(words[0][CFG_CODE_LSB+:CODE_WIDTH]);
+    profile.cfg.shortening = words[0][CFG_SHORTEN_LSB+:POS_WIDTH];
+    profile.cfg.kmax = words[0][CFG_KMAX_LSB+:ITER_WIDTH];
+    profile.cfg.tau8 = words[0][CFG_TAU_LSB+:SCALE_WIDTH];
+    profile.cfg.lambda8 = words[0][CFG_LAMBDA_LSB+:SCALE_WIDTH];
+    profile.cfg.policy = words[0][CFG_POLICY_LSB+:POLICY_WIDTH];
+    for (int unsigned entry = 0; entry < MAP1_ENTRIES; entry++) begin
+      profile.map1[entry] = words[1][entry*8+:CHAN_LLR_WIDTH];
+    end
+    for (int unsigned entry = 0; entry < MAP3_ENTRIES; entry++) begin
+      profile.map3[entry] = words[2+entry/4][(entry%4)*8+:CHAN_LLR_WIDTH];
+    end
+    return profile;
+  endfunction
+
+endpackage
