@@ -1,0 +1,626 @@
+=====================
+Acanthus-FEC interface
+=====================
+
+Acanthus-FEC encodes and decodes the two-fold Euclidean-geometry cyclic codes (63,45), (255,191) and
+(1023,813). A host issues commands on a valid/ready port, streams one or three read passes per command
+into a 32-bit AXI4-Stream input, and collects the corrected data on a 32-bit AXI4-Stream output and one
+completion record per command on a second valid/ready port. Code profiles live in eight slots of an APB4
+register file, each slot with two banks, so that a profile can change while traffic runs.
+
+This page defines everything visible at the ports and registers. The design behind it is described in
+the design notes.
+
+Clock and reset
+===============
+
+The block has one clock, ``clk``, and one synchronous active-low reset, ``rst_n``, for the whole
+instance. The block is reset in every cycle in which ``rst_n`` is sampled low at the rising edge of
+``clk``. The first cycle after reset is the first cycle in which ``rst_n`` is high.
+
+While ``rst_n`` is low, ``pready``, ``pslverr``, ``cmd_ready``, ``s_axis_tready``, ``m_axis_tvalid``,
+``cpl_valid`` and ``irq`` are low, so no port accepts or offers a transfer. Reset empties the pending
+queue and every in-flight job without completing them, clears all counters, the drop count and the
+interrupt status and enable, cancels pending commits, selects bank 0 as the admission bank of every slot,
+and loads every staging profile and bank with the reset profile and correct parity. Jobs that were in the
+block when reset was asserted produce no further beats or completions, so the host resets its own view of
+them at the same time.
+
+The APB port and the command port accept a transfer in the first cycle after reset. ``s_axis_tready``
+is high only while a dispatched job is waiting for a pass or has one open, so it is low in that cycle.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 80 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``paddr``
+     - in
+     - 12
+     - APB byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``pready``
+     - out
+     - 1
+     - APB ready
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error, valid with ``pready``
+   * - ``cmd_valid``, ``cmd_ready``
+     - in, out
+     - 1
+     - Command handshake
+   * - ``cmd_tag``
+     - in
+     - 8
+     - Host tag
+   * - ``cmd_slot``
+     - in
+     - 3
+     - Profile slot
+   * - ``cmd_reads``
+     - in
+     - 2
+     - Number of read passes, 1 or 3
+   * - ``cmd_op``
+     - in
+     - 2
+     - 0 DECODE, 1 ENCODE, 2 and 3 reserved
+   * - ``s_axis_tdata``
+     - in
+     - 32
+     - Input data, LSB first
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - Input handshake
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a pass
+   * - ``s_axis_tuser``
+     - in
+     - 11
+     - {first[10], pass[9:8], tag[7:0]}
+   * - ``m_axis_tdata``
+     - out
+     - 32
+     - Output data, LSB first
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - Output handshake
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a job
+   * - ``m_axis_tuser``
+     - out
+     - 8
+     - Tag of the job
+   * - ``cpl_valid``, ``cpl_ready``
+     - out, in
+     - 1
+     - Completion handshake
+   * - ``cpl_tag``
+     - out
+     - 8
+     - Host tag
+   * - ``cpl_status``
+     - out
+     - 3
+     - Status code
+   * - ``cpl_retry``
+     - out
+     - 1
+     - Three-read retry requested
+   * - ``cpl_stage``
+     - out
+     - 2
+     - Stage that produced the status
+   * - ``cpl_iterations``
+     - out
+     - 4
+     - Iterations run by the soft stage
+   * - ``cpl_corrected``
+     - out
+     - 11
+     - Bits changed by the decoder
+   * - ``cpl_slot``
+     - out
+     - 3
+     - Profile slot of the command
+   * - ``cpl_bank``
+     - out
+     - 1
+     - Bank the job was bound to
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+
+Every valid/ready port follows the AXI rules: a source holds its payload stable from the cycle it raises
+valid until the handshake, and never lowers valid before it. ``cmd_ready`` may depend on ``cmd_slot``.
+
+Codes and data format
+=====================
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``code`` field
+     - Code
+     - q
+     - n - k
+     - J1
+     - J2
+     - Shortening s
+   * - 0
+     - (63,45)
+     - 8
+     - 18
+     - 6
+     - 8
+     - 0 to 44
+   * - 1
+     - (255,191)
+     - 16
+     - 64
+     - 14
+     - 16
+     - 0 to 190
+   * - 2
+     - (1023,813)
+     - 32
+     - 210
+     - 30
+     - 32
+     - 0 to 812
+
+A word of a code with shortening s has n - s positions. Transfer order is highest degree first: bit 0 of
+a pass is the coefficient of X^(n-1-s) and the last bit is X^0, so information bits come first and
+parity last. Bits are packed LSB first into 32-bit beats, so bit t of a pass is bit t mod 32 of beat
+t / 32. The unused top bits of a last beat are ignored on input and zero on output. The s shortened
+positions (degrees n - s to n - 1) are zeros that never appear on the wire.
+
+A pass carries k - s bits for ENCODE and n - s bits for DECODE. An ENCODE job returns its n - s codeword
+bits, information then parity, where the parity is the remainder of the information polynomial times
+X^(n-k) divided by the generator polynomial g(X). A DECODE job returns its k - s information bits.
+
+For soft decoding, read r of position j gives the bit r_j. One read maps bit r0 through the one-read
+map, three reads map the index r0 + 2 r1 + 4 r2 through the three-read map, to a 5-bit signed channel
+LLR where a positive value means 0. Shortened positions take +15.
+
+Commands
+========
+
+A command is admitted on its handshake. Admission checks the command and, when it is valid, binds the
+job to the current admission bank of its slot and makes the job the owner of its tag.
+
+A command is INVALID at admission when its op is reserved, its read count is not 1 or 3, it is an
+ENCODE with a read count other than 1, or its tag is live. An INVALID command is not bound to a bank,
+does not own its tag, and expects no passes: beats sent for it are dropped as stray beats. It still
+takes a place in the pending queue and completes in the hard path like any other job, with no data,
+``cpl_bank`` 0 and its own ``cpl_slot``.
+
+A tag is live from the cycle after its command handshake up to and including the cycle of its
+completion handshake. A command naming the tag in that completion handshake cycle is INVALID, and one
+in the next cycle is accepted.
+
+``cmd_ready`` is low while the pending queue holds 16 jobs that have not been dispatched, and while the
+presented command names a slot whose commit is pending. Commands naming other slots are accepted as
+usual, so a held slot stalls the port only while its own command is presented.
+
+Jobs are dispatched in admission order, at most four in flight. Dispatch reads the bound bank, checks
+its parity, and decides the stages. A job whose bound bank fails its parity check completes as
+PROFILE_ERROR and is never decoded. A DECODE job whose profile has no applicable stage completes as
+INVALID. Both still consume their passes.
+
+Input passes
+============
+
+Each valid command expects its passes in order: one pass for ENCODE and ``cmd_reads`` passes, numbered
+0, 1, 2, for DECODE. Passes follow the order of the commands. A pass starts with a first beat, which has
+``tuser[10]`` set and names the pass in ``tuser[9:0]`` = {pass index, tag}. The other beats of a pass
+have ``tuser[10]`` clear, and their pass and tag fields are ignored. A pass of L bits has ceil(L / 32)
+beats and ends with ``s_axis_tlast`` on its last beat. The ingress accepts beats only after the job has
+been dispatched, at least two cycles after its command handshake.
+
+The ingress is always at one expected pass, the next pass of the oldest dispatched job whose passes are
+not all closed. It applies these rules to every accepted beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Beat
+     - Outcome
+   * - First beat naming the expected pass
+     - The pass opens with this beat.
+   * - Next beat of an open pass
+     - Data. On the pass's last beat the pass closes. If that beat lacks TLAST the pass is late: it
+       closes with a framing error and the beats that follow it are stray.
+   * - Beat with TLAST before the pass's last beat
+     - The pass closes short with a framing error. Missing bits read as zero.
+   * - First beat while a pass is open
+     - The open pass closes short with a framing error, then the beat is taken as a new first beat.
+   * - First beat naming a later pass of the same job
+     - The passes before it close as missing, with a framing error, and the named pass opens.
+   * - First beat naming pass 0 of the next job
+     - The remaining passes of the current job close as missing, with a framing error, and the next
+       job's pass 0 opens. If the next job has been admitted but not yet dispatched, ``s_axis_tready``
+       stays low until it is dispatched.
+   * - Any other beat
+     - Stray. It is accepted and dropped, ``DROP_COUNT`` counts it and ``IRQ_STATUS.DROP`` is set.
+
+A job with a framing error in any pass completes as FRAMING_ERROR with no data, even when a stage
+has already succeeded. Because every pass opens only on a first beat that names it, the input is back
+in step at the next first beat after any framing fault, and the beats of an earlier job are never taken
+for a later job with the same tag.
+
+Escalation policy
+=================
+
+A profile enables up to three decoding stages, tried in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Decodes
+     - Applies when
+   * - HARD
+     - Read 0 with the two-step majority-logic decoder
+     - ``policy.HARD`` is set
+   * - SOFT1
+     - Read 0 through the one-read map, iteratively
+     - ``policy.SOFT1`` is set, unless the job has three reads and ``policy.SOFT3`` is set
+   * - SOFT3
+     - Three reads through the three-read map, iteratively
+     - ``policy.SOFT3`` is set and the job has three reads
+
+The first stage whose result has a zero syndrome ends the job as OK, with ``cpl_stage`` naming it. When
+every applicable stage has failed the job ends as UNCORRECTABLE with ``cpl_stage`` naming the last stage
+tried, and returns the k - s information bits of read 0 as received. ``cpl_retry`` is set on an
+UNCORRECTABLE completion when ``policy.SOFT3`` is set and the job had one read, asking the host for a
+three-read command. A DECODE job with no applicable stage is INVALID. No job runs two soft stages.
+
+The majority-logic decoder corrects every error pattern of weight up to floor(J1 / 2). The iterative
+stages stop at the first zero syndrome, checked before every iteration, or after Kmax iterations.
+
+.. note::
+
+   The iterative path is not yet present. Until it is, a job whose next stage would be SOFT1 or SOFT3
+   completes in the hard path as UNCORRECTABLE with the read 0 data, ``cpl_stage`` naming the last
+   stage actually run (HARD, or NONE when no stage ran) and ``cpl_retry`` as above.
+
+Completion
+==========
+
+Every command completes exactly once. Statuses are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Status
+     - Meaning and data
+   * - 0
+     - OK
+     - Decoded with a zero syndrome, or encoded. Returns the data.
+   * - 1
+     - UNCORRECTABLE
+     - Every applicable stage failed. Returns read 0 as received.
+   * - 2
+     - PROFILE_ERROR
+     - The bound bank failed its parity check at dispatch or at a stage start. No data.
+   * - 3
+     - FRAMING_ERROR
+     - A pass of the job was short, late or missing. No data.
+   * - 4
+     - INVALID
+     - Rejected command or no applicable stage. No data.
+   * - 5
+     - ABORTED
+     - Aborted by tag. No data.
+
+When more than one status applies, the first of ABORTED, FRAMING_ERROR, PROFILE_ERROR and INVALID in
+that order wins over the others and over the decoding result.
+
+``cpl_corrected`` is the number of wire positions in which the decoded word differs from the hard
+decisions of read 0, for OK DECODE completions, and zero otherwise. ``cpl_iterations`` is the number of
+iterations of the soft stage that ended the job, and zero when none ran. ``cpl_bank`` is the bank the
+job was bound to at admission. Success is reported only with a zero syndrome.
+
+A job's output beats are contiguous, carry its tag in ``m_axis_tuser`` and end with ``m_axis_tlast``.
+A job's output and completion start only after the ingress has closed its last pass. Its completion is
+presented after its last output beat has been accepted, and the next job's first beat follows that
+completion's handshake.
+
+A job completes in the soft path if it entered it and in the hard path otherwise: hard decodes,
+encodes, and jobs that ended before any decoder ran. A job enters the hard path at admission and moves to
+the soft path when its first stage is soft or when its HARD stage fails with a soft stage to follow.
+Completions stay in the order jobs entered each path. The order between the two paths is free; the block
+alternates between them at job boundaries when both have a job ready.
+
+Abort
+=====
+
+Writing a tag to ``ABORT`` aborts the live owner of that tag. Let t be the cycle in which the write's
+access phase completes. If the job's first output beat, or its completion for a job without data, has
+not been presented in cycle t + 1 or earlier, the job completes as ABORTED with no data. Otherwise the
+abort has no effect. An abort naming a tag that is not live has no effect. An aborted job still consumes
+its passes and completes in its path's order after its last pass has closed. Aborting a soft job
+releases its context at the next phase boundary while the other context carries on.
+
+Profiles
+========
+
+Each slot holds a staging profile and two banks of four words. Each stored word carries its own even
+parity bit, written with the word and checked on every read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Word
+     - Bits
+     - Field
+   * - 0 CFG
+     - [1:0]
+     - ``code``, 0 to 2
+   * -
+     - [13:4]
+     - ``shortening``, 0 to k - 1
+   * -
+     - [19:16]
+     - ``kmax``, 1 to 8
+   * -
+     - [23:20]
+     - ``tau``, 1 to 8 eighths
+   * -
+     - [27:24]
+     - ``lambda``, 1 to 8 eighths
+   * -
+     - [30:28]
+     - ``policy``: bit 28 HARD, bit 29 SOFT1, bit 30 SOFT3
+   * - 1 MAP1
+     - [4:0], [12:8]
+     - One-read map entries 0 and 1
+   * - 2 MAP3_LO
+     - [8i+4:8i]
+     - Three-read map entries 0 to 3
+   * - 3 MAP3_HI
+     - [8i+4:8i]
+     - Three-read map entries 4 to 7
+
+Map entries are 5-bit two's complement values from -15 to +15. Every other bit is reserved and must be
+written as zero. A write that would leave a field out of range, a reserved bit set or a map entry at
+-16 is refused with PSLVERR and changes nothing. The check applies to the word after merging ``pstrb``.
+
+The reset profile is CFG 0x7445_0002 ((1023,813), no shortening, Kmax 5, tau and lambda 4/8, all
+three stages), MAP1 0x0000_1A06 (+6 and -6), MAP3_LO 0x1C04_040C and MAP3_HI 0x141C_1C04 (+12, +4,
++4, -4, +4, -4, -4, -12).
+
+Software writes only the staging profile, and a bank changes only by a commit, which copies the staging
+profile into the slot's other bank and makes it the admission bank. Writes to a bank word always get
+PSLVERR. A write to the staging profile while the slot's commit is pending gets PSLVERR.
+
+Writing a slot number to ``COMMIT`` works as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - State of the slot
+     - Outcome
+   * - No commit pending, the other bank has no live job
+     - The staging profile is copied into the other bank and the admission bank flips at once. A command
+       accepted in the same cycle as the write's access phase binds the old bank, and commands accepted
+       from the next cycle bind the new one. ``IRQ_STATUS.COMMIT`` is set.
+   * - No commit pending, the other bank still has live jobs
+     - The commit is pending. Commands naming the slot are held until the last job bound to the other
+       bank has completed. Within two cycles of that completion handshake the copy and the flip happen,
+       the hold ends and ``IRQ_STATUS.COMMIT`` is set.
+   * - A commit is pending
+     - PSLVERR, no effect.
+
+Only a second commit that arrives while jobs from the bank before last are still live costs input cycles.
+A job bound to a bank decodes with that bank's contents, which cannot change while the job is live.
+
+``PARITY_INJECT`` flips the stored parity bit of one word of a staging profile or bank at once, without
+changing the data, for test. The copy at a commit carries the stored parity bits, so a corrupted staging
+word stays detectable in the bank.
+
+Register map
+============
+
+Registers are 32 bits wide at word-aligned byte addresses. Local registers answer with no wait state.
+Registers at 0x400 and above answer with one wait state. A read of a write-only register returns zero.
+An access to an unmapped address gets PSLVERR, and so does a write to a read-only register. Writes to
+``ABORT``, ``COMMIT`` and ``PARITY_INJECT`` with ``pstrb`` other than 0xF get PSLVERR and have no
+effect. Reading a profile word whose parity fails returns the stored data with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 8 54
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4143_4631
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - [4:0] jobs in the pending queue, [10:8] jobs in flight
+   * - 0x008
+     - ``ABORT``
+     - WO
+     - [7:0] tag to abort
+   * - 0x00C
+     - ``COMMIT``
+     - WO
+     - [2:0] slot to commit
+   * - 0x010
+     - ``COMMIT_STATUS``
+     - RO
+     - [7:0] commit pending per slot, [15:8] admission bank per slot
+   * - 0x014
+     - ``PARITY_INJECT``
+     - WO
+     - [2:0] slot, [5:4] store (0 bank 0, 1 bank 1, 2 staging, 3 refused), [9:8] word
+   * - 0x018
+     - ``DROP_COUNT``
+     - RW
+     - [15:0] stray beats dropped, saturating; any write clears it
+   * - 0x040 + 4 s
+     - ``LIVE[s]``
+     - RO
+     - [4:0] live jobs bound to bank 0, [12:8] live jobs bound to bank 1
+   * - 0x100 + 0x40 s + 4 w
+     - ``STAGING[s][w]``
+     - RW
+     - Staging profile word w of slot s
+   * - 0x110 + 0x40 s + 4 w
+     - ``BANK0[s][w]``
+     - RO
+     - Bank 0 word w of slot s
+   * - 0x120 + 0x40 s + 4 w
+     - ``BANK1[s][w]``
+     - RO
+     - Bank 1 word w of slot s
+   * - 0x400
+     - ``IRQ_STATUS``
+     - RW1C
+     - [0] DONE, [1] UNCORRECTABLE, [2] ERROR, [3] DROP, [4] COMMIT
+   * - 0x404
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``
+   * - 0x500 + 0x40 s
+     - ``CORRECTED[s]``
+     - RW
+     - Sum of ``cpl_corrected`` over OK completions of slot s; any write clears it
+   * - 0x504 + 0x40 s
+     - ``UNCORRECTABLE[s]``
+     - RW
+     - UNCORRECTABLE completions of slot s; any write clears it
+   * - 0x508 + 0x40 s + 4 i
+     - ``HISTOGRAM[s][i]``
+     - RW
+     - Jobs of slot s that ended in a soft stage after i iterations, i = 0 to 8; any write clears it
+
+A live count counts the jobs bound to a bank from admission to completion handshake, pending and in
+flight alike. The counters are 32 bits and saturate. They change at the completion handshake. A write
+that clears a counter in the same cycle as an update wins, and that update is lost.
+
+Interrupt
+=========
+
+``IRQ_STATUS`` bits are set by events: DONE at every completion handshake, UNCORRECTABLE at an
+UNCORRECTABLE completion, ERROR at a PROFILE_ERROR, FRAMING_ERROR or INVALID completion, DROP at every
+stray beat, and COMMIT at every flip of an admission bank. Writing 1 clears a bit, and an event in the
+same cycle as its clear leaves it set. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. It is a registered output and follows a change of either register by one cycle.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests in one cycle or one place
+     - Outcome
+   * - Commit and an admission naming the same slot
+     - The job binds the old admission bank and counts against it.
+   * - Second commit to a slot before its other bank has drained
+     - Pending. Commands naming the slot wait, other slots are unaffected.
+   * - Commit while a commit is pending on the slot
+     - PSLVERR, no effect.
+   * - Staging write while the slot's commit is pending, any bank write
+     - PSLVERR, no effect.
+   * - Command naming a tag in the cycle of that tag's completion handshake
+     - INVALID. The command does not own the tag, and the earlier job's completion is unchanged.
+   * - Command naming a tag in the cycle after that handshake
+     - Admitted as usual.
+   * - Command naming a live tag
+     - INVALID. An abort of that tag still reaches only the live owner.
+   * - Abort against a pending, dispatched, decoding or finished job
+     - ABORTED, if nothing of the job has been presented by cycle t + 1 (see Abort).
+   * - Abort in the cycle of the first output beat, or later
+     - No effect.
+   * - Abort of a job whose HARD stage fails in the same cycle
+     - The job completes once, as ABORTED, in the path it is in.
+   * - Framing error in a late pass after an earlier stage succeeded
+     - FRAMING_ERROR, no data.
+   * - Parity flip on a bound bank before dispatch
+     - PROFILE_ERROR.
+   * - Parity flip on a bound bank between HARD and a soft stage
+     - PROFILE_ERROR at the soft stage start.
+   * - Parity flip on a bound bank after the last stage start
+     - No effect on the job. The flip stays until reset and is seen by later reads.
+   * - Counter clear and counter update
+     - The clear wins.
+   * - ``IRQ_STATUS`` clear and a new event on that bit
+     - The bit stays set.
+   * - Reset in mid-traffic
+     - Everything in flight is dropped without completion (see Clock and reset).
+   * - APB access or command in the first cycle after reset
+     - Accepted.
+
+Performance
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+   * - Hard path, 200 back-to-back (1023,813) DECODE jobs with HARD only
+     - at least 28 code bits per cycle
+   * - Iterative path, two (1023,813) codewords interleaved, Kmax 5
+     - at most 400 cycles per codeword on average
+   * - Lone (1023,813) codeword, any policy
+     - at most 1,000 cycles from the last input beat to completion
+   * - Commit under full traffic
+     - no idle input cycle, except for a second commit before the drain

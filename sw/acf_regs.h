@@ -1,0 +1,88 @@
+/* Acanthus-FEC register map */
+#ifndef ACF_REGS_H
+#define ACF_REGS_H
+
+#include <stdint.h>
+
+#define ACF_ID                      0x000u
+#define ACF_STATUS                  0x004u
+#define ACF_ABORT                   0x008u
+#define ACF_COMMIT                  0x00Cu
+#define ACF_COMMIT_STATUS           0x010u
+#define ACF_PARITY_INJECT           0x014u
+#define ACF_DROP_COUNT              0x018u
+#define ACF_LIVE(slot)              (0x040u + 4u * (slot))
+#define ACF_STAGING(slot, word)     (0x100u + 0x40u * (slot) + 4u * (word))
+#define ACF_BANK0(slot, word)       (0x110u + 0x40u * (slot) + 4u * (word))
+#define ACF_BANK1(slot, word)       (0x120u + 0x40u * (slot) + 4u * (word))
+#define ACF_IRQ_STATUS              0x400u
+#define ACF_IRQ_ENABLE              0x404u
+#define ACF_CORRECTED(slot)         (0x500u + 0x40u * (slot))
+#define ACF_UNCORRECTABLE(slot)     (0x504u + 0x40u * (slot))
+#define ACF_HISTOGRAM(slot, iter)   (0x508u + 0x40u * (slot) + 4u * (iter))
+
+#define ACF_ID_VALUE                0x41434631u
+#define ACF_SLOTS                   8u
+#define ACF_PROFILE_WORDS           4u
+#define ACF_HISTOGRAM_BINS          9u
+
+/* STATUS */
+#define ACF_STATUS_PENDING(v)       ((v) & 0x1Fu)
+#define ACF_STATUS_IN_FLIGHT(v)     (((v) >> 8) & 0x7u)
+
+/* COMMIT_STATUS */
+#define ACF_COMMIT_PENDING(v, slot) (((v) >> (slot)) & 1u)
+#define ACF_ADMISSION_BANK(v, slot) (((v) >> (8 + (slot))) & 1u)
+
+/* PARITY_INJECT */
+#define ACF_INJECT(slot, store, word) \
+  (((uint32_t)(slot) & 7u) | (((uint32_t)(store) & 3u) << 4) | (((uint32_t)(word) & 3u) << 8))
+#define ACF_STORE_BANK0             0u
+#define ACF_STORE_BANK1             1u
+#define ACF_STORE_STAGING           2u
+
+/* LIVE */
+#define ACF_LIVE_BANK0(v)           ((v) & 0x1Fu)
+#define ACF_LIVE_BANK1(v)           (((v) >> 8) & 0x1Fu)
+
+/* Profile word 0, CFG */
+#define ACF_CODE_63_45              0u
+#define ACF_CODE_255_191            1u
+#define ACF_CODE_1023_813           2u
+#define ACF_POLICY_HARD             1u
+#define ACF_POLICY_SOFT1            2u
+#define ACF_POLICY_SOFT3            4u
+#define ACF_CFG(code, shortening, kmax, tau8, lambda8, policy)                                   \
+  (((uint32_t)(code) & 3u) | (((uint32_t)(shortening) & 0x3FFu) << 4) |                          \
+   (((uint32_t)(kmax) & 0xFu) << 16) | (((uint32_t)(tau8) & 0xFu) << 20) |                       \
+   (((uint32_t)(lambda8) & 0xFu) << 24) | (((uint32_t)(policy) & 7u) << 28))
+
+/* Profile words 1 to 3: 5-bit LLRs in the low bits of each byte */
+#define ACF_MAP_ENTRY(llr, index)   (((uint32_t)(llr) & 0x1Fu) << (8u * (index)))
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define ACF_IRQ_DONE                (1u << 0)
+#define ACF_IRQ_UNCORRECTABLE       (1u << 1)
+#define ACF_IRQ_ERROR               (1u << 2)
+#define ACF_IRQ_DROP                (1u << 3)
+#define ACF_IRQ_COMMIT              (1u << 4)
+
+/* Command and completion fields */
+#define ACF_OP_DECODE               0u
+#define ACF_OP_ENCODE               1u
+#define ACF_STATUS_OK               0u
+#define ACF_STATUS_UNCORRECTABLE    1u
+#define ACF_STATUS_PROFILE_ERROR    2u
+#define ACF_STATUS_FRAMING_ERROR    3u
+#define ACF_STATUS_INVALID          4u
+#define ACF_STATUS_ABORTED          5u
+#define ACF_STAGE_NONE              0u
+#define ACF_STAGE_HARD              1u
+#define ACF_STAGE_SOFT1             2u
+#define ACF_STAGE_SOFT3             3u
+
+/* Input TUSER: first-beat flag, pass index, tag */
+#define ACF_TUSER(first, pass, tag) \
+  ((((uint32_t)(first) & 1u) << 10) | (((uint32_t)(pass) & 3u) << 8) | ((uint32_t)(tag) & 0xFFu))
+
+#endif
