@@ -1,0 +1,40 @@
+# Tool commands for simulation, synthesis, layout and equivalence. The Makefile includes this file.
+
+SIM ?= poppy
+SYNTH ?= gatesyn
+PNR ?= laypnr
+EQUIV ?= eqcheck
+
+ifndef PDK_ROOT
+$(error PDK_ROOT must name the folder that holds ihp-sg13g2)
+endif
+STDCELL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACRO := RM_IHPSG13_2P_256x32_c2_bm_bist
+SLOW_LIBS := $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SRAM_DIR)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
+TECH_LEFS := $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef $(SRAM_DIR)/lef/$(SRAM_MACRO).lef
+
+SYNTH_BUILD := build/synth
+
+# Simulation tests
+.PHONY: sim-test
+sim-test:
+	$(PYTHON) tools/run_tests.py --list dv/tests/testlist.py --build build/test $(if $(TESTS),--only $(TESTS)) $(if $(GROUP),--group $(GROUP))
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+.PHONY: elab
+elab:
+	@mkdir -p build/elab
+	$(SYNTH) lint --top acf_top --rules chip --no-latches --ours rtl/mem/sim/$(SRAM_MACRO).sv -F rtl/acf_rtl.f \
+	  > build/elab/lint.log 2>&1; status=$$?; tail -n 20 build/elab/lint.log; \
+	  if [ $$status -eq 0 ]; then echo "RESULT elab PASS"; else echo "RESULT elab FAIL"; exit 1; fi
+
+# Synthesis of the whole design at the slow corner, 80 MHz
+.PHONY: synth
+synth:
+	@mkdir -p $(SYNTH_BUILD)
+	$(SYNTH) --top acf_top $(foreach lib,$(SLOW_LIBS),--lib $(lib)) $(foreach lef,$(TECH_LEFS),--lef $(lef)) \
+	  --sdc syn/acf_top.sdc --same-polarity --threads 8 --blackbox $(SRAM_MACRO) \
+	  --stat $(SYNTH_BUILD)/stat.txt -o $(SYNTH_BUILD)/acf_top.v -F rtl/acf_rtl.f rtl/mem/sim/$(SRAM_MACRO).sv \
+	  > $(SYNTH_BUILD)/synth.log 2>&1; status=$$?; tail -n 40 $(SYNTH_BUILD)/synth.log; exit $$status
+	$(PYTHON) tools/synth_summary.py $(SYNTH_BUILD)

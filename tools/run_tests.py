@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Runs the simulation test list in Poppy and prints the closing count."""
+
+import argparse
+import concurrent.futures
+import importlib.util
+import os
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+SIM = os.environ.get("POPPY", "poppy")
+
+
+def load_tests(list_path):
+    spec = importlib.util.spec_from_file_location("testlist", list_path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module.TESTS
+
+
+def sim_command(root, test, build):
+    lists = test.get("lists", ["rtl/acf_sim.f", "dv/tb/acf_tb.f"])
+    command = [SIM, "sim"]
+    for file_list in lists:
+        command += ["-F", str(root / file_list)]
+    command += ["--top", test["top"], "--seed", str(test["seed"])]
+    if test.get("two_state"):
+        command += [f"--two-state=random:{test['seed']}", "--two-state-module", test["two_state"]]
+    for arg in test.get("plusargs", []):
+        command.append(arg.format(build=build, root=root))
+    return command
+
+
+def run_one(root, test, build_root, timeout, check_build=False):
+    name = test["name"]
+    build = build_root / name
+    build.mkdir(parents=True, exist_ok=True)
+    log_path = build / "sim.log"
+    started = time.time()
+    with open(log_path, "w") as log:
+        for step in test.get("gen", []):
+            line = step.format(build=build, root=root)
+            log.write(f"# gen: {line}\n")
+            log.flush()
+            try:
+                done = subprocess.run(shlex.split(line), cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return name, False, "case generation timed out", time.time() - started
+            if done.returncode != 0:
+                return name, False, f"case generation exited {done.returncode}", time.time() - started
+        command = sim_command(root, test, build)
+        if check_build:
+            lint = command[:2] + ["--lint-only"] + command[2:]
+            log.write("# build: " + " ".join(lint) + "\n")
+            log.flush()
+            built = subprocess.run(lint, cwd=root, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            if built.returncode != 0:
+                return name, False, "does not build", time.time() - started
+        log.write("# sim: " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            done = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return name, False, f"timed out after {timeout} s", time.time() - started
+    text = log_path.read_text(errors="replace")
+    marker = f"TEST PASSED {test.get('marker', name)}"
+    if done.returncode != 0:
+        return name, False, f"simulator exited {done.returncode}", time.time() - started
+    if marker not in text:
+        return name, False, f"no '{marker}' line", time.time() - started
+    return name, True, "", time.time() - started
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=".", help="tree to test (a mutant copy, for example)")
+    parser.add_argument("--list", default="dv/tests/testlist.py")
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--only", nargs="*", help="test names to run")
+    parser.add_argument("--group", help="run only tests of this group")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--check-build", action="store_true", help="report a design that does not build apart")
+    args = parser.parse_args()
+
+    root = Path(args.root).resolve()
+    tests = load_tests(Path(args.list).resolve())
+    if args.only:
+        unknown = set(args.only) - {test["name"] for test in tests}
+        if unknown:
+            print(f"unknown tests: {' '.join(sorted(unknown))}")
+            return 2
+        tests = [test for test in tests if test["name"] in args.only]
+    if args.group:
+        tests = [test for test in tests if test.get("group") == args.group]
+    if not tests:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    build_root = Path(args.build).resolve()
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, root, test, build_root, args.timeout, args.check_build) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, passed, reason, seconds = future.result()
+            results[name] = (passed, reason)
+            state = "PASS" if passed else "FAIL"
+            detail = f": {reason} ({build_root / name / 'sim.log'})" if reason else ""
+            print(f"{state} {name} {seconds:.0f} s{detail}", flush=True)
+
+    passed = failed = known = 0
+    for test in tests:
+        ok, reason = results[test["name"]]
+        if ok:
+            passed += 1
+        elif test.get("known_issue"):
+            known += 1
+            print(f"KNOWN ISSUE {test['name']}: {test['known_issue']}")
+        else:
+            failed += 1
+    if known:
+        print(f"{known} known-issue tests failed as listed in the README")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
