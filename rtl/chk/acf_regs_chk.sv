@@ -1,0 +1,249 @@
+// Assertions for acf_regs
+module acf_regs_chk
+  import acf_pkg::*;
+  import acf_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input logic [APB_ADDR_WIDTH-1:0] paddr,
+    input logic                      psel,
+    input logic                      penable,
+    input logic                      pwrite,
+    input logic [    WORD_WIDTH-1:0] pwdata,
+    input logic [    STRB_WIDTH-1:0] pstrb,
+    input logic                      pready,
+    input logic                      pslverr,
+
+    // Admission and release
+    input logic                  admit_valid,
+    input logic [SLOT_WIDTH-1:0] admit_slot,
+    input logic                  release_valid,
+    input logic [SLOT_WIDTH-1:0] release_slot,
+    input logic                  release_bank,
+
+    // Commit state and profiles
+    input logic         [SLOT_COUNT-1:0] admission_bank,
+    input logic         [SLOT_COUNT-1:0] commit_pending,
+    input live_counts_t                  live,
+    input bank_store_t                   banks,
+
+    // Abort and profile port
+    input logic                 abort_valid,
+    input logic [TAG_WIDTH-1:0] abort_tag,
+    input logic                 profile_req_valid,
+    input logic                 profile_rsp_valid
+);
+
+  localparam int unsigned LIVE_LIMIT = PENDING_DEPTH + FLIGHT_COUNT;
+  localparam int unsigned APB_PAYLOAD_WIDTH = APB_ADDR_WIDTH + 1 + WORD_WIDTH + STRB_WIDTH;
+
+  logic                                apb_done;
+  logic                                abort_accepted;
+  logic                                commit_accepted;
+  logic        [       SLOT_WIDTH-1:0] commit_slot;
+  logic        [       SLOT_COUNT-1:0] admission_bank_q;
+  logic        [       SLOT_COUNT-1:0] commit_requested;
+  logic        [                  1:0] reset_history;
+  logic                                abort_expected;
+  logic        [        TAG_WIDTH-1:0] abort_expected_tag;
+  logic        [APB_PAYLOAD_WIDTH-1:0] apb_payload;
+  logic                                settled;
+  logic                                profile_req_q;
+  int unsigned                         failures = 0;
+
+  assign apb_done = psel && penable && pready;
+  assign abort_accepted = apb_done && pwrite && paddr == REG_ABORT && !pslverr;
+  assign commit_accepted = apb_done && pwrite && paddr == REG_COMMIT && !pslverr;
+  assign commit_slot = pwdata[SLOT_WIDTH-1:0];
+  assign apb_payload = {paddr, pwrite, pwdata, pstrb};
+
+  // A reset released at a clock edge already reads high when that edge's attempts are judged,
+  // and $past looks one cycle further back. We check a cycle only when it and the one before it
+  // were out of reset.
+  always_ff @(posedge clk) begin
+    reset_history <= {reset_history[0], rst_n};
+  end
+
+  assign settled = rst_n && reset_history == 2'b11;
+
+  // Failures are counted for the testbench's verdict
+  function automatic void fail(input string name);
+    failures++;
+    $error("acf_regs_chk: %s", name);
+  endfunction
+
+  // Abort expected from the bus
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_expected <= 1'b0;
+    end else begin
+      abort_expected <= abort_accepted;
+    end
+    abort_expected_tag <= pwdata[TAG_WIDTH-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    profile_req_q <= profile_req_valid;
+  end
+
+  // Commits accepted on the bus and not yet seen as a flip
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admission_bank_q <= '0;
+      commit_requested <= '0;
+    end else begin
+      admission_bank_q <= admission_bank;
+      for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
+        if (commit_accepted && commit_slot == SLOT_WIDTH'(slot)) begin
+          commit_requested[slot] <= 1'b1;
+        end else if (admission_bank[slot] != admission_bank_q[slot]) begin
+          commit_requested[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // APB
+  apb_quiet_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr)
+  else fail("apb_quiet_in_reset_a");
+
+  apb_ready_in_access_a :
+  assert property (@(posedge clk) disable iff (!settled) pready |-> psel && penable)
+  else fail("apb_ready_in_access_a");
+
+  apb_error_with_ready_a :
+  assert property (@(posedge clk) disable iff (!settled) pslverr |-> pready)
+  else fail("apb_error_with_ready_a");
+
+  apb_setup_first_a :
+  assert property (@(posedge clk) disable iff (!settled) psel && penable |-> $past(psel))
+  else fail("apb_setup_first_a");
+
+  apb_payload_stable_a :
+  assert property (@(posedge clk) disable iff (!settled) psel && penable |-> $stable(apb_payload))
+  else fail("apb_payload_stable_a");
+
+  apb_wait_held_a :
+  assert property (@(posedge clk) disable iff (!settled)
+    psel && penable && !pready |=> psel && penable)
+  else fail("apb_wait_held_a");
+
+  // Abort
+  abort_single_pulse_a :
+  assert property (@(posedge clk) disable iff (!settled) abort_valid |=> !abort_valid)
+  else fail("abort_single_pulse_a");
+
+  abort_after_write_a :
+  assert property (@(posedge clk) disable iff (!settled)
+    abort_valid |-> abort_expected && abort_tag == abort_expected_tag)
+  else fail("abort_after_write_a");
+
+  abort_fires_a :
+  assert property (@(posedge clk) disable iff (!settled) abort_accepted |=> abort_valid)
+  else fail("abort_fires_a");
+
+  // Profile read port
+  profile_rsp_next_a :
+  assert property (@(posedge clk) disable iff (!settled) profile_req_valid |=> profile_rsp_valid)
+  else fail("profile_rsp_next_a");
+
+  profile_rsp_requested_a :
+  assert property (@(posedge clk) disable iff (!settled) profile_rsp_valid |-> profile_req_q)
+  else fail("profile_rsp_requested_a");
+
+  for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_slot
+    localparam logic [SLOT_WIDTH-1:0] SLOT_ID = SLOT_WIDTH'(slot);
+    logic other_drained;
+    assign other_drained = live[slot][!admission_bank[slot]] == '0;
+
+    logic flipped;
+    assign flipped = admission_bank[slot] != admission_bank_q[slot];
+
+    // Commit and drain
+    flip_only_when_drained_a :
+    assert property (@(posedge clk) disable iff (!settled) !other_drained |=> !flipped)
+    else fail($sformatf("flip_only_when_drained_a slot %0d", slot));
+
+    flip_requested_a :
+    assert property (@(posedge clk) disable iff (!settled)
+      flipped |-> commit_requested[slot] && !commit_pending[slot])
+    else fail($sformatf("flip_requested_a slot %0d", slot));
+
+    hold_means_pending_a :
+    assert property (@(posedge clk) disable iff (!settled)
+      commit_pending[slot] |-> commit_requested[slot])
+    else fail($sformatf("hold_means_pending_a slot %0d", slot));
+
+    drained_flips_a :
+    assert property (@(posedge clk) disable iff (!settled)
+      commit_pending[slot] && other_drained |=> flipped)
+    else fail($sformatf("drained_flips_a slot %0d", slot));
+
+    commit_at_once_a :
+    assert property (@(posedge clk) disable iff (!settled)
+      commit_accepted && commit_slot == SLOT_ID && other_drained
+      |=> flipped && !commit_pending[slot])
+    else fail($sformatf("commit_at_once_a slot %0d", slot));
+
+    commit_waits_a :
+    assert property (@(posedge clk) disable iff (!settled)
+      commit_accepted && commit_slot == SLOT_ID && !other_drained
+      |=> commit_pending[slot] && !flipped)
+    else fail($sformatf("commit_waits_a slot %0d", slot));
+
+    commit_refused_while_pending_a :
+    assert property (@(posedge clk) disable iff (!settled)
+      apb_done && pwrite && paddr == REG_COMMIT && commit_slot == SLOT_ID && commit_pending[slot]
+      |-> pslverr)
+    else fail($sformatf("commit_refused_while_pending_a slot %0d", slot));
+
+    for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank
+      logic increment;
+      logic decrement;
+      assign increment = admit_valid && admit_slot == SLOT_ID && admission_bank[slot] == bank[0];
+      assign decrement = release_valid && release_slot == SLOT_ID && release_bank == bank[0];
+
+      // Live counters
+      live_no_underflow_a :
+      assert property (@(posedge clk) disable iff (!settled)
+        decrement && !increment |-> live[slot][bank] != '0)
+      else fail($sformatf("live_no_underflow_a slot %0d bank %0d", slot, bank));
+
+      live_no_overflow_a :
+      assert property (@(posedge clk) disable iff (!settled)
+        increment && !decrement |-> live[slot][bank] < LIVE_COUNT_WIDTH'(LIVE_LIMIT))
+      else fail($sformatf("live_no_overflow_a slot %0d bank %0d", slot, bank));
+
+      live_within_limit_a :
+      assert property (@(posedge clk) disable iff (!settled)
+        live[slot][bank] <= LIVE_COUNT_WIDTH'(LIVE_LIMIT))
+      else fail($sformatf("live_within_limit_a slot %0d bank %0d", slot, bank));
+
+      logic held_q;
+      always_ff @(posedge clk) begin
+        held_q <= live[slot][bank] != '0 || increment;
+      end
+
+      // Parity injection may flip a stored parity bit, the data stays. The previous cycle is kept
+      // by hand here because Verilator mixes up $stable between generated instances.
+      for (genvar word = 0; word < PROFILE_WORDS; word++) begin : g_word
+        logic [WORD_WIDTH-1:0] data;
+        logic [WORD_WIDTH-1:0] data_q;
+        assign data = banks[slot][bank][word].data;
+        always_ff @(posedge clk) begin
+          data_q <= data;
+        end
+
+        bank_held_while_live_a :
+        assert property (@(posedge clk) disable iff (!settled) held_q |-> data == data_q)
+        else fail($sformatf("bank_held_while_live_a slot %0d bank %0d word %0d", slot, bank, word));
+      end
+    end
+  end
+
+endmodule
+
+bind acf_regs acf_regs_chk u_chk (.*);

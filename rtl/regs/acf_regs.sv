@@ -1,0 +1,351 @@
+// Register file of the codec, behind an APB4 slave port. It holds the profile slots with their
+// commit and drain tracking, the live-job counts, parity injection, abort by tag and the drop
+// counter, and it forwards 0x400 to 0x7FF to the output unit with one wait state. Local registers
+// answer in the first access cycle from the request captured in the setup phase.
+module acf_regs
+  import acf_pkg::*;
+  import acf_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic [APB_ADDR_WIDTH-1:0] paddr,
+    input  logic                      psel,
+    input  logic                      penable,
+    input  logic                      pwrite,
+    input  logic [    WORD_WIDTH-1:0] pwdata,
+    input  logic [    STRB_WIDTH-1:0] pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [               2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      pready,
+    output logic [    WORD_WIDTH-1:0] prdata,
+    output logic                      pslverr,
+
+    acf_admit_if.regs   admit,
+    acf_profile_if.regs profile,
+    acf_abort_if.source abort,
+    acf_pass_if.monitor pass_mon,
+    acf_stat_if.regs    stat
+);
+
+  // Address fields
+  localparam int unsigned WORD_ADDR_LSB = $clog2(STRB_WIDTH);
+  localparam int unsigned LIVE_RANGE_LSB = WORD_ADDR_LSB + SLOT_WIDTH;
+  localparam int unsigned PROFILE_STORE_LSB = WORD_ADDR_LSB + PROFILE_WORD_WIDTH;
+  localparam int unsigned PROFILE_SLOT_LSB = $clog2(PROFILE_SLOT_STRIDE);
+  localparam int unsigned PROFILE_RANGE = SLOT_COUNT * PROFILE_SLOT_STRIDE;
+
+  // Register fields
+  localparam int unsigned STATUS_FLIGHT_LSB = 8;
+  localparam int unsigned COMMIT_STATUS_BANK_LSB = 8;
+  localparam int unsigned LIVE_BANK_STRIDE = 8;
+  localparam int unsigned INJECT_SLOT_LSB = 0;
+  localparam int unsigned INJECT_STORE_LSB = 4;
+  localparam int unsigned INJECT_WORD_LSB = 8;
+  localparam int unsigned DROP_COUNT_WIDTH = 16;
+  localparam logic [PROFILE_WORD_WIDTH-1:0] CFG_WORD = 2'd0;
+  localparam logic [PROFILE_WORD_WIDTH-1:0] MAP1_WORD = 2'd1;
+  localparam int unsigned MAP3_WORD_ENTRIES = MAP3_ENTRIES / 2;
+
+  typedef enum logic [3:0] {
+    TARGET_NONE,
+    TARGET_ID,
+    TARGET_STATUS,
+    TARGET_ABORT,
+    TARGET_COMMIT,
+    TARGET_COMMIT_STATUS,
+    TARGET_PARITY_INJECT,
+    TARGET_DROP_COUNT,
+    TARGET_LIVE,
+    TARGET_STAGING,
+    TARGET_BANK
+  } target_e;
+
+  // Interface views
+  logic                                    admit_valid;
+  logic           [        SLOT_WIDTH-1:0] admit_slot;
+  logic                                    release_valid;
+  logic           [        SLOT_WIDTH-1:0] release_slot;
+  logic                                    release_bank;
+  logic                                    profile_req_valid;
+  logic                                    profile_rsp_valid;
+  logic                                    drop;
+
+  // APB request
+  logic                                    local_access;
+  logic           [    APB_ADDR_WIDTH-1:0] request_addr;
+  logic                                    request_write;
+  logic           [        WORD_WIDTH-1:0] request_wdata;
+  logic           [        STRB_WIDTH-1:0] request_strb;
+  logic           [        WORD_WIDTH-1:0] local_rdata;
+  logic                                    local_error;
+  logic                                    stat_req;
+
+  // Decoded request
+  target_e                                 target;
+  int unsigned                             profile_region;
+  logic           [    APB_ADDR_WIDTH-1:0] profile_offset;
+  logic           [        SLOT_WIDTH-1:0] target_slot;
+  logic                                    target_bank;
+  logic           [PROFILE_WORD_WIDTH-1:0] target_word;
+  logic                                    write;
+  logic                                    strobe_full;
+  stored_word_t                            selected;
+  logic           [        WORD_WIDTH-1:0] merged;
+  logic                                    merged_valid;
+  logic           [        SLOT_WIDTH-1:0] commit_slot;
+  logic           [        SLOT_WIDTH-1:0] inject_slot;
+  store_e                                  inject_store;
+  logic           [PROFILE_WORD_WIDTH-1:0] inject_word;
+
+  // Effects of a local access
+  logic                                    abort_write;
+  logic                                    commit_write;
+  logic                                    inject_write;
+  logic                                    staging_write;
+  logic                                    drop_clear;
+
+  // Commit state and profiles
+  logic           [        SLOT_COUNT-1:0] admission_bank;
+  logic           [        SLOT_COUNT-1:0] commit_pending;
+  logic           [        SLOT_COUNT-1:0] flip;
+  live_counts_t                            live;
+  staging_store_t                          staging;
+  bank_store_t                             banks;
+
+  // Abort and drops
+  logic                                    abort_valid;
+  logic           [         TAG_WIDTH-1:0] abort_tag;
+  logic           [  DROP_COUNT_WIDTH-1:0] drop_count;
+
+  assign admit_valid       = admit.admit_valid;
+  assign admit_slot        = admit.admit_slot;
+  assign release_valid     = admit.release_valid;
+  assign release_slot      = admit.release_slot;
+  assign release_bank      = admit.release_bank;
+  assign profile_req_valid = profile.req_valid;
+  assign drop              = pass_mon.drop;
+
+  acf_regs_apb u_apb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .local_access (local_access),
+      .request_addr (request_addr),
+      .request_write(request_write),
+      .request_wdata(request_wdata),
+      .request_strb (request_strb),
+      .local_rdata  (local_rdata),
+      .local_error  (local_error),
+      .stat_req     (stat_req),
+      .stat_rdata   (stat.rdata),
+      .stat_error   (stat.error)
+  );
+
+  // Address decode
+  assign profile_offset = request_addr - REG_PROFILE_BASE;
+  assign profile_region = 32'(profile_offset[PROFILE_SLOT_LSB-1:PROFILE_STORE_LSB]) <<
+      PROFILE_STORE_LSB;
+
+  always_comb begin
+    target      = TARGET_NONE;
+    target_slot = profile_offset[PROFILE_SLOT_LSB+:SLOT_WIDTH];
+    target_bank = 1'b0;
+    target_word = request_addr[WORD_ADDR_LSB+:PROFILE_WORD_WIDTH];
+
+    case (request_addr)
+      REG_ID:            target = TARGET_ID;
+      REG_STATUS:        target = TARGET_STATUS;
+      REG_ABORT:         target = TARGET_ABORT;
+      REG_COMMIT:        target = TARGET_COMMIT;
+      REG_COMMIT_STATUS: target = TARGET_COMMIT_STATUS;
+      REG_PARITY_INJECT: target = TARGET_PARITY_INJECT;
+      REG_DROP_COUNT:    target = TARGET_DROP_COUNT;
+      default:           target = TARGET_NONE;
+    endcase
+
+    if (request_addr[WORD_ADDR_LSB-1:0] == '0) begin
+      if (request_addr[APB_ADDR_WIDTH-1:LIVE_RANGE_LSB] ==
+          REG_LIVE_BASE[APB_ADDR_WIDTH-1:LIVE_RANGE_LSB]) begin
+        target      = TARGET_LIVE;
+        target_slot = request_addr[WORD_ADDR_LSB+:SLOT_WIDTH];
+      end
+      if (32'(profile_offset) < PROFILE_RANGE) begin
+        if (profile_region == PROFILE_STAGING_OFFSET) begin
+          target = TARGET_STAGING;
+        end else if (profile_region == PROFILE_BANK0_OFFSET ||
+                     profile_region == PROFILE_BANK1_OFFSET) begin
+          target      = TARGET_BANK;
+          target_bank = profile_region == PROFILE_BANK1_OFFSET;
+        end
+      end
+    end
+  end
+
+  // Request fields
+  assign write = local_access && request_write;
+  assign strobe_full = request_strb == '1;
+  assign commit_slot = request_wdata[SLOT_WIDTH-1:0];
+  assign inject_slot = request_wdata[INJECT_SLOT_LSB+:SLOT_WIDTH];
+  assign inject_store = store_e'(request_wdata[INJECT_STORE_LSB+:$bits(store_e)]);
+  assign inject_word = request_wdata[INJECT_WORD_LSB+:PROFILE_WORD_WIDTH];
+
+  // Profile word access, with strobes merged into the old staging word before the check
+  assign selected = target == TARGET_STAGING ? staging[target_slot][target_word] :
+      banks[target_slot][target_bank][target_word];
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < STRB_WIDTH; byte_index++) begin
+      merged[byte_index*8+:8] = request_strb[byte_index] ? request_wdata[byte_index*8+:8] :
+          staging[target_slot][target_word].data[byte_index*8+:8];
+    end
+    case (target_word)
+      CFG_WORD:  merged_valid = cfg_word_valid(merged);
+      MAP1_WORD: merged_valid = map_word_valid(merged, MAP1_ENTRIES);
+      default:   merged_valid = map_word_valid(merged, MAP3_WORD_ENTRIES);
+    endcase
+  end
+
+  // Register behaviour
+  always_comb begin
+    local_rdata = '0;
+    local_error = 1'b0;
+    case (target)
+      TARGET_ID: begin
+        local_rdata = BLOCK_ID;
+        local_error = request_write;
+      end
+      TARGET_STATUS: begin
+        local_rdata = WORD_WIDTH'(admit.pending_count) |
+            (WORD_WIDTH'(admit.flight_count) << STATUS_FLIGHT_LSB);
+        local_error = request_write;
+      end
+      TARGET_ABORT: local_error = request_write && !strobe_full;
+      TARGET_COMMIT: local_error = request_write && (!strobe_full || commit_pending[commit_slot]);
+      TARGET_COMMIT_STATUS: begin
+        local_rdata = WORD_WIDTH'(commit_pending) |
+            (WORD_WIDTH'(admission_bank) << COMMIT_STATUS_BANK_LSB);
+        local_error = request_write;
+      end
+      TARGET_PARITY_INJECT:
+      local_error = request_write && (!strobe_full || inject_store == STORE_NONE);
+      TARGET_DROP_COUNT: local_rdata = WORD_WIDTH'(drop_count);
+      TARGET_LIVE: begin
+        local_rdata = WORD_WIDTH'(live[target_slot][0]) |
+            (WORD_WIDTH'(live[target_slot][1]) << LIVE_BANK_STRIDE);
+        local_error = request_write;
+      end
+      TARGET_STAGING: begin
+        local_rdata = selected.data;
+        local_error = request_write ? commit_pending[target_slot] || !merged_valid :
+            !stored_word_ok(selected);
+      end
+      TARGET_BANK: begin
+        local_rdata = selected.data;
+        local_error = request_write || !stored_word_ok(selected);
+      end
+      default: local_error = 1'b1;
+    endcase
+  end
+
+  assign abort_write = write && target == TARGET_ABORT && !local_error;
+  assign commit_write = write && target == TARGET_COMMIT && !local_error;
+  assign inject_write = write && target == TARGET_PARITY_INJECT && !local_error;
+  assign staging_write = write && target == TARGET_STAGING && !local_error;
+  assign drop_clear = write && target == TARGET_DROP_COUNT;
+
+  // Commit and drain
+  acf_regs_commit u_commit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .admit_valid   (admit_valid),
+      .admit_slot    (admit_slot),
+      .release_valid (release_valid),
+      .release_slot  (release_slot),
+      .release_bank  (release_bank),
+      .commit_valid  (commit_write),
+      .commit_slot   (commit_slot),
+      .admission_bank(admission_bank),
+      .commit_pending(commit_pending),
+      .flip          (flip),
+      .live          (live)
+  );
+
+  assign admit.admission_bank = admission_bank;
+  assign admit.slot_hold      = commit_pending;
+
+  // Profiles
+  acf_regs_profile u_profile (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .staging_write(staging_write),
+      .write_slot   (target_slot),
+      .write_word   (target_word),
+      .write_data   (merged),
+      .inject_valid (inject_write),
+      .inject_slot  (inject_slot),
+      .inject_store (inject_store),
+      .inject_word  (inject_word),
+      .copy_valid   (flip),
+      .copy_bank    (~admission_bank),
+      .staging      (staging),
+      .banks        (banks),
+      .req_valid    (profile_req_valid),
+      .req_slot     (profile.req_slot),
+      .req_bank     (profile.req_bank),
+      .rsp_valid    (profile_rsp_valid),
+      .rsp_words    (profile.rsp_words),
+      .rsp_parity_ok(profile.rsp_parity_ok)
+  );
+
+  assign profile.rsp_valid = profile_rsp_valid;
+
+  // Abort by tag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_valid <= 1'b0;
+    end else begin
+      abort_valid <= abort_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (abort_write) begin
+      abort_tag <= request_wdata[TAG_WIDTH-1:0];
+    end
+  end
+
+  assign abort.valid = abort_valid;
+  assign abort.tag   = abort_tag;
+
+  // Stray beats, counted with saturation. A clear in the same cycle as a drop wins.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_count <= '0;
+    end else if (drop_clear) begin
+      drop_count <= '0;
+    end else if (drop && drop_count != '1) begin
+      drop_count <= drop_count + 1'b1;
+    end
+  end
+
+  // Output-unit registers and events
+  assign stat.req          = stat_req;
+  assign stat.write        = request_write;
+  assign stat.addr         = request_addr;
+  assign stat.wdata        = request_wdata;
+  assign stat.strb         = request_strb;
+  assign stat.event_commit = |flip;
+  assign stat.event_drop   = drop;
+
+endmodule

@@ -1,0 +1,72 @@
+// APB4 slave port of the register file
+module acf_regs_apb
+  import acf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic [APB_ADDR_WIDTH-1:0] paddr,
+    input  logic                      psel,
+    input  logic                      penable,
+    input  logic                      pwrite,
+    input  logic [    WORD_WIDTH-1:0] pwdata,
+    input  logic [    STRB_WIDTH-1:0] pstrb,
+    output logic                      pready,
+    output logic [    WORD_WIDTH-1:0] prdata,
+    output logic                      pslverr,
+
+    // Request and answer of a local register
+    output logic                      local_access,
+    output logic [APB_ADDR_WIDTH-1:0] request_addr,
+    output logic                      request_write,
+    output logic [    WORD_WIDTH-1:0] request_wdata,
+    output logic [    STRB_WIDTH-1:0] request_strb,
+    input  logic [    WORD_WIDTH-1:0] local_rdata,
+    input  logic                      local_error,
+
+    // Registers held by the output unit
+    output logic                  stat_req,
+    input  logic [WORD_WIDTH-1:0] stat_rdata,
+    input  logic                  stat_error
+);
+
+  localparam int unsigned OUT_RANGE_LSB = $clog2(REG_OUT_BASE);
+
+  logic access;
+  logic forwarded;
+  logic stat_wait_q;
+
+  // We take the request in every cycle. APB holds address, data and strobes stable from the
+  // setup phase on, so in an access phase these registers already hold it, and only PSEL and
+  // PENABLE reach the register file straight from the pins.
+  always_ff @(posedge clk) begin
+    request_addr  <= paddr;
+    request_write <= pwrite;
+    request_wdata <= pwdata;
+    request_strb  <= pstrb;
+  end
+
+  // Access phase
+  assign access = rst_n && psel && penable;
+  assign forwarded = request_addr[APB_ADDR_WIDTH-1:OUT_RANGE_LSB] ==
+      REG_OUT_BASE[APB_ADDR_WIDTH-1:OUT_RANGE_LSB];
+  assign local_access = access && !forwarded;
+
+  // One wait state for the output unit
+  assign stat_req = access && forwarded && !stat_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_wait_q <= 1'b0;
+    end else begin
+      stat_wait_q <= stat_req;
+    end
+  end
+
+  // Answer
+  assign pready  = local_access || (access && stat_wait_q);
+  assign prdata  = stat_wait_q ? stat_rdata : local_rdata;
+  assign pslverr = pready && (stat_wait_q ? stat_error : local_error);
+
+endmodule
