@@ -1,0 +1,11 @@
+../../../rtl/pkg/acf_pkg.sv
+../../../rtl/if/acf_admit_if.sv
+../../../rtl/if/acf_profile_if.sv
+../../../rtl/if/acf_abort_if.sv
+../../../rtl/if/acf_dispatch_if.sv
+../../../rtl/if/acf_pass_if.sv
+../../../rtl/if/acf_verdict_if.sv
+../../../rtl/if/acf_done_if.sv
+-F ../../../rtl/jobq/acf_jobq.f
+../../../rtl/chk/acf_jobq_chk.sv
+jobq_tb.sv

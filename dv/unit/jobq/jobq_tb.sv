@@ -1,0 +1,1465 @@
+// Unit testbench for acf_jobq with stand-ins for its neighbours
+module jobq_tb;
+  import acf_pkg::*;
+
+  localparam int MaxCommands = 16384;
+  localparam int TimeoutCycles = 400000;
+  localparam int TagCount = 2 ** TAG_WIDTH;
+
+  // What the stand-ins do with one command
+  typedef struct {
+    int       pass_gap;
+    bit [2:0] framing;
+    bit       zero;
+    int       corrected;
+    int       verdict_delay;
+  } script_t;
+
+  typedef struct {
+    bit [TAG_WIDTH-1:0]   tag;
+    bit [SLOT_WIDTH-1:0]  slot;
+    bit [READS_WIDTH-1:0] reads;
+    bit [OP_WIDTH-1:0]    op;
+    bit                   invalid;
+    bit                   bank;
+    int                   admit_cycle;
+    script_t              script;
+    bit [WORD_WIDTH-1:0]  cfg;
+    bit                   parity_ok;
+    bit                   dispatched;
+    int                   dispatch_cycle;
+    int                   job;
+    route_e               route;
+    int                   passes;
+    int                   passes_sent;
+    int                   next_close_cycle;
+    int                   closes;
+    int                   last_close_cycle;
+    bit                   verdict_seen;
+    int                   verdict_cycle;
+    bit                   aborted;
+    int                   abort_cycle;
+    bit                   handed;
+    int                   handed_cycle;
+    done_t                accepted;
+    bit                   completed;
+  } command_t;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Command port
+  logic                   cmd_valid;
+  logic                   cmd_ready;
+  logic [  TAG_WIDTH-1:0] cmd_tag;
+  logic [ SLOT_WIDTH-1:0] cmd_slot;
+  logic [READS_WIDTH-1:0] cmd_reads;
+  logic [   OP_WIDTH-1:0] cmd_op;
+
+  acf_admit_if admit ();
+  acf_profile_if profile ();
+  acf_abort_if abort ();
+  acf_dispatch_if dispatch ();
+  acf_pass_if pass ();
+  acf_verdict_if hard_verdict ();
+  acf_verdict_if enc_verdict ();
+  acf_done_if hard_done ();
+  acf_done_if soft_done ();
+
+  acf_jobq dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd_tag     (cmd_tag),
+      .cmd_slot    (cmd_slot),
+      .cmd_reads   (cmd_reads),
+      .cmd_op      (cmd_op),
+      .admit       (admit.jobq),
+      .profile     (profile.jobq),
+      .abort       (abort.sink),
+      .dispatch    (dispatch.jobq),
+      .pass        (pass.jobq),
+      .hard_verdict(hard_verdict.sink),
+      .enc_verdict (enc_verdict.sink),
+      .hard_done   (hard_done.jobq),
+      .soft_done   (soft_done.jobq)
+  );
+
+  // Knobs
+  bit                       random_mode;
+  bit                       ingress_pause;
+  bit                       verdict_pause;
+  int                       dispatch_ready_pct;
+  int                       done_ready_pct;
+  bit                       dispatch_ready_manual_mode;
+  logic                     dispatch_ready_manual;
+  bit                       done_ready_manual_mode;
+  logic                     done_ready_manual;
+  bit                       complete_manual;
+  int                       complete_delay_max;
+  int                       soft_complete_pct;
+  int                       random_abort_pct;
+  int                       random_bank_pct;
+  int                       random_hold_pct;
+  int                       tag_pool;
+  script_t                  next_script;
+
+  // Sequencer drives
+  logic                     seq_abort_valid;
+  logic    [ TAG_WIDTH-1:0] seq_abort_tag;
+  logic    [SLOT_COUNT-1:0] seq_bank;
+  logic    [SLOT_COUNT-1:0] seq_hold;
+  logic                     manual_complete_valid;
+  logic                     manual_complete_soft;
+  done_t                    manual_complete_rec;
+
+  // Stand-in drives
+  logic                     env_abort_valid;
+  logic    [ TAG_WIDTH-1:0] env_abort_tag;
+  logic    [SLOT_COUNT-1:0] env_bank;
+  logic    [SLOT_COUNT-1:0] env_hold;
+  logic                     env_dispatch_ready;
+  logic                     env_done_ready;
+  logic                     env_hard_complete;
+  logic                     env_soft_complete;
+  done_t                    env_complete_rec;
+
+  assign abort.valid = seq_abort_valid || env_abort_valid;
+  assign abort.tag = seq_abort_valid ? seq_abort_tag : env_abort_tag;
+  assign admit.admission_bank = random_mode ? env_bank : seq_bank;
+  assign admit.slot_hold = random_mode ? env_hold : seq_hold;
+  assign dispatch.ready = dispatch_ready_manual_mode ? dispatch_ready_manual : env_dispatch_ready;
+  assign hard_done.ready = done_ready_manual_mode ? done_ready_manual : env_done_ready;
+  assign soft_done.ready = 1'b1;
+  assign hard_done.complete_valid = complete_manual ?
+      (manual_complete_valid && !manual_complete_soft) : env_hard_complete;
+  assign soft_done.complete_valid = complete_manual ?
+      (manual_complete_valid && manual_complete_soft) : env_soft_complete;
+  assign hard_done.complete_rec = complete_manual ? manual_complete_rec : env_complete_rec;
+  assign soft_done.complete_rec = complete_manual ? manual_complete_rec : env_complete_rec;
+  assign pass.drop = 1'b0;
+
+  // Profiles of the register file stand-in
+  logic     [WORD_WIDTH-1:0] profile_cfg         [  SLOT_COUNT] [BANK_COUNT];
+  bit                        profile_parity_ok   [  SLOT_COUNT] [BANK_COUNT];
+
+  // Scoreboard
+  command_t                  commands            [ MaxCommands];
+  command_t                  blank_command;
+  int                        admitted_total;
+  int                        completed_total;
+  int                        expect_dispatch     [           $];
+  int                        expect_done         [           $];
+  int                        ingress_queue       [           $];
+  int                        out_queue           [           $];
+  int                        out_due             [           $];
+  int                        hard_verdict_ids    [           $];
+  int                        hard_verdict_due    [           $];
+  int                        enc_verdict_ids     [           $];
+  int                        enc_verdict_due     [           $];
+  int                        job_owner           [FLIGHT_COUNT];
+  bit                        tag_live            [    TagCount];
+  int                        tag_owner           [    TagCount];
+  int                        live_count          [  SLOT_COUNT] [BANK_COUNT];
+  int                        last_complete_cycle;
+  int                        last_dispatch_cycle;
+  int                        last_abort_cycle;
+  int                        status_seen         [           8];
+  int                        errors;
+  int                        checks;
+
+  // Expected behaviour, from the interface specification
+  function automatic bit [POLICY_WIDTH-1:0] cfg_policy(bit [WORD_WIDTH-1:0] cfg);
+    return cfg[CFG_POLICY_LSB+:POLICY_WIDTH];
+  endfunction
+
+  function automatic code_e cfg_code(bit [WORD_WIDTH-1:0] cfg);
+    return code_e'(cfg[CFG_CODE_LSB+:CODE_WIDTH]);
+  endfunction
+
+  function automatic int cfg_shortening(bit [WORD_WIDTH-1:0] cfg);
+    return int'(cfg[CFG_SHORTEN_LSB+:POS_WIDTH]);
+  endfunction
+
+  function automatic bit is_encode(int id);
+    return commands[id].op == 2'd1;
+  endfunction
+
+  function automatic bit three_reads(int id);
+    return commands[id].reads == 2'd3;
+  endfunction
+
+  function automatic bit stage_hard(int id);
+    return cfg_policy(commands[id].cfg) [0];
+  endfunction
+
+  function automatic bit stage_soft1(int id);
+    bit [2:0] policy = cfg_policy(commands[id].cfg);
+    return policy[1] && !(three_reads(id) && policy[2]);
+  endfunction
+
+  function automatic bit stage_soft3(int id);
+    return cfg_policy(commands[id].cfg) [2] && three_reads(id);
+  endfunction
+
+  function automatic bit no_stage(int id);
+    return !is_encode(id) && !stage_hard(id) && !stage_soft1(id) && !stage_soft3(id);
+  endfunction
+
+  function automatic route_e expected_route(int id);
+    if (!commands[id].parity_ok || no_stage(id)) return ROUTE_SINK;
+    if (is_encode(id)) return ROUTE_ENC;
+    if (stage_hard(id)) return ROUTE_HARD;
+    return ROUTE_SOFT;
+  endfunction
+
+  function automatic bit expected_invalid(bit [TAG_WIDTH-1:0] tag, bit [READS_WIDTH-1:0] reads,
+                                          bit [OP_WIDTH-1:0] op);
+    if (op > 2'd1) return 1'b1;
+    if (reads != 2'd1 && reads != 2'd3) return 1'b1;
+    if (op == 2'd1 && reads != 2'd1) return 1'b1;
+    return tag_live[tag];
+  endfunction
+
+  function automatic done_t expected_record(int id);
+    done_t rec;
+    int    shortening;
+    code_e code;
+    bit    framing;
+
+    rec = '0;
+    rec.tag = commands[id].tag;
+    rec.slot = commands[id].slot;
+    rec.status = STATUS_INVALID;
+    rec.stage = STAGE_NONE;
+    rec.source = SOURCE_NONE;
+    if (commands[id].invalid) return rec;
+
+    rec.job = JOB_INDEX_WIDTH'(commands[id].job);
+    rec.bound = 1'b1;
+    rec.owner = 1'b1;
+    rec.bank = commands[id].bank;
+    code = cfg_code(commands[id].cfg);
+    shortening = cfg_shortening(commands[id].cfg);
+    framing = |(commands[id].script.framing & ((3'b001 << commands[id].passes) - 3'b001));
+
+    if (commands[id].aborted) begin
+      rec.status = STATUS_ABORTED;
+    end else if (framing) begin
+      rec.status = STATUS_FRAMING_ERROR;
+    end else if (!commands[id].parity_ok) begin
+      rec.status = STATUS_PROFILE_ERROR;
+    end else if (no_stage(id)) begin
+      rec.status = STATUS_INVALID;
+    end else if (is_encode(id)) begin
+      rec.status = STATUS_OK;
+      rec.source = SOURCE_ENC_STAGING;
+      rec.bit_count = BIT_COUNT_WIDTH'(int'(code_n(code)) - shortening);
+    end else if (stage_hard(id) && commands[id].script.zero) begin
+      rec.status = STATUS_OK;
+      rec.stage = STAGE_HARD;
+      rec.corrected = BIT_COUNT_WIDTH'(commands[id].script.corrected);
+      rec.source = SOURCE_HARD_STAGING;
+      rec.bit_count = BIT_COUNT_WIDTH'(int'(code_k(code)) - shortening);
+    end else begin
+      rec.status = STATUS_UNCORRECTABLE;
+      rec.stage = stage_hard(id) ? STAGE_HARD : STAGE_NONE;
+      rec.retry = cfg_policy(commands[id].cfg) [2] && !three_reads(id);
+      rec.source = SOURCE_READ0;
+      rec.bit_count = BIT_COUNT_WIDTH'(int'(code_k(code)) - shortening);
+    end
+    return rec;
+  endfunction
+
+  // Checks
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  function automatic string show(done_t rec);
+    string head;
+    string tail;
+    head = $sformatf(
+        "job %0d bound %0b owner %0b tag %02h status %0d retry %0b stage %0d",
+        rec.job,
+        rec.bound,
+        rec.owner,
+        rec.tag,
+        rec.status,
+        rec.retry,
+        rec.stage
+    );
+    tail = $sformatf(
+        "iter %0d corr %0d slot %0d bank %0b source %0d bits %0d",
+        rec.iterations,
+        rec.corrected,
+        rec.slot,
+        rec.bank,
+        rec.source,
+        rec.bit_count
+    );
+    return {head, " ", tail};
+  endfunction
+
+  // Scoreboard updates, in the order the specification resolves same-cycle requests
+  function automatic void clear_model();
+    expect_dispatch.delete();
+    expect_done.delete();
+    ingress_queue.delete();
+    out_queue.delete();
+    out_due.delete();
+    hard_verdict_ids.delete();
+    hard_verdict_due.delete();
+    enc_verdict_ids.delete();
+    enc_verdict_due.delete();
+    for (int index = 0; index < FLIGHT_COUNT; index++) job_owner[index] = -1;
+    for (int tag = 0; tag < TagCount; tag++) tag_live[tag] = 1'b0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      for (int bank = 0; bank < BANK_COUNT; bank++) live_count[slot][bank] = 0;
+    end
+  endfunction
+
+  function automatic void check_state();
+    int in_flight = 0;
+    for (int index = 0; index < FLIGHT_COUNT; index++) begin
+      if (job_owner[index] >= 0) in_flight++;
+    end
+    check(admit.flight_count == (JOB_INDEX_WIDTH + 1)'(in_flight), $sformatf(
+          "flight_count %0d, expected %0d", admit.flight_count, in_flight));
+    check(admit.pending_count >= (PENDING_INDEX_WIDTH + 1)'(expect_dispatch.size()),
+          "pending_count below the bound jobs waiting");
+    if (expect_dispatch.size() > 0) begin
+      check(dispatch.upcoming_valid && dispatch.upcoming_tag == commands[expect_dispatch[0]].tag,
+            $sformatf(
+            "upcoming %0b %02h, expected %02h",
+            dispatch.upcoming_valid,
+            dispatch.upcoming_tag,
+            commands[expect_dispatch[0]].tag
+            ));
+    end else begin
+      check(!dispatch.upcoming_valid, "upcoming_valid with no bound job pending");
+    end
+    check(!soft_done.valid, "soft_done.valid raised");
+  endfunction
+
+  function automatic void on_done();
+    int    id;
+    done_t expected;
+    done_t actual;
+    if (!(hard_done.valid && hard_done.ready)) return;
+    actual = hard_done.rec;
+    if (expect_done.size() == 0) begin
+      fail($sformatf("record with nothing expected: %s", show(actual)));
+      return;
+    end
+    id = expect_done.pop_front();
+    expected = expected_record(id);
+    if (!expected.bound) expected.job = actual.job;
+    check(actual === expected, $sformatf(
+          "record of command %0d\n  got      %s\n  expected %s", id, show(actual), show(expected)));
+    if (!commands[id].invalid) begin
+      check(commands[id].closes == commands[id].passes, $sformatf(
+            "record of command %0d admitted_before its last pass closed", id));
+      if (commands[id].route == ROUTE_HARD || commands[id].route == ROUTE_ENC) begin
+        check(commands[id].verdict_seen, $sformatf(
+              "record of command %0d admitted_before its verdict", id));
+      end
+    end
+    status_seen[actual.status]++;
+    commands[id].handed = 1'b1;
+    commands[id].handed_cycle = cycle;
+    commands[id].accepted = actual;
+    out_queue.push_back(id);
+    out_due.push_back(cycle + $urandom_range(complete_delay_max));
+  endfunction
+
+  function automatic void on_abort();
+    int id;
+    if (!abort.valid) return;
+    last_abort_cycle = cycle;
+    if (!tag_live[abort.tag]) return;
+    id = tag_owner[abort.tag];
+    if (!commands[id].handed) begin
+      commands[id].aborted = 1'b1;
+      commands[id].abort_cycle = cycle;
+    end
+  endfunction
+
+  function automatic void on_command();
+    int id;
+    bit invalid;
+    if (!(cmd_valid && cmd_ready)) begin
+      check(!admit.admit_valid, "admit_valid without a command handshake");
+      return;
+    end
+    id = admitted_total;
+    if (id >= MaxCommands) begin
+      fail("too many commands for the scoreboard");
+      $finish;
+    end
+    admitted_total++;
+    invalid = expected_invalid(cmd_tag, cmd_reads, cmd_op);
+    commands[id] = blank_command;
+    commands[id].route = ROUTE_SINK;
+    commands[id].accepted = '0;
+    commands[id].tag = cmd_tag;
+    commands[id].slot = cmd_slot;
+    commands[id].reads = cmd_reads;
+    commands[id].op = cmd_op;
+    commands[id].invalid = invalid;
+    commands[id].bank = invalid ? 1'b0 : admit.admission_bank[cmd_slot];
+    commands[id].admit_cycle = cycle;
+    commands[id].script = next_script;
+    commands[id].job = -1;
+    commands[id].passes = is_encode(id) ? 1 : int'(cmd_reads);
+    check(admit.admit_valid == !invalid && admit.admit_slot == cmd_slot, $sformatf(
+          "admit_valid %0b for command %0d, expected %0b", admit.admit_valid, id, !invalid));
+    if (!invalid) begin
+      tag_live[cmd_tag]  = 1'b1;
+      tag_owner[cmd_tag] = id;
+      live_count[cmd_slot][commands[id].bank]++;
+      expect_dispatch.push_back(id);
+    end
+    expect_done.push_back(id);
+  endfunction
+
+  function automatic void on_complete();
+    int    id;
+    done_t rec;
+    bit    via_hard;
+    bit    via_soft;
+    via_hard = hard_done.complete_valid;
+    via_soft = soft_done.complete_valid;
+    if (!via_hard && !via_soft) begin
+      check(!admit.release_valid, "release_valid without a completion");
+      return;
+    end
+    check(!(via_hard && via_soft), "completions on both paths in one cycle");
+    rec = via_hard ? hard_done.complete_rec : soft_done.complete_rec;
+    if (out_queue.size() == 0) begin
+      fail("completion with no record handed over");
+      return;
+    end
+    id = out_queue.pop_front();
+    void'(out_due.pop_front());
+    commands[id].completed = 1'b1;
+    completed_total++;
+    last_complete_cycle = cycle;
+    if (rec.bound) begin
+      check(
+          admit.release_valid && admit.release_slot == commands[id].slot &&
+                admit.release_bank == commands[id].bank,
+          $sformatf(
+          "release %0b slot %0d bank %0b for command %0d",
+          admit.release_valid,
+          admit.release_slot,
+          admit.release_bank,
+          id
+          ));
+      job_owner[commands[id].job] = -1;
+      live_count[commands[id].slot][commands[id].bank]--;
+      check(live_count[commands[id].slot][commands[id].bank] >= 0, "live count below zero");
+    end else begin
+      check(!admit.release_valid, "release_valid for an unbound job");
+    end
+    if (rec.owner) tag_live[rec.tag] = 1'b0;
+  endfunction
+
+  function automatic void on_dispatch();
+    int id;
+    int job;
+    if (!(dispatch.valid && dispatch.ready)) return;
+    if (expect_dispatch.size() == 0) begin
+      fail($sformatf("dispatch of tag %02h with nothing pending", dispatch.tag));
+      return;
+    end
+    id = expect_dispatch.pop_front();
+    job = int'(dispatch.job);
+    commands[id].cfg = profile_cfg[commands[id].slot][commands[id].bank];
+    commands[id].parity_ok = profile_parity_ok[commands[id].slot][commands[id].bank];
+    commands[id].route = expected_route(id);
+    commands[id].dispatched = 1'b1;
+    commands[id].dispatch_cycle = cycle;
+    commands[id].job = job;
+    commands[id].next_close_cycle = cycle + commands[id].script.pass_gap;
+    last_dispatch_cycle = cycle;
+    check(dispatch.tag == commands[id].tag, $sformatf(
+          "dispatch tag %02h, expected %02h", dispatch.tag, commands[id].tag));
+    check(dispatch.route == commands[id].route, $sformatf(
+          "dispatch route %0d for command %0d, expected %0d", dispatch.route, id, commands[id].route
+          ));
+    check(int'(dispatch.pass_count) == commands[id].passes && dispatch.op == op_e'(commands[id].op),
+          $sformatf(
+          "dispatch passes %0d op %0d for command %0d", dispatch.pass_count, dispatch.op, id));
+    check(dispatch.code == cfg_code(commands[id].cfg
+          ) && int'(dispatch.shortening) == cfg_shortening(commands[id].cfg), $sformatf(
+          "dispatch code %0d shortening %0d for command %0d", dispatch.code, dispatch.shortening, id
+          ));
+    check(job_owner[job] < 0, $sformatf("dispatch to job %0d still in use", job));
+    job_owner[job] = id;
+    ingress_queue.push_back(id);
+  endfunction
+
+  function automatic void on_events();
+    int id;
+    if (pass.close_valid) begin
+      id = job_owner[pass.close_job];
+      if (id >= 0) begin
+        commands[id].closes++;
+        commands[id].last_close_cycle = cycle;
+      end
+    end
+    if (hard_verdict.valid) begin
+      id = job_owner[hard_verdict.job];
+      if (id >= 0) begin
+        commands[id].verdict_seen  = 1'b1;
+        commands[id].verdict_cycle = cycle;
+      end
+    end
+    if (enc_verdict.valid) begin
+      id = job_owner[enc_verdict.job];
+      if (id >= 0) begin
+        commands[id].verdict_seen  = 1'b1;
+        commands[id].verdict_cycle = cycle;
+      end
+    end
+  endfunction
+
+  // Earliest verdict that is due, or -1
+  function automatic int take_verdict(ref int ids[$], ref int due[$]);
+    int best = -1;
+    int id;
+    for (int index = 0; index < ids.size(); index++) begin
+      if (due[index] <= cycle + 1 && (best < 0 || due[index] < due[best])) best = index;
+    end
+    if (best < 0) return -1;
+    id = ids[best];
+    ids.delete(best);
+    due.delete(best);
+    return id;
+  endfunction
+
+  function automatic bit percent(int value);
+    return $urandom_range(99) < value;
+  endfunction
+
+  // Stand-ins
+  always @(posedge clk) begin
+    int    id;
+    int    pass_index;
+    done_t rec;
+    cycle = cycle + 1;
+
+    if (!rst_n) begin
+      clear_model();
+      check(!cmd_ready, "cmd_ready high in reset");
+      profile.rsp_valid <= 1'b0;
+      env_dispatch_ready <= 1'b0;
+      pass.close_valid <= 1'b0;
+      hard_verdict.valid <= 1'b0;
+      enc_verdict.valid <= 1'b0;
+      env_done_ready <= 1'b0;
+      env_hard_complete <= 1'b0;
+      env_soft_complete <= 1'b0;
+      env_abort_valid <= 1'b0;
+    end else begin
+      check_state();
+      on_done();
+      on_abort();
+      on_command();
+      on_complete();
+      on_dispatch();
+      on_events();
+
+      // Register file: profile read, admission banks and holds
+      profile.rsp_valid <= profile.req_valid;
+      profile.rsp_words[0] <= profile_cfg[profile.req_slot][profile.req_bank];
+      profile.rsp_words[1] <= PROFILE_RESET_MAP1;
+      profile.rsp_words[2] <= PROFILE_RESET_MAP3_LO;
+      profile.rsp_words[3] <= PROFILE_RESET_MAP3_HI;
+      profile.rsp_parity_ok <= profile_parity_ok[profile.req_slot][profile.req_bank];
+      if (percent(random_bank_pct)) env_bank <= env_bank ^ (SLOT_COUNT'(1) << $urandom_range(7));
+      if (percent(random_hold_pct)) env_hold <= SLOT_COUNT'(1) << $urandom_range(7);
+      else if (percent(20)) env_hold <= '0;
+      env_abort_valid <= percent(random_abort_pct);
+      env_abort_tag <= TAG_WIDTH'($urandom_range(tag_pool));
+
+      // Ingress: pass close events in dispatch order
+      env_dispatch_ready <= percent(dispatch_ready_pct);
+      pass.close_valid <= 1'b0;
+      if (!ingress_pause && ingress_queue.size() > 0) begin
+        id = ingress_queue[0];
+        if (cycle >= commands[id].next_close_cycle) begin
+          pass_index = commands[id].passes_sent;
+          pass.close_valid <= 1'b1;
+          pass.close_job <= JOB_INDEX_WIDTH'(commands[id].job);
+          pass.close_pass <= PASS_WIDTH'(pass_index);
+          pass.close_last <= (pass_index == commands[id].passes - 1);
+          pass.close_framing_error <= commands[id].script.framing[pass_index];
+          commands[id].passes_sent++;
+          commands[id].next_close_cycle = cycle + 1 + commands[id].script.pass_gap;
+          if (pass_index == 0 && commands[id].route == ROUTE_HARD) begin
+            hard_verdict_ids.push_back(id);
+            hard_verdict_due.push_back(cycle + 1 + commands[id].script.verdict_delay);
+          end
+          if (pass_index == 0 && commands[id].route == ROUTE_ENC) begin
+            enc_verdict_ids.push_back(id);
+            enc_verdict_due.push_back(cycle + 1 + commands[id].script.verdict_delay);
+          end
+          if (commands[id].passes_sent == commands[id].passes) void'(ingress_queue.pop_front());
+        end
+      end
+
+      // Decoder and encoder verdicts, in any order between jobs
+      hard_verdict.valid <= 1'b0;
+      enc_verdict.valid  <= 1'b0;
+      if (!verdict_pause) begin
+        id = take_verdict(hard_verdict_ids, hard_verdict_due);
+        if (id >= 0) begin
+          hard_verdict.valid <= 1'b1;
+          hard_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
+          hard_verdict.zero <= commands[id].script.zero;
+          hard_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.corrected);
+        end
+        id = take_verdict(enc_verdict_ids, enc_verdict_due);
+        if (id >= 0) begin
+          enc_verdict.valid <= 1'b1;
+          enc_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
+          enc_verdict.zero <= 1'b1;
+          enc_verdict.corrected <= '0;
+        end
+      end
+
+      // Output unit: accept records, complete them in order
+      env_done_ready <= percent(done_ready_pct);
+      env_hard_complete <= 1'b0;
+      env_soft_complete <= 1'b0;
+      if (!complete_manual && out_queue.size() > 0 && out_due[0] <= cycle) begin
+        rec = commands[out_queue[0]].accepted;
+        if (percent(soft_complete_pct)) env_soft_complete <= 1'b1;
+        else env_hard_complete <= 1'b1;
+        env_complete_rec <= rec;
+        out_due[0] = cycle + 2;
+      end
+    end
+  end
+
+  // Sequencer helpers, each entered and left at a falling edge
+  task automatic idle(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic present(bit [TAG_WIDTH-1:0] tag, bit [SLOT_WIDTH-1:0] slot,
+                         bit [READS_WIDTH-1:0] reads, bit [OP_WIDTH-1:0] op);
+    cmd_valid = 1'b1;
+    cmd_tag = tag;
+    cmd_slot = slot;
+    cmd_reads = reads;
+    cmd_op = op;
+  endtask
+
+  task automatic send(bit [TAG_WIDTH-1:0] tag, bit [SLOT_WIDTH-1:0] slot,
+                      bit [READS_WIDTH-1:0] reads, bit [OP_WIDTH-1:0] op, output int id);
+    int admitted_before = admitted_total;
+    int waited = 0;
+    present(tag, slot, reads, op);
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail("command never accepted");
+        $finish;
+      end
+    end while (admitted_total == admitted_before);
+    cmd_valid = 1'b0;
+    id = admitted_total - 1;
+  endtask
+
+  task automatic decode(bit [TAG_WIDTH-1:0] tag, bit [SLOT_WIDTH-1:0] slot,
+                        bit [READS_WIDTH-1:0] reads, output int id);
+    send(tag, slot, reads, 2'd0, id);
+  endtask
+
+  task automatic abort_now(bit [TAG_WIDTH-1:0] tag);
+    seq_abort_valid = 1'b1;
+    seq_abort_tag   = tag;
+    @(negedge clk);
+    seq_abort_valid = 1'b0;
+  endtask
+
+  task automatic complete_next(bit via_soft);
+    while (out_queue.size() == 0) @(negedge clk);
+    manual_complete_valid = 1'b1;
+    manual_complete_soft  = via_soft;
+    manual_complete_rec   = commands[out_queue[0]].accepted;
+    @(negedge clk);
+    manual_complete_valid = 1'b0;
+  endtask
+
+  task automatic wait_handed(int id);
+    int waited = 0;
+    while (!commands[id].handed) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("command %0d never handed over", id));
+        $finish;
+      end
+    end
+  endtask
+
+  task automatic wait_presented(bit [TAG_WIDTH-1:0] tag);
+    int waited = 0;
+    while (!(hard_done.valid && hard_done.rec.tag == tag)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("record of tag %02h never presented", tag));
+        $finish;
+      end
+    end
+  endtask
+
+  task automatic wait_idle();
+    int waited = 0;
+    while (expect_done.size() > 0 || out_queue.size() > 0 || cmd_valid) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf(
+             "not idle: %0d records and %0d completions outstanding",
+             expect_done.size(),
+             out_queue.size()
+             ));
+        $finish;
+      end
+    end
+    idle(2);
+    check(admit.pending_count == 0 && admit.flight_count == 0, "queues not empty when idle");
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      for (int bank = 0; bank < BANK_COUNT; bank++) begin
+        check(live_count[slot][bank] == 0, $sformatf(
+              "live count of slot %0d bank %0d is %0d", slot, bank, live_count[slot][bank]));
+      end
+    end
+  endtask
+
+  task automatic expect_outcome(int id, status_e status, stage_e stage, bit retry);
+    check(
+        commands[id].handed && commands[id].accepted.status == status &&
+              commands[id].accepted.stage == stage && commands[id].accepted.retry == retry,
+        $sformatf(
+        "command %0d ended with %s, expected status %0d stage %0d retry %0b",
+        id,
+        show(
+            commands[id].accepted
+        ),
+        status,
+        stage,
+        retry
+        ));
+  endtask
+
+  function automatic bit [WORD_WIDTH-1:0] make_cfg(code_e code, int shortening,
+                                                   bit [POLICY_WIDTH-1:0] policy);
+    bit [WORD_WIDTH-1:0] cfg = PROFILE_RESET_CFG;
+    cfg[CFG_CODE_LSB+:CODE_WIDTH] = code;
+    cfg[CFG_SHORTEN_LSB+:POS_WIDTH] = POS_WIDTH'(shortening);
+    cfg[CFG_POLICY_LSB+:POLICY_WIDTH] = policy;
+    return cfg;
+  endfunction
+
+  task automatic set_profile(int slot, int bank, code_e code, int shortening,
+                             bit [POLICY_WIDTH-1:0] policy, bit parity_ok);
+    profile_cfg[slot][bank] = make_cfg(code, shortening, policy);
+    profile_parity_ok[slot][bank] = parity_ok;
+  endtask
+
+  task automatic default_knobs();
+    random_mode = 1'b0;
+    ingress_pause = 1'b0;
+    verdict_pause = 1'b0;
+    dispatch_ready_pct = 100;
+    done_ready_pct = 100;
+    dispatch_ready_manual_mode = 1'b0;
+    dispatch_ready_manual = 1'b0;
+    done_ready_manual_mode = 1'b0;
+    done_ready_manual = 1'b0;
+    complete_manual = 1'b0;
+    complete_delay_max = 3;
+    soft_complete_pct = 0;
+    random_abort_pct = 0;
+    random_bank_pct = 0;
+    random_hold_pct = 0;
+    seq_bank = '0;
+    seq_hold = '0;
+    next_script = '{pass_gap: 2, framing: 3'b000, zero: 1'b1, corrected: 0, verdict_delay: 4};
+  endtask
+
+  task automatic script(int pass_gap, bit [2:0] framing, bit zero, int corrected,
+                        int verdict_delay);
+    next_script = '{
+        pass_gap: pass_gap,
+        framing: framing,
+        zero: zero,
+        corrected: corrected,
+        verdict_delay: verdict_delay
+    };
+  endtask
+
+  task automatic default_profiles();
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      for (int bank = 0; bank < BANK_COUNT; bank++) begin
+        profile_cfg[slot][bank] = PROFILE_RESET_CFG;
+        profile_parity_ok[slot][bank] = 1'b1;
+      end
+    end
+  endtask
+
+  // Tests
+  task automatic test_paths();
+    int ids[16];
+    $display("[%0d] paths and stage decisions", cycle);
+    default_knobs();
+    set_profile(0, 0, CODE_1023_813, 0, 3'b001, 1'b1);
+    set_profile(1, 0, CODE_255_191, 10, 3'b011, 1'b1);
+    set_profile(2, 0, CODE_63_45, 3, 3'b010, 1'b1);
+    set_profile(3, 0, CODE_1023_813, 100, 3'b100, 1'b1);
+    set_profile(4, 0, CODE_255_191, 0, 3'b000, 1'b1);
+    set_profile(5, 0, CODE_1023_813, 812, 3'b101, 1'b1);
+    set_profile(6, 0, CODE_63_45, 44, 3'b111, 1'b1);
+
+    script(2, 3'b000, 1'b1, 0, 4);
+    decode(8'h10, 0, 2'd1, ids[0]);
+    script(2, 3'b000, 1'b1, 7, 4);
+    decode(8'h11, 0, 2'd1, ids[1]);
+    script(2, 3'b000, 1'b0, 3, 4);
+    decode(8'h12, 0, 2'd1, ids[2]);
+    decode(8'h13, 1, 2'd1, ids[3]);
+    decode(8'h14, 5, 2'd1, ids[4]);
+    decode(8'h15, 5, 2'd3, ids[5]);
+    decode(8'h16, 2, 2'd1, ids[6]);
+    decode(8'h17, 3, 2'd1, ids[7]);
+    decode(8'h18, 3, 2'd3, ids[8]);
+    decode(8'h19, 4, 2'd1, ids[9]);
+    send(8'h1A, 1, 2'd1, 2'd1, ids[10]);
+    send(8'h1B, 4, 2'd1, 2'd1, ids[11]);
+    script(2, 3'b000, 1'b1, 0, 4);
+    decode(8'h1C, 6, 2'd3, ids[12]);
+    decode(8'h1D, 6, 2'd1, ids[13]);
+    wait_idle();
+
+    expect_outcome(ids[0], STATUS_OK, STAGE_HARD, 1'b0);
+    check(commands[ids[1]].accepted.corrected == 7 && commands[ids[1]].accepted.bit_count == 813,
+          "corrected count or bit count of an OK decode");
+    expect_outcome(ids[2], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
+    expect_outcome(ids[3], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
+    expect_outcome(ids[4], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b1);
+    expect_outcome(ids[5], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
+    check(
+        commands[ids[5]].accepted.bit_count == 1 && commands[ids[5]].accepted.source ==
+          SOURCE_READ0,
+        "read 0 returned for a failed maximum-shortening decode");
+    expect_outcome(ids[6], STATUS_UNCORRECTABLE, STAGE_NONE, 1'b0);
+    check(commands[ids[6]].route == ROUTE_SOFT, "soft-only job routed to the soft path");
+    expect_outcome(ids[7], STATUS_INVALID, STAGE_NONE, 1'b0);
+    check(commands[ids[7]].accepted.bound && commands[ids[7]].accepted.owner,
+          "no-stage job stays bound and owns its tag");
+    expect_outcome(ids[8], STATUS_UNCORRECTABLE, STAGE_NONE, 1'b0);
+    expect_outcome(ids[9], STATUS_INVALID, STAGE_NONE, 1'b0);
+    expect_outcome(ids[10], STATUS_OK, STAGE_NONE, 1'b0);
+    check(
+        commands[ids[10]].accepted.bit_count == 245 && commands[ids[10]].accepted.source ==
+          SOURCE_ENC_STAGING,
+        "encode returns n - s codeword bits");
+    expect_outcome(ids[11], STATUS_OK, STAGE_NONE, 1'b0);
+    expect_outcome(ids[12], STATUS_OK, STAGE_HARD, 1'b0);
+    check(commands[ids[12]].accepted.bit_count == 1, "45 - 44 information bits");
+    expect_outcome(ids[13], STATUS_OK, STAGE_HARD, 1'b0);
+  endtask
+
+  task automatic test_verdict_order();
+    int ids[6];
+    $display("[%0d] in-order completion with verdicts out of order", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_255_191, 0, 3'b001, 1'b1);
+    script(1, 3'b000, 1'b1, 2, 60);
+    decode(8'h20, 0, 2'd1, ids[0]);
+    script(1, 3'b000, 1'b0, 0, 30);
+    send(8'h21, 1, 2'd1, 2'd1, ids[1]);
+    script(1, 3'b000, 1'b1, 1, 10);
+    decode(8'h22, 1, 2'd1, ids[2]);
+    script(1, 3'b000, 1'b0, 0, 0);
+    decode(8'h23, 0, 2'd1, ids[3]);
+    script(1, 3'b000, 1'b1, 5, 0);
+    decode(8'h24, 0, 2'd3, ids[4]);
+    wait_idle();
+    check(
+        commands[ids[3]].verdict_cycle < commands[ids[2]].verdict_cycle &&
+              commands[ids[2]].verdict_cycle < commands[ids[0]].verdict_cycle,
+        "verdicts did not arrive out of order");
+    for (int index = 1; index < 5; index++) begin
+      check(commands[ids[index]].handed_cycle > commands[ids[index-1]].handed_cycle,
+            "records out of admission order");
+    end
+    expect_outcome(ids[0], STATUS_OK, STAGE_HARD, 1'b0);
+    expect_outcome(ids[3], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b1);
+  endtask
+
+  task automatic test_invalid();
+    int ids[10];
+    $display("[%0d] INVALID at admission", cycle);
+    default_knobs();
+    default_profiles();
+    seq_bank = 8'hFF;
+    ingress_pause = 1'b1;
+    decode(8'h30, 2, 2'd1, ids[0]);
+    send(8'h31, 2, 2'd1, 2'd2, ids[1]);
+    send(8'h32, 2, 2'd1, 2'd3, ids[2]);
+    decode(8'h33, 2, 2'd0, ids[3]);
+    decode(8'h34, 2, 2'd2, ids[4]);
+    send(8'h35, 2, 2'd3, 2'd1, ids[5]);
+    send(8'h36, 2, 2'd2, 2'd1, ids[6]);
+    decode(8'h30, 3, 2'd3, ids[7]);
+    send(8'h30, 3, 2'd1, 2'd1, ids[8]);
+    decode(8'h37, 2, 2'd3, ids[9]);
+    idle(4);
+    check(dispatch.upcoming_valid && dispatch.upcoming_tag == 8'h37,
+          "upcoming skips INVALID commands");
+    abort_now(8'h30);
+    ingress_pause = 1'b0;
+    wait_idle();
+    for (int index = 1; index < 9; index++) begin
+      expect_outcome(ids[index], STATUS_INVALID, STAGE_NONE, 1'b0);
+      check(
+          !commands[ids[index]].accepted.bound && !commands[ids[index]].accepted.owner &&
+                !commands[ids[index]].accepted.bank,
+          "INVALID command bound or owning its tag");
+    end
+    expect_outcome(ids[0], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    check(commands[ids[0]].accepted.bank, "bound job carries admission bank 1");
+    expect_outcome(ids[9], STATUS_OK, STAGE_HARD, 1'b0);
+  endtask
+
+  task automatic test_tag_reuse();
+    int ids[4];
+    int accepted_before;
+    $display("[%0d] tag reuse in and after the completion cycle", cycle);
+    default_knobs();
+    default_profiles();
+    complete_manual = 1'b1;
+    decode(8'h40, 0, 2'd1, ids[0]);
+    wait_handed(ids[0]);
+    idle(1);
+
+    // Command in the completion handshake cycle, then one in the next cycle
+    accepted_before = admitted_total;
+    present(8'h40, 1, 2'd1, 2'd0);
+    manual_complete_valid = 1'b1;
+    manual_complete_soft  = 1'b0;
+    manual_complete_rec   = commands[out_queue[0]].accepted;
+    @(negedge clk);
+    manual_complete_valid = 1'b0;
+    check(admitted_total == accepted_before + 1 && last_complete_cycle == cycle,
+          "command not accepted in the completion cycle");
+    ids[1] = admitted_total - 1;
+    present(8'h40, 2, 2'd1, 2'd0);
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    check(admitted_total == accepted_before + 2, "command not accepted after the completion");
+    ids[2] = admitted_total - 1;
+    check(commands[ids[1]].invalid && !commands[ids[2]].invalid,
+          "tag reuse decided against the completion cycle");
+    complete_next(1'b0);
+    wait_handed(ids[2]);
+    complete_next(1'b0);
+    complete_manual = 1'b0;
+    wait_idle();
+    expect_outcome(ids[1], STATUS_INVALID, STAGE_NONE, 1'b0);
+    expect_outcome(ids[2], STATUS_OK, STAGE_HARD, 1'b0);
+
+    // Soft-path completion frees the tag the same way
+    complete_manual = 1'b1;
+    decode(8'h41, 0, 2'd1, ids[3]);
+    wait_handed(ids[3]);
+    complete_next(1'b1);
+    complete_manual = 1'b0;
+    decode(8'h41, 0, 2'd1, ids[0]);
+    wait_idle();
+    check(!commands[ids[0]].invalid, "tag not freed by a via_soft-path completion");
+  endtask
+
+  task automatic test_duplicate();
+    int ids[3];
+    $display("[%0d] duplicate tag and abort of its owner", cycle);
+    default_knobs();
+    default_profiles();
+    ingress_pause = 1'b1;
+    decode(8'h50, 0, 2'd1, ids[0]);
+    decode(8'h50, 1, 2'd1, ids[1]);
+    decode(8'h51, 1, 2'd1, ids[2]);
+    idle(6);
+    abort_now(8'h50);
+    ingress_pause = 1'b0;
+    wait_idle();
+    expect_outcome(ids[0], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    expect_outcome(ids[1], STATUS_INVALID, STAGE_NONE, 1'b0);
+    expect_outcome(ids[2], STATUS_OK, STAGE_HARD, 1'b0);
+  endtask
+
+  task automatic test_profile_error();
+    int ids[10];
+    $display("[%0d] PROFILE_ERROR on bad parity", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(6, 0, CODE_63_45, 0, 3'b001, 1'b0);
+    decode(8'h60, 6, 2'd1, ids[0]);
+    decode(8'h61, 6, 2'd3, ids[1]);
+    send(8'h62, 6, 2'd1, 2'd1, ids[2]);
+    wait_idle();
+    for (int index = 0; index < 3; index++) begin
+      expect_outcome(ids[index], STATUS_PROFILE_ERROR, STAGE_NONE, 1'b0);
+      check(
+          commands[ids[index]].route == ROUTE_SINK &&
+                commands[ids[index]].closes == commands[ids[index]].passes,
+          "PROFILE_ERROR job still consumes its passes");
+    end
+
+    // Parity flips while the job waits for an index
+    ingress_pause = 1'b1;
+    set_profile(7, 1, CODE_255_191, 0, 3'b001, 1'b1);
+    set_profile(5, 1, CODE_255_191, 0, 3'b001, 1'b0);
+    seq_bank = 8'hA0;
+    for (int index = 0; index < 4; index++) decode(8'h63 + 8'(index), 0, 2'd1, ids[3+index]);
+    decode(8'h67, 7, 2'd1, ids[7]);
+    decode(8'h68, 5, 2'd1, ids[8]);
+    idle(10);
+    profile_parity_ok[7][1] = 1'b0;
+    profile_parity_ok[5][1] = 1'b1;
+    idle(10);
+    ingress_pause = 1'b0;
+    wait_idle();
+    expect_outcome(ids[7], STATUS_PROFILE_ERROR, STAGE_NONE, 1'b0);
+    expect_outcome(ids[8], STATUS_OK, STAGE_HARD, 1'b0);
+    profile_parity_ok[7][1] = 1'b1;
+  endtask
+
+  task automatic test_three_reads();
+    int ids[3];
+    $display("[%0d] three-read job with an early HARD verdict", cycle);
+    default_knobs();
+    default_profiles();
+    script(25, 3'b000, 1'b1, 4, 1);
+    decode(8'h70, 0, 2'd3, ids[0]);
+    script(3, 3'b000, 1'b0, 0, 0);
+    decode(8'h71, 0, 2'd3, ids[1]);
+    wait_idle();
+    check(commands[ids[0]].verdict_cycle < commands[ids[0]].last_close_cycle,
+          "verdict did not arrive admitted_before pass 2 closed");
+    check(commands[ids[0]].handed_cycle > commands[ids[0]].last_close_cycle,
+          "record presented admitted_before pass 2 closed");
+    expect_outcome(ids[0], STATUS_OK, STAGE_HARD, 1'b0);
+    expect_outcome(ids[1], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
+  endtask
+
+  task automatic test_framing();
+    int ids[8];
+    $display("[%0d] framing error precedence", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_63_45, 0, 3'b001, 1'b0);
+    set_profile(2, 0, CODE_63_45, 0, 3'b000, 1'b1);
+    script(2, 3'b001, 1'b1, 0, 3);
+    decode(8'h80, 0, 2'd1, ids[0]);
+    script(2, 3'b100, 1'b1, 0, 1);
+    decode(8'h81, 0, 2'd3, ids[1]);
+    script(2, 3'b010, 1'b1, 0, 1);
+    decode(8'h82, 1, 2'd3, ids[2]);
+    script(2, 3'b001, 1'b1, 0, 1);
+    decode(8'h83, 2, 2'd1, ids[3]);
+    script(2, 3'b001, 1'b1, 0, 1);
+    send(8'h84, 0, 2'd1, 2'd1, ids[4]);
+    script(2, 3'b001, 1'b1, 0, 40);
+    decode(8'h85, 0, 2'd1, ids[5]);
+    idle(8);
+    abort_now(8'h85);
+    wait_idle();
+    for (int index = 0; index < 5; index++) begin
+      expect_outcome(ids[index], STATUS_FRAMING_ERROR, STAGE_NONE, 1'b0);
+    end
+    expect_outcome(ids[5], STATUS_ABORTED, STAGE_NONE, 1'b0);
+  endtask
+
+  task automatic test_abort_states();
+    int ids[12];
+    $display("[%0d] abort at each job state", cycle);
+    default_knobs();
+    default_profiles();
+
+    // Pending, and dispatched with its passes still to come
+    ingress_pause = 1'b1;
+    for (int index = 0; index < 4; index++) decode(8'h90 + 8'(index), 0, 2'd1, ids[index]);
+    decode(8'h94, 0, 2'd1, ids[4]);
+    idle(4);
+    abort_now(8'h94);
+    abort_now(8'h90);
+    ingress_pause = 1'b0;
+    wait_idle();
+    expect_outcome(ids[0], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    expect_outcome(ids[1], STATUS_OK, STAGE_HARD, 1'b0);
+    expect_outcome(ids[4], STATUS_ABORTED, STAGE_NONE, 1'b0);
+
+    // Offered to the ingress and not yet taken
+    dispatch_ready_pct = 0;
+    decode(8'h95, 0, 2'd1, ids[5]);
+    idle(10);
+    check(dispatch.valid && dispatch.tag == 8'h95, "offer not held");
+    abort_now(8'h95);
+    idle(2);
+    dispatch_ready_pct = 100;
+    wait_idle();
+    expect_outcome(ids[5], STATUS_ABORTED, STAGE_NONE, 1'b0);
+
+    // Taken by the ingress in the abort cycle
+    dispatch_ready_manual_mode = 1'b1;
+    decode(8'h96, 0, 2'd1, ids[6]);
+    while (!(dispatch.valid && dispatch.tag == 8'h96)) @(negedge clk);
+    dispatch_ready_manual = 1'b1;
+    abort_now(8'h96);
+    dispatch_ready_manual = 1'b0;
+    dispatch_ready_manual_mode = 1'b0;
+    check(commands[ids[6]].dispatched && commands[ids[6]].dispatch_cycle == last_abort_cycle,
+          "job not dispatched in the abort cycle");
+    wait_idle();
+    expect_outcome(ids[6], STATUS_ABORTED, STAGE_NONE, 1'b0);
+
+    // An abort in the admission cycle finds no live owner
+    present(8'h97, 0, 2'd1, 2'd0);
+    abort_now(8'h97);
+    cmd_valid = 1'b0;
+    ids[7] = admitted_total - 1;
+    check(commands[ids[7]].tag == 8'h97 && commands[ids[7]].admit_cycle == last_abort_cycle,
+          "command not admitted in the abort cycle");
+    wait_idle();
+    expect_outcome(ids[7], STATUS_OK, STAGE_HARD, 1'b0);
+
+    // Decoding, and in the cycle of a failed verdict with a via_soft stage to follow
+    verdict_pause = 1'b1;
+    script(1, 3'b000, 1'b1, 0, 0);
+    decode(8'hA0, 0, 2'd1, ids[0]);
+    script(1, 3'b000, 1'b0, 0, 0);
+    decode(8'hA1, 0, 2'd1, ids[1]);
+    idle(12);
+    abort_now(8'hA0);
+    verdict_pause = 1'b0;
+    while (!(hard_verdict.valid && int'(hard_verdict.job) == commands[ids[1]].job)) begin
+      @(negedge clk);
+    end
+    abort_now(8'hA1);
+    wait_idle();
+    check(commands[ids[1]].verdict_cycle == commands[ids[1]].abort_cycle,
+          "abort not in the verdict cycle");
+    expect_outcome(ids[0], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    expect_outcome(ids[1], STATUS_ABORTED, STAGE_NONE, 1'b0);
+
+    // Finished behind a slow predecessor
+    script(1, 3'b000, 1'b1, 0, 50);
+    decode(8'hA2, 0, 2'd1, ids[2]);
+    script(1, 3'b000, 1'b1, 0, 0);
+    decode(8'hA3, 0, 2'd1, ids[3]);
+    idle(20);
+    check(!commands[ids[2]].verdict_seen && commands[ids[3]].verdict_seen,
+          "second job not finished ahead of the first");
+    abort_now(8'hA3);
+    wait_idle();
+    expect_outcome(ids[2], STATUS_OK, STAGE_HARD, 1'b0);
+    expect_outcome(ids[3], STATUS_ABORTED, STAGE_NONE, 1'b0);
+
+    // Presented and waiting, taken in the abort cycle, and taken admitted_before the abort
+    done_ready_manual_mode = 1'b1;
+    done_ready_manual = 1'b0;
+    script(1, 3'b000, 1'b1, 0, 0);
+    decode(8'hB0, 0, 2'd1, ids[0]);
+    decode(8'hB1, 0, 2'd1, ids[1]);
+    decode(8'hB2, 0, 2'd1, ids[2]);
+    wait_presented(8'hB0);
+    idle(3);
+    abort_now(8'hB0);
+    idle(2);
+    done_ready_manual = 1'b1;
+    @(negedge clk);
+    done_ready_manual = 1'b0;
+    wait_presented(8'hB1);
+    done_ready_manual = 1'b1;
+    abort_now(8'hB1);
+    done_ready_manual = 1'b0;
+    check(commands[ids[1]].handed && commands[ids[1]].handed_cycle == last_abort_cycle,
+          "record not taken in the abort cycle");
+    wait_presented(8'hB2);
+    done_ready_manual = 1'b1;
+    @(negedge clk);
+    abort_now(8'hB2);
+    done_ready_manual_mode = 1'b0;
+    wait_idle();
+    expect_outcome(ids[0], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    expect_outcome(ids[1], STATUS_OK, STAGE_HARD, 1'b0);
+    expect_outcome(ids[2], STATUS_OK, STAGE_HARD, 1'b0);
+
+    // A tag that is not live
+    decode(8'hB3, 0, 2'd1, ids[3]);
+    abort_now(8'hEE);
+    wait_idle();
+    expect_outcome(ids[3], STATUS_OK, STAGE_HARD, 1'b0);
+  endtask
+
+  task automatic test_queue_full();
+    int ids[22];
+    int admitted_before;
+    $display("[%0d] pending queue full", cycle);
+    default_knobs();
+    default_profiles();
+    ingress_pause = 1'b1;
+    for (int index = 0; index < 20; index++) decode(8'hC0 + 8'(index), 0, 2'd1, ids[index]);
+    idle(4);
+    check(admit.pending_count == 16 && admit.flight_count == 4, $sformatf(
+          "pending %0d in flight %0d with a full queue", admit.pending_count, admit.flight_count));
+    admitted_before = admitted_total;
+    present(8'hD4, 1, 2'd1, 2'd0);
+    repeat (10) begin
+      @(negedge clk);
+      check(!cmd_ready, "cmd_ready high with 16 pending");
+    end
+    check(admitted_total == admitted_before, "command accepted into a full queue");
+    ingress_pause = 1'b0;
+    while (admitted_total == admitted_before) @(negedge clk);
+    cmd_valid = 1'b0;
+    wait_idle();
+  endtask
+
+  task automatic test_slot_hold();
+    int ids[4];
+    int admitted_before;
+    $display("[%0d] slot hold and admission bank", cycle);
+    default_knobs();
+    default_profiles();
+    seq_hold = 8'h04;
+    seq_bank = 8'h02;
+    admitted_before = admitted_total;
+    present(8'hD0, 2, 2'd1, 2'd0);
+    repeat (8) begin
+      @(negedge clk);
+      check(!cmd_ready, "cmd_ready high for a held slot");
+    end
+    check(admitted_total == admitted_before, "command of a held slot accepted");
+    seq_hold = 8'h00;
+    @(negedge clk);
+    check(admitted_total == admitted_before + 1, "command not accepted once the hold ended");
+    cmd_valid = 1'b0;
+    seq_hold = 8'h04;
+    admitted_before = admitted_total;
+    present(8'hD1, 1, 2'd1, 2'd0);
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    check(admitted_total == admitted_before + 1, "command of another slot held");
+    ids[1]   = admitted_total - 1;
+    seq_hold = 8'h00;
+    wait_idle();
+    check(commands[ids[1]].accepted.bank, "job bound to admission bank 1");
+  endtask
+
+  task automatic test_reuse_timing();
+    int ids[6];
+    $display("[%0d] index reuse in the cycle after release", cycle);
+    default_knobs();
+    default_profiles();
+    complete_manual = 1'b1;
+    script(1, 3'b000, 1'b1, 0, 2);
+    for (int index = 0; index < 6; index++) decode(8'hE0 + 8'(index), 0, 2'd1, ids[index]);
+    for (int index = 0; index < 4; index++) wait_handed(ids[index]);
+    $display("record taken %0d cycles after the verdict, job dispatched %0d cycles after admission",
+             commands[ids[0]].handed_cycle - commands[ids[0]].verdict_cycle,
+             commands[ids[0]].dispatch_cycle - commands[ids[0]].admit_cycle);
+    idle(6);
+    check(!commands[ids[4]].dispatched, "fifth job dispatched with every index busy");
+    complete_next(1'b0);
+    idle(1);
+    check(commands[ids[4]].dispatched && commands[ids[4]].dispatch_cycle == last_complete_cycle + 1,
+          $sformatf(
+          "dispatch %0d cycles after the release",
+          commands[ids[4]].dispatch_cycle - last_complete_cycle
+          ));
+    while (out_queue.size() > 0 || expect_done.size() > 0) complete_next(1'b0);
+    complete_manual = 1'b0;
+    wait_idle();
+  endtask
+
+  task automatic test_reset();
+    int ids[12];
+    int admitted_before;
+    $display("[%0d] reset under traffic", cycle);
+    default_knobs();
+    default_profiles();
+    done_ready_pct = 30;
+    complete_delay_max = 20;
+    script(3, 3'b000, 1'b1, 0, 20);
+    for (int index = 0; index < 10; index++) decode(8'hF0 + 8'(index), 0, 2'd1, ids[index]);
+    idle(30);
+    check(admit.flight_count != 0 && admit.pending_count != 0,
+          "no traffic admitted_before the reset");
+    present(8'hFA, 0, 2'd1, 2'd0);
+    rst_n = 1'b0;
+    idle(3);
+    admitted_before = admitted_total;
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(admitted_total == admitted_before + 1,
+          "command not accepted in the first cycle after reset");
+    cmd_valid = 1'b0;
+    check(admit.pending_count == 1 && admit.flight_count == 0, "queues not cleared by reset");
+    wait_idle();
+    done_ready_pct = 100;
+    complete_delay_max = 3;
+    decode(8'hF0, 0, 2'd1, ids[0]);
+    wait_idle();
+    expect_outcome(ids[0], STATUS_OK, STAGE_HARD, 1'b0);
+  endtask
+
+  task automatic random_profiles();
+    code_e code;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      for (int bank = 0; bank < BANK_COUNT; bank++) begin
+        code = code_e'($urandom_range(2));
+        set_profile(slot, bank, code, $urandom_range(code_k(code) - 1), 3'($urandom_range(7)),
+                    percent(90));
+      end
+    end
+  endtask
+
+  task automatic random_traffic(int count, int reset_at);
+    int id;
+    bit [1:0] op;
+    bit [1:0] reads;
+    $display("[%0d] random traffic, %0d commands", cycle, count);
+    default_knobs();
+    random_profiles();
+    random_mode = 1'b1;
+    env_bank = '0;
+    env_hold = '0;
+    dispatch_ready_pct = 70;
+    done_ready_pct = 60;
+    complete_delay_max = 30;
+    soft_complete_pct = 20;
+    random_abort_pct = 2;
+    random_bank_pct = 3;
+    random_hold_pct = 3;
+    tag_pool = 63;
+    for (int index = 0; index < count; index++) begin
+      op = percent(95) ? (percent(85) ? 2'd0 : 2'd1) : 2'($urandom_range(2, 3));
+      reads = percent(90) ? (percent(50) ? 2'd1 : 2'd3) : (percent(50) ? 2'd0 : 2'd2);
+      if (op == 2'd1 && percent(90)) reads = 2'd1;
+      script($urandom_range(percent(10) ? 40 : 6), percent(92) ? 3'b000 : 3'($urandom_range(7)),
+             percent(70), $urandom_range(15), $urandom_range(60));
+      send(TAG_WIDTH'($urandom_range(tag_pool)), SLOT_WIDTH'($urandom_range(7)), reads, op, id);
+      if (index == reset_at) begin
+        idle(5);
+        rst_n = 1'b0;
+        idle(2);
+        rst_n = 1'b1;
+      end
+      idle($urandom_range(percent(20) ? 30 : 2));
+    end
+    random_abort_pct = 0;
+    random_hold_pct = 0;
+    env_hold = '0;
+    wait_idle();
+    random_mode = 1'b0;
+    default_knobs();
+    default_profiles();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    admitted_total = 0;
+    completed_total = 0;
+    last_complete_cycle = 0;
+    last_dispatch_cycle = 0;
+    last_abort_cycle = 0;
+    cmd_valid = 1'b0;
+    cmd_tag = '0;
+    cmd_slot = '0;
+    cmd_reads = '0;
+    cmd_op = '0;
+    seq_abort_valid = 1'b0;
+    seq_abort_tag = '0;
+    manual_complete_valid = 1'b0;
+    manual_complete_soft = 1'b0;
+    manual_complete_rec = '0;
+    env_bank = '0;
+    env_hold = '0;
+    env_abort_tag = '0;
+    env_complete_rec = '0;
+    tag_pool = 255;
+    default_knobs();
+    default_profiles();
+    clear_model();
+
+    idle(4);
+    rst_n = 1'b1;
+    idle(2);
+
+    test_paths();
+    test_verdict_order();
+    test_invalid();
+    test_tag_reuse();
+    test_duplicate();
+    test_profile_error();
+    test_three_reads();
+    test_framing();
+    test_abort_states();
+    test_queue_full();
+    test_slot_hold();
+    test_reuse_timing();
+    test_reset();
+    random_traffic(1500, -1);
+    random_traffic(800, 400);
+
+    $display("OK %0d, UNCORRECTABLE %0d, PROFILE_ERROR %0d, FRAMING_ERROR %0d, INVALID %0d",
+             status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4]);
+    $display("ABORTED %0d", status_seen[5]);
+    $display("%0d commands, %0d completions, %0d checks, %0d errors", admitted_total,
+             completed_total, checks, errors);
+    if (dut.u_chk.failures != 0) begin
+      $display("%0d assertion failures", dut.u_chk.failures);
+      errors++;
+    end
+    if (errors == 0 && checks > 0) $display("TEST PASSED jobq_tb");
+    else $error("TEST FAILED jobq_tb");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd10 * 64'd5_000_000);
+    $error("TEST FAILED jobq_tb: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,306 @@
+// Assertions for acf_jobq
+module acf_jobq_chk
+  import acf_pkg::*;
+  import acf_jobq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Commands and admission
+    input logic                   cmd_valid,
+    input logic                   cmd_ready,
+    input logic [  TAG_WIDTH-1:0] cmd_tag,
+    input logic [ SLOT_WIDTH-1:0] cmd_slot,
+    input logic [READS_WIDTH-1:0] cmd_reads,
+    input logic [   OP_WIDTH-1:0] cmd_op,
+    input logic [ SLOT_COUNT-1:0] admission_bank,
+    input logic [ SLOT_COUNT-1:0] slot_hold,
+    input logic                   admit_valid,
+    input logic [ SLOT_WIDTH-1:0] admit_slot,
+    input logic                   release_valid,
+    input logic [ SLOT_WIDTH-1:0] release_slot,
+    input logic                   release_bank,
+    input logic [  TAG_COUNT-1:0] tag_live,
+
+    // Queues
+    input logic                         push_valid,
+    input logic                         pop,
+    input logic                         head_valid,
+    input logic                         pending_full,
+    input logic [PENDING_INDEX_WIDTH:0] pending_count,
+    input logic [    JOB_INDEX_WIDTH:0] flight_count,
+    input logic                         order_push,
+    input logic                         order_full,
+    input logic [     FLIGHT_COUNT-1:0] job_busy,
+
+    input logic                 abort_valid,
+    input logic [TAG_WIDTH-1:0] abort_tag,
+
+    input logic profile_req_valid,
+    input logic profile_rsp_valid,
+
+    // Ingress
+    input logic                         dispatch_valid,
+    input logic                         dispatch_ready,
+    input logic   [JOB_INDEX_WIDTH-1:0] dispatch_job,
+    input logic   [      TAG_WIDTH-1:0] dispatch_tag,
+    input logic   [     PASS_WIDTH-1:0] dispatch_pass_count,
+    input op_e                          dispatch_op,
+    input route_e                       dispatch_route,
+    input code_e                        dispatch_code,
+    input logic   [      POS_WIDTH-1:0] dispatch_shortening,
+    input logic                         close_valid,
+    input logic   [JOB_INDEX_WIDTH-1:0] close_job,
+    input logic   [     PASS_WIDTH-1:0] close_pass,
+    input logic                         close_last,
+
+    // Verdicts
+    input logic                       hard_verdict_valid,
+    input logic [JOB_INDEX_WIDTH-1:0] hard_verdict_job,
+    input logic                       hard_verdict_zero,
+    input logic                       enc_verdict_valid,
+    input logic [JOB_INDEX_WIDTH-1:0] enc_verdict_job,
+
+    // Output unit
+    input logic  done_valid,
+    input logic  done_ready,
+    input done_t done_rec,
+    input logic  hard_complete_valid,
+    input done_t hard_complete_rec,
+    input logic  soft_complete_valid,
+    input done_t soft_complete_rec
+);
+
+  // Failures, counted for the testbench summary
+  int unsigned failures = 0;
+
+  function automatic void failed(string name);
+    failures++;
+    $error("acf_jobq_chk: %s failed", name);
+  endfunction
+
+  // Shadow of owners and jobs in flight
+  logic   [    TAG_COUNT-1:0]                 owner;
+  logic   [    TAG_COUNT-1:0]                 bank_of_tag;
+  logic   [ FLIGHT_COUNT-1:0]                 busy;
+  logic   [ FLIGHT_COUNT-1:0]                 handed;
+  logic   [ FLIGHT_COUNT-1:0]                 verdict_seen;
+  logic   [ FLIGHT_COUNT-1:0]                 verdict_zero;
+  logic   [ FLIGHT_COUNT-1:0][ TAG_WIDTH-1:0] job_tag;
+  route_e                                     job_route      [FLIGHT_COUNT];
+  logic   [ FLIGHT_COUNT-1:0][PASS_WIDTH-1:0] job_passes;
+  logic   [ FLIGHT_COUNT-1:0][PASS_WIDTH-1:0] next_pass;
+  logic                                       complete_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  done_t                                      complete_rec;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                       done_hold;
+  logic                                       done_hit;
+  done_t                                      done_previous;
+
+  logic   [JOB_INDEX_WIDTH:0]                 busy_count;
+
+  assign busy_count = (JOB_INDEX_WIDTH + 1)'(unsigned'($countones(busy)));
+  assign complete_valid = hard_complete_valid || soft_complete_valid;
+  assign complete_rec = hard_complete_valid ? hard_complete_rec : soft_complete_rec;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner <= '0;
+      busy <= '0;
+      handed <= '0;
+      verdict_seen <= '0;
+      done_hold <= 1'b0;
+    end else begin
+      if (complete_valid && complete_rec.owner) begin
+        owner[complete_rec.tag] <= 1'b0;
+      end
+      if (admit_valid) begin
+        owner[cmd_tag] <= 1'b1;
+        bank_of_tag[cmd_tag] <= admission_bank[cmd_slot];
+      end
+
+      if (hard_verdict_valid) begin
+        verdict_seen[hard_verdict_job] <= 1'b1;
+        verdict_zero[hard_verdict_job] <= hard_verdict_zero;
+      end
+      if (enc_verdict_valid) begin
+        verdict_seen[enc_verdict_job] <= 1'b1;
+        verdict_zero[enc_verdict_job] <= 1'b1;
+      end
+      if (close_valid) begin
+        next_pass[close_job] <= next_pass[close_job] + 1'b1;
+      end
+      if (done_valid && done_ready && done_rec.bound) begin
+        handed[done_rec.job] <= 1'b1;
+      end
+      if (complete_valid && complete_rec.bound) begin
+        busy[complete_rec.job] <= 1'b0;
+      end
+      if (dispatch_valid && dispatch_ready) begin
+        busy[dispatch_job] <= 1'b1;
+        handed[dispatch_job] <= 1'b0;
+        verdict_seen[dispatch_job] <= 1'b0;
+        job_tag[dispatch_job] <= dispatch_tag;
+        job_route[dispatch_job] <= dispatch_route;
+        job_passes[dispatch_job] <= dispatch_pass_count;
+        next_pass[dispatch_job] <= '0;
+      end
+
+      done_hold <= done_valid && !done_ready;
+    end
+    done_hit <= abort_valid && done_rec.owner && done_rec.tag == abort_tag;
+    done_previous <= done_rec;
+  end
+
+  // Command port
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      {cmd_tag, cmd_slot, cmd_reads, cmd_op}
+  ))
+  else failed("a_cmd_stable");
+  a_cmd_full :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_full |-> !cmd_ready)
+  else failed("a_cmd_full");
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold[cmd_slot] |-> !cmd_ready)
+  else failed("a_cmd_hold");
+  a_admit_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admit_valid |-> cmd_valid && cmd_ready && admit_slot == cmd_slot)
+  else failed("a_admit_handshake");
+  a_admit_live :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_live[cmd_tag] |-> !admit_valid)
+  else failed("a_admit_live");
+  a_live_owners :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_live == owner)
+  else failed("a_live_owners");
+
+  // Queues
+  a_pending_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !pending_full)
+  else failed("a_pending_overflow");
+  a_pending_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
+  else failed("a_pending_underflow");
+  a_pending_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pending_count <= (PENDING_INDEX_WIDTH + 1)'(PENDING_DEPTH))
+  else failed("a_pending_count");
+  a_order_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full)
+  else failed("a_order_overflow");
+  a_flight_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_busy == busy && flight_count == busy_count)
+  else failed("a_flight_count");
+
+  // Profile read
+  a_profile_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) profile_req_valid |=> profile_rsp_valid)
+  else failed("a_profile_latency");
+
+  // Dispatch
+  a_dispatch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dispatch_valid && !dispatch_ready |=> dispatch_valid && $stable(
+      {dispatch_job, dispatch_tag, dispatch_pass_count, dispatch_op, dispatch_route,
+       dispatch_code, dispatch_shortening}
+  ))
+  else failed("a_dispatch_stable");
+  a_dispatch_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dispatch_valid && dispatch_ready |-> !busy[dispatch_job])
+  else failed("a_dispatch_free");
+  a_dispatch_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> tag_live[dispatch_tag])
+  else failed("a_dispatch_owner");
+  a_dispatch_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dispatch_valid |-> dispatch_pass_count == PASSES_ONE ||
+        (dispatch_pass_count == PASSES_THREE && dispatch_op == OP_DECODE))
+  else failed("a_dispatch_passes");
+
+  // Pass close events in pass order
+  a_close_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_valid |-> busy[close_job] && close_pass == next_pass[close_job] &&
+        close_last == (close_pass == job_passes[close_job] - 1'b1))
+  else failed("a_close_busy");
+
+  // Verdicts
+  a_hard_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hard_verdict_valid |-> busy[hard_verdict_job] && job_route[hard_verdict_job] == ROUTE_HARD &&
+        !verdict_seen[hard_verdict_job])
+  else failed("a_hard_verdict");
+  a_enc_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enc_verdict_valid |-> busy[enc_verdict_job] && job_route[enc_verdict_job] == ROUTE_ENC &&
+        !verdict_seen[enc_verdict_job])
+  else failed("a_enc_verdict");
+
+  // Records
+  a_done_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_hold |-> done_valid &&
+        (done_rec == done_previous || (done_hit && done_rec == aborted_record(
+      done_previous
+  ))))
+  else failed("a_done_stable");
+  a_done_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_rec.bound |-> busy[done_rec.job] && !handed[done_rec.job] &&
+        done_rec.owner && job_tag[done_rec.job] == done_rec.tag)
+  else failed("a_done_job");
+  a_done_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_rec.bound |-> next_pass[done_rec.job] == job_passes[done_rec.job])
+  else failed("a_done_closed");
+  a_done_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_rec.bound |-> done_rec.bank == bank_of_tag[done_rec.tag])
+  else failed("a_done_bank");
+  a_done_unbound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && !done_rec.bound |-> !done_rec.owner && !done_rec.bank &&
+        done_rec.status == STATUS_INVALID)
+  else failed("a_done_unbound");
+  a_done_ok_hard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_rec.status == STATUS_OK && done_rec.stage == STAGE_HARD |->
+        job_route[done_rec.job] == ROUTE_HARD && verdict_seen[done_rec.job] &&
+        verdict_zero[done_rec.job])
+  else failed("a_done_ok_hard");
+  a_done_ok_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_rec.status == STATUS_OK |->
+        (job_route[done_rec.job] == ROUTE_HARD && done_rec.stage == STAGE_HARD) ||
+        (job_route[done_rec.job] == ROUTE_ENC && verdict_seen[done_rec.job]))
+  else failed("a_done_ok_route");
+
+  // Completion handshakes
+  a_complete_one_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(hard_complete_valid && soft_complete_valid))
+  else failed("a_complete_one_path");
+  a_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    complete_valid && complete_rec.bound |-> busy[complete_rec.job] &&
+        job_tag[complete_rec.job] == complete_rec.tag)
+  else failed("a_complete_once");
+  a_complete_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hard_complete_valid && hard_complete_rec.bound |-> handed[hard_complete_rec.job])
+  else failed("a_complete_handed");
+  a_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid == (complete_valid && complete_rec.bound) &&
+        (!release_valid || (release_slot == complete_rec.slot &&
+        release_bank == bank_of_tag[complete_rec.tag])))
+  else failed("a_release");
+
+endmodule
+
+bind acf_jobq acf_jobq_chk u_chk (.*);

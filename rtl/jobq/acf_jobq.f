@@ -1,0 +1,7 @@
+acf_jobq_pkg.sv
+acf_jobq_admit.sv
+acf_jobq_pending.sv
+acf_jobq_dispatch.sv
+acf_jobq_table.sv
+acf_jobq_order.sv
+acf_jobq.sv

@@ -1,0 +1,153 @@
+// Dispatch of the pending head
+//
+// While the head of the pending queue is a bound job we read its bank every cycle and keep the
+// stage decision of the latest response. The job can then leave in the cycle after a job index
+// frees. Once the offer to the ingress is up it is frozen until taken, and the parity it carries
+// was read at most two cycles earlier. INVALID commands skip the ingress and go straight into
+// the completion order.
+module acf_jobq_dispatch
+  import acf_pkg::*;
+  import acf_jobq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Pending head
+    input  logic     head_valid,
+    input  pending_t head_entry,
+    input  logic     head_aborted,
+    output logic     pop,
+
+    input logic                 abort_valid,
+    input logic [TAG_WIDTH-1:0] abort_tag,
+
+    // Profile read
+    output logic                                     profile_req_valid,
+    output logic [   SLOT_WIDTH-1:0]                 profile_req_slot,
+    output logic                                     profile_req_bank,
+    input  logic                                     profile_rsp_valid,
+    input  logic [PROFILE_WORDS-1:0][WORD_WIDTH-1:0] profile_rsp_words,
+    input  logic                                     profile_rsp_parity_ok,
+
+    // Ingress
+    output logic                         dispatch_valid,
+    input  logic                         dispatch_ready,
+    output logic   [JOB_INDEX_WIDTH-1:0] dispatch_job,
+    output logic   [      TAG_WIDTH-1:0] dispatch_tag,
+    output logic   [     PASS_WIDTH-1:0] dispatch_pass_count,
+    output op_e                          dispatch_op,
+    output route_e                       dispatch_route,
+    output code_e                        dispatch_code,
+    output logic   [      POS_WIDTH-1:0] dispatch_shortening,
+
+    // Job table
+    input  logic      [FLIGHT_COUNT-1:0] job_busy,
+    output logic                         job_write,
+    output job_info_t                    job_write_info,
+    output logic                         job_write_aborted,
+
+    // Completion order
+    input  logic   order_full,
+    output logic   order_push,
+    output order_t order_entry
+);
+
+  logic                               stage_valid;
+  plan_t                              stage_plan;
+  plan_t                              next_plan;
+  // Kmax, tau and lambda are for the soft stages
+  // verilator lint_off UNUSEDSIGNAL
+  profile_cfg_t                       rsp_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                               offer_hold;
+  logic         [JOB_INDEX_WIDTH-1:0] offer_job;
+  logic         [JOB_INDEX_WIDTH-1:0] free_job;
+  logic                               any_free;
+  logic                               take;
+  logic                               skip_invalid;
+
+  // Lowest free job index
+  always_comb begin
+    free_job = '0;
+    any_free = 1'b0;
+    for (int unsigned index = FLIGHT_COUNT; index > 0; index--) begin
+      if (!job_busy[index-1]) begin
+        free_job = JOB_INDEX_WIDTH'(index - 1);
+        any_free = 1'b1;
+      end
+    end
+  end
+
+  // Offer to the ingress
+  assign dispatch_valid = stage_valid && any_free && !order_full;
+  assign take = dispatch_valid && dispatch_ready;
+  assign skip_invalid = head_valid && head_entry.invalid && !order_full;
+  assign pop = take || skip_invalid;
+
+  // Hold the offered index, because a lower one may free while the offer waits
+  assign dispatch_job = offer_hold ? offer_job : free_job;
+  assign dispatch_tag = head_entry.tag;
+  assign dispatch_pass_count = pass_total(head_entry.encode, head_entry.three_reads);
+  assign dispatch_op = head_entry.encode ? OP_ENCODE : OP_DECODE;
+  assign dispatch_route = stage_plan.route;
+  assign dispatch_code = stage_plan.code;
+  assign dispatch_shortening = stage_plan.shortening;
+
+  // Profile read ahead of a free index
+  assign profile_req_valid = head_valid && !head_entry.invalid && !dispatch_valid;
+  assign profile_req_slot = head_entry.slot;
+  assign profile_req_bank = head_entry.bank;
+  assign rsp_cfg = profile_unpack(profile_rsp_words).cfg;
+  assign next_plan = plan_job(
+      head_entry.encode,
+      head_entry.three_reads,
+      rsp_cfg.policy,
+      rsp_cfg.code,
+      rsp_cfg.shortening,
+      profile_rsp_parity_ok
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      offer_hold  <= 1'b0;
+    end else begin
+      offer_hold <= dispatch_valid && !dispatch_ready;
+      if (take) begin
+        stage_valid <= 1'b0;
+      end else if (profile_rsp_valid && !dispatch_valid) begin
+        stage_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (profile_rsp_valid && !dispatch_valid) begin
+      stage_plan <= next_plan;
+    end
+    if (!offer_hold) begin
+      offer_job <= free_job;
+    end
+  end
+
+  // New table entry
+  assign job_write = take;
+  always_comb begin
+    job_write_info.tag = head_entry.tag;
+    job_write_info.slot = head_entry.slot;
+    job_write_info.bank = head_entry.bank;
+    job_write_info.encode = head_entry.encode;
+    job_write_info.plan = stage_plan;
+  end
+  assign job_write_aborted = head_aborted || (abort_valid && abort_tag == head_entry.tag);
+
+  // Completion order entry
+  assign order_push = pop;
+  always_comb begin
+    order_entry.bound = !head_entry.invalid;
+    order_entry.job   = head_entry.invalid ? '0 : dispatch_job;
+    order_entry.tag   = head_entry.tag;
+    order_entry.slot  = head_entry.slot;
+  end
+
+endmodule
