@@ -1,0 +1,353 @@
+// Unit testbench of the majority-logic decoder against vectors from the reference model
+
+module acf_mlgd_tb;
+  import acf_pkg::*;
+
+  localparam int unsigned VECTOR_INDEX_WIDTH = 10;
+  localparam int unsigned MAX_VECTORS = 2 ** VECTOR_INDEX_WIDTH;
+  localparam longint unsigned CYCLE_LIMIT = 400000;
+  localparam int unsigned DRAIN_CYCLES = 40;
+  localparam real MIN_BITS_PER_CYCLE = 28.0;
+
+  typedef logic [VECTOR_INDEX_WIDTH-1:0] vector_index_t;
+  typedef logic [JOB_INDEX_WIDTH-1:0] job_t;
+
+  typedef struct packed {
+    logic [WORD_WIDTH-1:0]      data;
+    logic                       first;
+    logic                       last;
+    word_meta_t                 meta;
+    logic [BIT_COUNT_WIDTH-1:0] count;
+  } out_word_t;
+
+  typedef struct packed {
+    logic [REGION_ADDR_WIDTH-1:0] addr;
+    logic [WORD_WIDTH-1:0]        data;
+  } stage_write_t;
+
+  logic clk;
+  logic rst_n;
+
+  acf_word_if words ();
+  acf_word_if syn_words ();
+  acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_wr ();
+
+  acf_mlgd dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .words     (words.sink),
+      .syn_words (syn_words.source),
+      .staging_wr(hard_wr.writer)
+  );
+
+  // Vectors
+  int unsigned                      vector_count;
+  code_e                            vec_code      [ MAX_VECTORS];
+  logic            [ POS_WIDTH-1:0] vec_shortening[ MAX_VECTORS];
+  int unsigned                      vec_words     [ MAX_VECTORS];
+  int unsigned                      vec_info_words[ MAX_VECTORS];
+  int unsigned                      vec_flips     [ MAX_VECTORS];
+  logic            [WORD_WIDTH-1:0] vec_in        [ MAX_VECTORS] [MAX_WORDS];
+  logic            [WORD_WIDTH-1:0] vec_raw       [ MAX_VECTORS] [MAX_WORDS];
+  logic            [WORD_WIDTH-1:0] vec_out       [ MAX_VECTORS] [MAX_WORDS];
+  logic            [WORD_WIDTH-1:0] vec_info      [ MAX_VECTORS] [MAX_WORDS];
+
+  // Scoreboard, written by the monitor only
+  out_word_t                        expect_out    [           $];
+  stage_write_t                     expect_stage  [           $];
+  int unsigned                      errors;
+  int unsigned                      checks;
+  longint unsigned                  cycle;
+  longint unsigned                  last_out_cycle[           $];
+  longint unsigned                  last_in_cycle;
+  int unsigned                      words_due     [FLIGHT_COUNT];
+  int unsigned                      writes_due    [FLIGHT_COUNT];
+  job_t                             next_job;
+  bit                               random_ready;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  function automatic int unsigned load_vectors(string path, int unsigned base);
+    int                             fd;
+    int unsigned                    count;
+    logic          [CODE_WIDTH-1:0] code;
+    vector_index_t                  index;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    if ($fscanf(fd, "%d", count) != 1 || base + count > MAX_VECTORS) begin
+      $fatal(1, "bad vector count in %s", path);
+    end
+    for (int unsigned v = 0; v < count; v++) begin
+      index = vector_index_t'(base + v);
+      if ($fscanf(
+              fd,
+              "%d %d %d %d %d",
+              code,
+              vec_shortening[index],
+              vec_words[index],
+              vec_info_words[index],
+              vec_flips[index]
+          ) != 5) begin
+        $fatal(1, "bad header of vector %0d in %s", v, path);
+      end
+      vec_code[index] = code_e'(code);
+      for (int unsigned w = 0; w < vec_words[index]; w++) begin
+        void'($fscanf(fd, "%h", vec_in[index][w]));
+      end
+      for (int unsigned w = 0; w < vec_words[index]; w++) begin
+        void'($fscanf(fd, "%h", vec_raw[index][w]));
+      end
+      for (int unsigned w = 0; w < vec_words[index]; w++) begin
+        void'($fscanf(fd, "%h", vec_out[index][w]));
+      end
+      for (int unsigned w = 0; w < vec_info_words[index]; w++) begin
+        if ($fscanf(fd, "%h", vec_info[index][w]) != 1) begin
+          $fatal(1, "vector %0d of %s is cut short", v, path);
+        end
+      end
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  function automatic word_meta_t meta_of(vector_index_t v, job_t job);
+    word_meta_t meta;
+    meta.job = job;
+    meta.code = vec_code[v];
+    meta.shortening = vec_shortening[v];
+    return meta;
+  endfunction
+
+  // Expected words and staging writes of one vector
+  function automatic void expect_vector(vector_index_t v, job_t job);
+    out_word_t    word;
+    stage_write_t write;
+    for (int unsigned w = 0; w < vec_words[v]; w++) begin
+      word.data  = vec_out[v][w];
+      word.first = w == 0;
+      word.last  = w == vec_words[v] - 1;
+      word.meta  = meta_of(v, job);
+      word.count = BIT_COUNT_WIDTH'(vec_flips[v]);
+      expect_out.push_back(word);
+      words_due[job]++;
+    end
+    for (int unsigned w = 0; w < vec_info_words[v]; w++) begin
+      write.addr = {job, WORD_INDEX_WIDTH'(w)};
+      write.data = vec_info[v][w];
+      expect_stage.push_back(write);
+      writes_due[job]++;
+    end
+  endfunction
+
+  task automatic idle_inputs();
+    words.valid = 1'b0;
+    words.data  = 'x;
+    words.raw   = 'x;
+    words.first = 1'bx;
+    words.last  = 1'bx;
+    words.meta  = 'x;
+    words.count = 'x;
+  endtask
+
+  // Job indices are reused only once the previous job's words and writes are all out
+  task automatic drive_vector(vector_index_t v, bit gaps);
+    job_t job;
+    job = next_job;
+    next_job++;
+    while (words_due[job] != 0 || writes_due[job] != 0) begin
+      @(posedge clk);
+      #1;
+    end
+    expect_vector(v, job);
+    for (int unsigned w = 0; w < vec_words[v]; w++) begin
+      if (gaps && $urandom_range(0, 3) == 0) begin
+        idle_inputs();
+        repeat ($urandom_range(1, 4)) @(posedge clk);
+        #1;
+      end
+      words.valid = 1'b1;
+      words.data  = vec_in[v][w];
+      words.raw   = vec_raw[v][w];
+      words.first = w == 0;
+      words.last  = w == vec_words[v] - 1;
+      words.meta  = meta_of(v, job);
+      words.count = '0;
+      do @(posedge clk); while (!words.ready);
+      last_in_cycle = cycle;
+      #1;
+    end
+    idle_inputs();
+  endtask
+
+  // Remainder unit side
+  task automatic check_output();
+    out_word_t seen;
+    out_word_t wanted;
+    seen.data  = syn_words.data;
+    seen.first = syn_words.first;
+    seen.last  = syn_words.last;
+    seen.meta  = syn_words.meta;
+    seen.count = syn_words.count;
+    if (expect_out.size() == 0) begin
+      $error("unexpected output word %h", seen.data);
+      errors++;
+      return;
+    end
+    wanted = expect_out.pop_front();
+    words_due[wanted.meta.job]--;
+    // count is defined on the last word only
+    if (!wanted.last) begin
+      seen.count = wanted.count;
+    end
+    checks++;
+    if (seen != wanted) begin
+      $error(
+          "output word: got data %h first %b last %b meta %h count %0d, expected %h %b %b %h %0d",
+          seen.data, seen.first, seen.last, seen.meta, seen.count, wanted.data, wanted.first,
+          wanted.last, wanted.meta, wanted.count);
+      errors++;
+    end
+    if (seen.last) begin
+      last_out_cycle.push_back(cycle);
+    end
+  endtask
+
+  // Hard staging side
+  task automatic check_staging();
+    stage_write_t wanted;
+    if (expect_stage.size() == 0) begin
+      $error("unexpected staging write %h at %h", hard_wr.data, hard_wr.addr);
+      errors++;
+      return;
+    end
+    wanted = expect_stage.pop_front();
+    writes_due[wanted.addr[REGION_ADDR_WIDTH-1-:JOB_INDEX_WIDTH]]--;
+    checks++;
+    if (hard_wr.addr != wanted.addr || hard_wr.data != wanted.data) begin
+      $error("staging write: got %h at %h, expected %h at %h", hard_wr.data, hard_wr.addr,
+             wanted.data, wanted.addr);
+      errors++;
+    end
+  endtask
+
+  // Monitor
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    syn_words.ready = 1'b0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > CYCLE_LIMIT) begin
+        $error("timeout after %0d cycles, %0d words and %0d staging writes outstanding", cycle,
+               expect_out.size(), expect_stage.size());
+        $finish;
+      end
+      if (rst_n && syn_words.valid && syn_words.ready) begin
+        check_output();
+      end
+      if (rst_n && hard_wr.valid) begin
+        check_staging();
+      end
+      syn_words.ready <= random_ready ? ($urandom_range(0, 9) < 7) : 1'b1;
+    end
+  end
+
+  task automatic drain();
+    while (expect_out.size() != 0 || expect_stage.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    #1;
+  endtask
+
+  initial begin
+    string vector_path;
+    string stream_path;
+    int unsigned stream_base;
+    int unsigned stream_count;
+    int unsigned run_errors;
+    real cycles_per_word;
+    real bits_per_cycle;
+
+    run_errors = 0;
+    next_job = '0;
+    words_due = '{default: 0};
+    writes_due = '{default: 0};
+    random_ready = 1'b1;
+    rst_n = 1'b0;
+    idle_inputs();
+    if (!$value$plusargs("vectors=%s", vector_path)) begin
+      $fatal(1, "give +vectors=FILE from gen_vectors.py");
+    end
+    if (!$value$plusargs("throughput=%s", stream_path)) begin
+      $fatal(1, "give +throughput=FILE from gen_vectors.py");
+    end
+    vector_count = load_vectors(vector_path, 0);
+    stream_base  = vector_count;
+    stream_count = load_vectors(stream_path, stream_base);
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Functional vectors with gaps on both sides
+    for (int unsigned v = 0; v < vector_count; v++) begin
+      drive_vector(vector_index_t'(v), 1'b1);
+    end
+    drain();
+    $display("functional: %0d vectors, %0d checks, %0d errors", vector_count, checks, errors);
+
+    // Reset while a word is decoded, then the stream starts clean
+    drive_vector('0, 1'b0);
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b0;
+    expect_out.delete();
+    expect_stage.delete();
+    words_due  = '{default: 0};
+    writes_due = '{default: 0};
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Back-to-back (1023,813) words with the sink always ready
+    random_ready = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    last_out_cycle.delete();
+    for (int unsigned v = 0; v < stream_count; v++) begin
+      drive_vector(vector_index_t'(stream_base + v), 1'b0);
+    end
+    drain();
+    if (unsigned'(last_out_cycle.size()) != stream_count || stream_count < 2) begin
+      $error("back-to-back run finished %0d of %0d words", last_out_cycle.size(), stream_count);
+      run_errors++;
+    end else begin
+      cycles_per_word = real'(last_out_cycle[stream_count-1] - last_out_cycle[0]) /
+          real'(stream_count - 1);
+      bits_per_cycle = real'(code_n(CODE_1023_813)) / cycles_per_word;
+      $display("back-to-back (1023,813): %0.2f cycles per codeword, %0.2f code bits per cycle",
+               cycles_per_word, bits_per_cycle);
+      $display("last input word to last output word: %0d cycles",
+               last_out_cycle[stream_count-1] - last_in_cycle);
+      if (bits_per_cycle < MIN_BITS_PER_CYCLE) begin
+        $error("throughput %0.2f code bits per cycle is below %0.1f", bits_per_cycle,
+               MIN_BITS_PER_CYCLE);
+        run_errors++;
+      end
+    end
+
+    run_errors += errors + dut.u_chk.failures;
+    if (run_errors == 0 && checks > 0) begin
+      $display("%0d checks passed", checks);
+      $display("TEST PASSED mlgd");
+    end else begin
+      $error("TEST FAILED mlgd: %0d errors in %0d checks", run_errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
