@@ -1,0 +1,1023 @@
+// Unit testbench for acf_out with acf_mem and the SRAM model
+
+// The testbench does its bookkeeping in integers and compares fields of every width through one
+// 64-bit check, so width warnings are off in this file.
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+module acf_out_tb;
+  import acf_pkg::*;
+
+  localparam int unsigned REGION_WORDS = FLIGHT_COUNT * MAX_WORDS;
+  localparam int unsigned PATH_HARD = 0;
+  localparam int unsigned PATH_SOFT = 1;
+  localparam int unsigned RANDOM_JOBS = 400;
+  localparam int unsigned WATCHDOG_CYCLES = 5000;
+
+  typedef enum int {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_MANUAL
+  } ready_mode_e;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Ports of the units
+  logic [WORD_WIDTH-1:0] m_axis_tdata;
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic m_axis_tlast;
+  logic [OUT_USER_WIDTH-1:0] m_axis_tuser;
+  logic cpl_valid;
+  logic cpl_ready;
+  logic [TAG_WIDTH-1:0] cpl_tag;
+  logic [STATUS_WIDTH-1:0] cpl_status;
+  logic cpl_retry;
+  logic [STAGE_WIDTH-1:0] cpl_stage;
+  logic [ITER_WIDTH-1:0] cpl_iterations;
+  logic [BIT_COUNT_WIDTH-1:0] cpl_corrected;
+  logic [SLOT_WIDTH-1:0] cpl_slot;
+  logic cpl_bank;
+  logic irq;
+
+  acf_done_if hard_done ();
+  acf_done_if soft_done ();
+  acf_abort_if abort ();
+  acf_stat_if stat ();
+  acf_sram_wr_if #(.ADDR_WIDTH(PASS_WIDTH + REGION_ADDR_WIDTH)) rbuf_wr ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) rbuf0_rd ();
+  acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_wr ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_rd ();
+  acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_wr ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_rd ();
+
+  acf_mem u_mem (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rbuf_wr (rbuf_wr.memory),
+      .rbuf0_rd(rbuf0_rd.memory),
+      .hard_wr (hard_wr.memory),
+      .hard_rd (hard_rd.memory),
+      .enc_wr  (enc_wr.memory),
+      .enc_rd  (enc_rd.memory)
+  );
+
+  acf_out u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .cpl_valid     (cpl_valid),
+      .cpl_ready     (cpl_ready),
+      .cpl_tag       (cpl_tag),
+      .cpl_status    (cpl_status),
+      .cpl_retry     (cpl_retry),
+      .cpl_stage     (cpl_stage),
+      .cpl_iterations(cpl_iterations),
+      .cpl_corrected (cpl_corrected),
+      .cpl_slot      (cpl_slot),
+      .cpl_bank      (cpl_bank),
+      .irq           (irq),
+      .hard_done     (hard_done.out),
+      .soft_done     (soft_done.out),
+      .hard_rd       (hard_rd.reader),
+      .enc_rd        (enc_rd.reader),
+      .rbuf0_rd      (rbuf0_rd.reader),
+      .abort         (abort.sink),
+      .stat          (stat.out)
+  );
+
+  // Bookkeeping
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned last_progress = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("[cycle %0d] %s", cycle, message);
+  endfunction
+
+  function automatic void expect_equal(string what, logic [63:0] actual, logic [63:0] expected);
+    checks++;
+    if (actual !== expected) fail($sformatf("%s is 0x%0h, expected 0x%0h", what, actual, expected));
+  endfunction
+
+  // Reference memory contents, written into acf_mem before traffic
+  logic [WORD_WIDTH-1:0] ref_hard[REGION_WORDS];
+  logic [WORD_WIDTH-1:0] ref_enc [REGION_WORDS];
+  logic [WORD_WIDTH-1:0] ref_rbuf[  PASS_COUNT] [REGION_WORDS];
+
+  // Stored words, with the bits past the job's last bit cleared on the last beat
+  function automatic logic [WORD_WIDTH-1:0] expected_word(done_t rec, int unsigned beat);
+    int unsigned address = rec.job * MAX_WORDS + beat;
+    int unsigned valid_bits = rec.bit_count - beat * 32;
+    logic [WORD_WIDTH-1:0] word;
+    case (rec.source)
+      SOURCE_HARD_STAGING: word = ref_hard[address];
+      SOURCE_ENC_STAGING: word = ref_enc[address];
+      SOURCE_READ0: word = ref_rbuf[0][address];
+      default: word = 'x;
+    endcase
+    for (int unsigned bit_index = valid_bits; bit_index < 32; bit_index++) word[bit_index] = 1'b0;
+    return word;
+  endfunction
+
+  function automatic int unsigned expected_beats(done_t rec);
+    if (rec.source == SOURCE_NONE) return 0;
+    return (int'(rec.bit_count) + 31) / 32;
+  endfunction
+
+  function automatic done_t aborted(done_t rec);
+    done_t result = rec;
+    result.status = STATUS_ABORTED;
+    result.source = SOURCE_NONE;
+    result.corrected = '0;
+    result.retry = 1'b0;
+    result.stage = STAGE_NONE;
+    result.iterations = '0;
+    result.bit_count = '0;
+    return result;
+  endfunction
+
+  // Register map at 0x400 and above, as the interface document lists it
+  function automatic bit register_mapped(logic [APB_ADDR_WIDTH-1:0] addr);
+    int unsigned offset;
+    if (addr == 12'h400 || addr == 12'h404) return 1'b1;
+    if (addr < 12'h500 || addr >= 12'h700 || addr % 4 != 0) return 1'b0;
+    offset = (addr - 12'h500) % 'h40;
+    return offset <= 'h28;
+  endfunction
+
+  // Model of the counters and the interrupt registers
+  logic [WORD_WIDTH-1:0] model_corrected[SLOT_COUNT];
+  logic [WORD_WIDTH-1:0] model_uncorrectable[SLOT_COUNT];
+  logic [WORD_WIDTH-1:0] model_histogram[SLOT_COUNT][HISTOGRAM_BINS];
+  logic [IRQ_WIDTH-1:0] model_irq_status;
+  logic [IRQ_WIDTH-1:0] model_irq_enable;
+  logic model_irq_line;
+
+  function automatic logic [WORD_WIDTH-1:0] saturate(longint value);
+    return value > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : value[WORD_WIDTH-1:0];
+  endfunction
+
+  function automatic logic [WORD_WIDTH-1:0] model_read(logic [APB_ADDR_WIDTH-1:0] addr);
+    int unsigned slot;
+    int unsigned offset;
+    if (addr == 12'h400) return WORD_WIDTH'(model_irq_status);
+    if (addr == 12'h404) return WORD_WIDTH'(model_irq_enable);
+    slot   = (addr - 12'h500) / 'h40;
+    offset = (addr - 12'h500) % 'h40;
+    if (offset == 0) return model_corrected[slot];
+    if (offset == 4) return model_uncorrectable[slot];
+    return model_histogram[slot][(offset-8)/4];
+  endfunction
+
+  function automatic void model_reset();
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      model_corrected[slot] = '0;
+      model_uncorrectable[slot] = '0;
+      for (int bin = 0; bin < HISTOGRAM_BINS; bin++) model_histogram[slot][bin] = '0;
+    end
+    model_irq_status = '0;
+    model_irq_enable = '0;
+    model_irq_line   = 1'b0;
+  endfunction
+
+  // Coverage of the cases the unit must handle
+  int unsigned cover_alternate = 0;
+  int unsigned cover_source[5] = '{default: 0};
+  int unsigned cover_no_data[6] = '{default: 0};
+  int unsigned cover_abort_at_take = 0;
+  int unsigned cover_abort_before_beat = 0;
+  int unsigned cover_abort_at_first_beat = 0;
+  int unsigned cover_abort_no_data_at_take = 0;
+  int unsigned cover_abort_at_completion = 0;
+  int unsigned cover_abort_not_owner = 0;
+  int unsigned cover_abort_offered = 0;
+  int unsigned cover_clear_with_update = 0;
+  int unsigned cover_irq_clear_with_event = 0;
+  int unsigned cover_irq_high = 0;
+  int unsigned cover_irq_cleared = 0;
+  int unsigned cover_read_error = 0;
+  int unsigned cover_write_error = 0;
+  int unsigned cover_histogram = 0;
+  int unsigned cover_saturated = 0;
+  int unsigned cover_full_rate_jobs = 0;
+  int unsigned cover_stall = 0;
+  int unsigned cover_reset_in_traffic = 0;
+
+  // Record drivers standing in for job tracking
+  done_t pending[2][$];
+  done_t offer_rec[2];
+  logic offer_valid[2] = '{1'b0, 1'b0};
+  logic offer_taken[2] = '{1'b0, 1'b0};
+  logic offer_abort[2] = '{1'b0, 1'b0};
+  int unsigned offer_gap_max = 0;
+  bit tag_live[256];
+
+  assign hard_done.valid = offer_valid[PATH_HARD];
+  assign hard_done.rec   = offer_rec[PATH_HARD];
+  assign soft_done.valid = offer_valid[PATH_SOFT];
+  assign soft_done.rec   = offer_rec[PATH_SOFT];
+
+  always @(negedge clk) begin
+    for (int path = 0; path < 2; path++) begin
+      if (!rst_n) begin
+        offer_valid[path] = 1'b0;
+      end else begin
+        if (offer_valid[path] && offer_taken[path]) offer_valid[path] = 1'b0;
+        if (offer_valid[path] && offer_abort[path]) offer_rec[path] = aborted(offer_rec[path]);
+        if (!offer_valid[path] && pending[path].size() > 0 && $urandom_range(
+                offer_gap_max, 0
+            ) == 0) begin
+          offer_rec[path]   = pending[path].pop_front();
+          offer_valid[path] = 1'b1;
+        end
+      end
+      offer_taken[path] = 1'b0;
+      offer_abort[path] = 1'b0;
+    end
+  end
+
+  // Output and completion sinks
+  ready_mode_e tready_mode = READY_ALWAYS;
+  ready_mode_e cpl_ready_mode = READY_ALWAYS;
+  int unsigned stall_percent = 30;
+  logic manual_cpl_ready = 1'b0;
+
+  always @(negedge clk) begin
+    case (tready_mode)
+      READY_ALWAYS: m_axis_tready = 1'b1;
+      default: m_axis_tready = $urandom_range(99, 0) >= stall_percent;
+    endcase
+    case (cpl_ready_mode)
+      READY_ALWAYS: cpl_ready = 1'b1;
+      READY_RANDOM: cpl_ready = $urandom_range(99, 0) >= stall_percent;
+      default: cpl_ready = manual_cpl_ready;
+    endcase
+  end
+
+  // Abort, register access and event drivers
+  logic abort_valid_drive = 1'b0;
+  logic [TAG_WIDTH-1:0] abort_tag_drive = '0;
+  logic stat_req_drive = 1'b0;
+  logic stat_write_drive = 1'b0;
+  logic [APB_ADDR_WIDTH-1:0] stat_addr_drive = '0;
+  logic [WORD_WIDTH-1:0] stat_wdata_drive = '0;
+  logic [STRB_WIDTH-1:0] stat_strb_drive = '0;
+  logic event_drop_drive = 1'b0;
+  logic event_commit_drive = 1'b0;
+  bit random_stat = 1'b0;
+  bit random_events = 1'b0;
+  bit random_aborts = 1'b0;
+  bit directed_owns_abort = 1'b0;
+  bit directed_owns_stat = 1'b0;
+
+  assign abort.valid = abort_valid_drive;
+  assign abort.tag = abort_tag_drive;
+  assign stat.req = stat_req_drive;
+  assign stat.write = stat_write_drive;
+  assign stat.addr = stat_addr_drive;
+  assign stat.wdata = stat_wdata_drive;
+  assign stat.strb = stat_strb_drive;
+  assign stat.event_drop = event_drop_drive;
+  assign stat.event_commit = event_commit_drive;
+
+  function automatic logic [APB_ADDR_WIDTH-1:0] random_register_address();
+    int unsigned pick = $urandom_range(9, 0);
+    if (pick == 0) return 12'h400;
+    if (pick == 1) return 12'h404;
+    if (pick == 2) return APB_ADDR_WIDTH'($urandom_range('h7FF, 'h400));
+    return APB_ADDR_WIDTH'('h500 + $urandom_range(7, 0) * 'h40 + $urandom_range(10, 0) * 4);
+  endfunction
+
+  always @(negedge clk) begin
+    if (!directed_owns_stat) begin
+      stat_req_drive = 1'b0;
+      if (random_stat && $urandom_range(3, 0) == 0) begin
+        stat_req_drive   = 1'b1;
+        stat_write_drive = $urandom_range(3, 0) == 0;
+        stat_addr_drive  = random_register_address();
+        stat_wdata_drive = $urandom();
+        stat_strb_drive  = STRB_WIDTH'($urandom_range(15, 0));
+      end
+    end
+    event_drop_drive   = random_events && $urandom_range(15, 0) == 0;
+    event_commit_drive = random_events && $urandom_range(31, 0) == 0;
+    if (!directed_owns_abort) begin
+      abort_valid_drive = 1'b0;
+      if (random_aborts && $urandom_range(19, 0) == 0) begin
+        abort_valid_drive = 1'b1;
+        if (offer_valid[0] && $urandom_range(1, 0) == 0) abort_tag_drive = offer_rec[0].tag;
+        else if (offer_valid[1] && $urandom_range(1, 0) == 0) abort_tag_drive = offer_rec[1].tag;
+        else if ($urandom_range(1, 0) == 0) abort_tag_drive = cpl_tag;
+        else abort_tag_drive = TAG_WIDTH'($urandom());
+      end
+    end
+  end
+
+  // Monitor and scoreboard
+  bit held = 1'b0;
+  done_t held_rec;
+  int unsigned held_path;
+  int unsigned held_beats;
+  int unsigned beats_seen;
+  bit presented;
+  int unsigned completion_due;
+  bit completion_seen;
+  int unsigned take_cycle;
+  int unsigned last_beat_cycle;
+  bit full_rate_job;
+  int last_taken_path = -1;
+  bit answer_due = 1'b0;
+  bit answer_is_read;
+  bit answer_error;
+  logic [WORD_WIDTH-1:0] answer_data;
+  int unsigned completions = 0;
+  logic [APB_ADDR_WIDTH-1:0] stat_addr_q;
+
+  always @(posedge clk) begin
+    bit take[2];
+    bit handshake;
+    done_t taken;
+    int unsigned chosen;
+    logic [IRQ_WIDTH-1:0] irq_event;
+    logic [IRQ_WIDTH-1:0] irq_clear;
+    int unsigned slot;
+    int unsigned offset;
+
+    if (!rst_n) begin
+      checks++;
+      if (m_axis_tvalid || cpl_valid || irq) fail("valid or irq high during reset");
+      held = 1'b0;
+      answer_due = 1'b0;
+      last_taken_path = -1;
+      model_reset();
+    end else begin
+      // Register answer for the access of the previous cycle
+      if (answer_due) begin
+        expect_equal($sformatf("error for 0x%0h", stat_addr_q), stat.error, answer_error);
+        if (answer_is_read && !answer_error) begin
+          expect_equal($sformatf("read of 0x%0h", stat_addr_q), stat.rdata, answer_data);
+        end
+      end
+      answer_due = 1'b0;
+
+      // Register access: the answer reflects the state before this cycle's updates
+      irq_clear  = '0;
+      if (stat.req) begin
+        answer_due = 1'b1;
+        answer_is_read = !stat.write;
+        answer_error = !register_mapped(stat.addr);
+        answer_data = answer_error ? '0 : model_read(stat.addr);
+        if (answer_error && stat.write) cover_write_error++;
+        if (answer_error && !stat.write) cover_read_error++;
+        if (stat.write && !answer_error && stat.addr == 12'h400 && stat.strb[0]) begin
+          irq_clear = stat.wdata[IRQ_WIDTH-1:0];
+        end
+      end
+      stat_addr_q = stat.addr;
+
+      // Output beats
+      if (m_axis_tvalid && m_axis_tready) begin
+        last_progress = cycle;
+        if (!held || beats_seen >= held_beats) begin
+          fail("output beat without a data job");
+        end else begin
+          expect_equal($sformatf("beat %0d of tag 0x%0h", beats_seen, held_rec.tag), m_axis_tdata,
+                       expected_word(held_rec, beats_seen));
+          expect_equal("TUSER", m_axis_tuser, held_rec.tag);
+          expect_equal("TLAST", m_axis_tlast, beats_seen == held_beats - 1);
+          if (beats_seen > 0 && full_rate_job && cycle != last_beat_cycle + 1) begin
+            fail($sformatf("gap of %0d cycles inside a job at full rate", cycle - last_beat_cycle));
+          end
+          beats_seen++;
+          last_beat_cycle = cycle;
+          if (beats_seen == held_beats) completion_due = cycle + 1;
+        end
+      end
+      if (m_axis_tvalid && !m_axis_tready) cover_stall++;
+
+      // Abort, judged against what the job has presented up to and including this cycle
+      if (held && (m_axis_tvalid || cpl_valid)) begin
+        if (!presented && m_axis_tvalid) begin
+          checks++;
+          if (cycle > take_cycle + 3) begin
+            fail($sformatf("first beat presented %0d cycles after its record", cycle - take_cycle));
+          end
+        end
+        if (abort.valid && !presented && held_rec.owner && abort.tag == held_rec.tag) begin
+          if (m_axis_tvalid) cover_abort_at_first_beat++;
+          else cover_abort_at_completion++;
+        end
+        presented = 1'b1;
+      end
+      if (held && abort.valid && held_rec.owner && abort.tag == held_rec.tag && !presented) begin
+        held_rec = aborted(held_rec);
+        held_beats = 0;
+        completion_due = cycle + 1;
+        cover_abort_before_beat++;
+      end
+      if (held && cpl_valid && !completion_seen) begin
+        checks++;
+        if (cycle > completion_due) begin
+          fail($sformatf("completion presented %0d cycles late", cycle - completion_due));
+        end
+        completion_seen = 1'b1;
+      end
+      if (cpl_valid && !presented) fail("completion without a held job");
+
+      // Completion
+      handshake = cpl_valid && cpl_ready;
+      irq_event = '0;
+      if (handshake) begin
+        last_progress = cycle;
+        completions++;
+        if (!held) begin
+          fail("completion handshake without a job");
+        end else begin
+          expect_equal("beats before completion", beats_seen, held_beats);
+          if (held_beats > 0) begin
+            checks++;
+            if (cycle < last_beat_cycle + 1) fail("completion in the cycle of the last beat");
+          end
+          expect_equal("cpl_tag", cpl_tag, held_rec.tag);
+          expect_equal("cpl_status", cpl_status, held_rec.status);
+          expect_equal("cpl_retry", cpl_retry, held_rec.retry);
+          expect_equal("cpl_stage", cpl_stage, held_rec.stage);
+          expect_equal("cpl_iterations", cpl_iterations, held_rec.iterations);
+          expect_equal("cpl_corrected", cpl_corrected, held_rec.corrected);
+          expect_equal("cpl_slot", cpl_slot, held_rec.slot);
+          expect_equal("cpl_bank", cpl_bank, held_rec.bank);
+          expect_equal("hard complete_valid", hard_done.complete_valid, held_path == PATH_HARD);
+          expect_equal("soft complete_valid", soft_done.complete_valid, held_path == PATH_SOFT);
+          expect_equal("complete_rec",
+                       held_path == PATH_HARD ? hard_done.complete_rec : soft_done.complete_rec,
+                       held_rec);
+          if (held_rec.owner) tag_live[held_rec.tag] = 1'b0;
+
+          // Counters and interrupt events
+          if (held_rec.status == STATUS_OK) begin
+            model_corrected[held_rec.slot] =
+                saturate(longint'(model_corrected[held_rec.slot]) + held_rec.corrected);
+          end
+          if (held_rec.status == STATUS_UNCORRECTABLE) begin
+            model_uncorrectable[held_rec.slot] =
+                saturate(longint'(model_uncorrectable[held_rec.slot]) + 1);
+          end
+          if ((held_rec.stage == STAGE_SOFT1 || held_rec.stage == STAGE_SOFT3) &&
+              (held_rec.status == STATUS_OK || held_rec.status == STATUS_UNCORRECTABLE)) begin
+            model_histogram[held_rec.slot][held_rec.iterations] =
+                saturate(longint'(model_histogram[held_rec.slot][held_rec.iterations]) + 1);
+            cover_histogram++;
+          end
+          irq_event[IRQ_DONE] = 1'b1;
+          irq_event[IRQ_UNCORRECTABLE] = held_rec.status == STATUS_UNCORRECTABLE;
+          irq_event[IRQ_ERROR] = held_rec.status inside {STATUS_PROFILE_ERROR,
+                                                         STATUS_FRAMING_ERROR, STATUS_INVALID};
+          if (held_beats == 0) cover_no_data[held_rec.status]++;
+          else cover_source[held_rec.source]++;
+        end
+        held = 1'b0;
+      end else if (hard_done.complete_valid || soft_done.complete_valid) begin
+        fail("complete_valid outside a completion handshake");
+      end
+
+      // Record intake
+      take[PATH_HARD] = hard_done.valid && hard_done.ready;
+      take[PATH_SOFT] = soft_done.valid && soft_done.ready;
+      if (take[PATH_HARD] && take[PATH_SOFT]) fail("records taken from both paths in one cycle");
+      if (!held && !take[PATH_HARD] && !take[PATH_SOFT] &&
+          (hard_done.valid || soft_done.valid)) begin
+        fail("a record waits while the unit is free");
+      end
+      if (take[PATH_HARD] || take[PATH_SOFT]) begin
+        chosen = take[PATH_SOFT] ? PATH_SOFT : PATH_HARD;
+        if (held) fail("record taken while a job is held");
+        if (hard_done.valid && soft_done.valid) begin
+          checks++;
+          if (last_taken_path == int'(chosen)) fail("paths did not alternate");
+          else cover_alternate++;
+        end
+        last_taken_path = chosen;
+        offer_taken[chosen] = 1'b1;
+        taken = offer_rec[chosen];
+        if (abort.valid && taken.owner && abort.tag == taken.tag) begin
+          taken = aborted(taken);
+          if (expected_beats(offer_rec[chosen]) > 0) cover_abort_at_take++;
+          else cover_abort_no_data_at_take++;
+        end
+        held = 1'b1;
+        held_rec = taken;
+        held_path = chosen;
+        held_beats = expected_beats(taken);
+        beats_seen = 0;
+        completion_due = held_beats == 0 ? cycle + 1 : '1;
+        completion_seen = 1'b0;
+        presented = 1'b0;
+        take_cycle = cycle;
+        full_rate_job = tready_mode == READY_ALWAYS;
+        if (full_rate_job && held_beats > 1) cover_full_rate_jobs++;
+      end
+
+      // Job tracking applies an abort to the records it still holds
+      if (abort.valid) begin
+        for (int path = 0; path < 2; path++) begin
+          if (offer_valid[path] && !take[path] && offer_rec[path].owner &&
+              offer_rec[path].tag == abort.tag) begin
+            offer_abort[path] = 1'b1;
+            cover_abort_offered++;
+          end
+          for (int index = 0; index < pending[path].size(); index++) begin
+            if (pending[path][index].owner && pending[path][index].tag == abort.tag) begin
+              pending[path][index] = aborted(pending[path][index]);
+            end
+          end
+        end
+        if ((held && !held_rec.owner && abort.tag == held_rec.tag) ||
+            (offer_valid[0] && !offer_rec[0].owner && abort.tag == offer_rec[0].tag)) begin
+          cover_abort_not_owner++;
+        end
+      end
+
+
+      // Interrupt line follows the registers by one cycle
+      expect_equal("irq", irq, model_irq_line);
+      if (irq) cover_irq_high++;
+      model_irq_line = |(model_irq_status & model_irq_enable);
+      irq_event[IRQ_DROP] = stat.event_drop;
+      irq_event[IRQ_COMMIT] = stat.event_commit;
+      if ((irq_clear & irq_event) != '0) cover_irq_clear_with_event++;
+      if ((irq_clear & model_irq_status & ~irq_event) != '0) cover_irq_cleared++;
+      model_irq_status = (model_irq_status & ~irq_clear) | irq_event;
+
+      // Writes after the counter updates, so a clear wins
+      if (stat.req && stat.write && register_mapped(stat.addr)) begin
+        if (stat.addr == 12'h404) begin
+          if (stat.strb[0]) model_irq_enable = stat.wdata[IRQ_WIDTH-1:0];
+        end else if (stat.addr != 12'h400) begin
+          slot   = (stat.addr - 12'h500) / 'h40;
+          offset = (stat.addr - 12'h500) % 'h40;
+          if (handshake && held_rec.slot == slot) begin
+            if ((offset == 0 && held_rec.status == STATUS_OK) ||
+                (offset == 4 && held_rec.status == STATUS_UNCORRECTABLE)) begin
+              cover_clear_with_update++;
+            end
+          end
+          if (offset == 0) model_corrected[slot] = '0;
+          else if (offset == 4) model_uncorrectable[slot] = '0;
+          else model_histogram[slot][(offset-8)/4] = '0;
+        end
+      end
+    end
+    cycle++;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (rst_n && (held || pending[0].size() > 0 || pending[1].size() > 0 || offer_valid[0] ||
+                  offer_valid[1]) && cycle > last_progress + WATCHDOG_CYCLES) begin
+      fail("no progress");
+      $finish;
+    end
+  end
+
+  // Directed stimulus acts 1 ns after the falling edge, once the background drivers have run
+  task automatic step();
+    @(negedge clk);
+    #1;
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) step();
+  endtask
+
+  // Reset, with a register read in the first cycle after it
+  task automatic apply_reset(int unsigned length);
+    step();
+    rst_n = 1'b0;
+    for (int path = 0; path < 2; path++) pending[path].delete();
+    foreach (tag_live[tag]) tag_live[tag] = 1'b0;
+    wait_cycles(length);
+    rst_n = 1'b1;
+    directed_owns_stat = 1'b1;
+    stat_req_drive = 1'b1;
+    stat_write_drive = 1'b0;
+    stat_addr_drive = 12'h404;
+    step();
+    stat_req_drive = 1'b0;
+    directed_owns_stat = 1'b0;
+  endtask
+
+  task automatic preload_memories();
+    for (int unsigned pass = 0; pass < PASS_COUNT; pass++) begin
+      for (int unsigned address = 0; address < REGION_WORDS; address++) begin
+        step();
+        ref_rbuf[pass][address] = $urandom();
+        rbuf_wr.valid = 1'b1;
+        rbuf_wr.addr = {PASS_WIDTH'(pass), REGION_ADDR_WIDTH'(address)};
+        rbuf_wr.data = ref_rbuf[pass][address];
+        if (pass == 0) begin
+          ref_hard[address] = $urandom();
+          ref_enc[address] = $urandom();
+          hard_wr.valid = 1'b1;
+          hard_wr.addr = REGION_ADDR_WIDTH'(address);
+          hard_wr.data = ref_hard[address];
+          enc_wr.valid = 1'b1;
+          enc_wr.addr = REGION_ADDR_WIDTH'(address);
+          enc_wr.data = ref_enc[address];
+        end else begin
+          hard_wr.valid = 1'b0;
+          enc_wr.valid  = 1'b0;
+        end
+      end
+    end
+    step();
+    rbuf_wr.valid = 1'b0;
+    hard_wr.valid = 1'b0;
+    enc_wr.valid  = 1'b0;
+  endtask
+
+  function automatic logic [TAG_WIDTH-1:0] free_tag();
+    logic [TAG_WIDTH-1:0] tag;
+    do tag = TAG_WIDTH'($urandom()); while (tag_live[tag]);
+    tag_live[tag] = 1'b1;
+    return tag;
+  endfunction
+
+  function automatic done_t make_record(status_e status, source_e source, int unsigned bit_count,
+                                        bit owner = 1'b1);
+    done_t rec;
+    rec.job = JOB_INDEX_WIDTH'($urandom());
+    rec.bound = owner;
+    rec.owner = owner;
+    rec.tag = owner ? free_tag() : TAG_WIDTH'($urandom());
+    rec.status = status;
+    rec.retry = status == STATUS_UNCORRECTABLE && $urandom_range(1, 0) == 0;
+    rec.stage = stage_e'($urandom_range(3, 0));
+    rec.iterations = ITER_WIDTH'($urandom_range(MAX_ITERATIONS, 0));
+    rec.corrected = status == STATUS_OK ? BIT_COUNT_WIDTH'($urandom()) : '0;
+    rec.slot = SLOT_WIDTH'($urandom());
+    rec.bank = owner && $urandom_range(1, 0) == 0;
+    rec.source = source;
+    rec.bit_count = BIT_COUNT_WIDTH'(bit_count);
+    return rec;
+  endfunction
+
+  function automatic int unsigned random_length();
+    case ($urandom_range(
+        7, 0
+    ))
+      0: return 1;
+      1: return 32 * $urandom_range(32, 1);
+      2: return 32 * $urandom_range(31, 1) + 1;
+      3: return 813;
+      4: return 1023;
+      default: return $urandom_range(1023, 1);
+    endcase
+  endfunction
+
+  function automatic done_t random_record(int unsigned path);
+    int unsigned pick = $urandom_range(99, 0);
+    bit owner = $urandom_range(9, 0) != 0;
+    if (pick < 40) begin
+      source_e source;
+      if (path == PATH_SOFT)
+        source = $urandom_range(1, 0) != 0 ? SOURCE_HARD_STAGING : SOURCE_READ0;
+      else source = $urandom_range(1, 0) != 0 ? SOURCE_HARD_STAGING : SOURCE_ENC_STAGING;
+      return make_record(STATUS_OK, source, random_length(), owner);
+    end
+    if (pick < 60) return make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, random_length(), owner);
+    if (pick < 70) return make_record(STATUS_PROFILE_ERROR, SOURCE_NONE, random_length(), owner);
+    if (pick < 80) return make_record(STATUS_FRAMING_ERROR, SOURCE_NONE, random_length(), owner);
+    if (pick < 90) return make_record(STATUS_INVALID, SOURCE_NONE, random_length(), 1'b0);
+    return make_record(STATUS_ABORTED, SOURCE_NONE, random_length(), owner);
+  endfunction
+
+  task automatic wait_drained();
+    int unsigned start = cycle;
+    while (held || pending[0].size() > 0 || pending[1].size() > 0 || offer_valid[0] ||
+           offer_valid[1]) begin
+      step();
+      if (cycle > start + 200000) begin
+        fail("traffic did not drain");
+        return;
+      end
+    end
+    wait_cycles(2);
+  endtask
+
+  // Register access in one cycle, answer checked by the monitor in the next
+  task automatic stat_access(bit write, logic [APB_ADDR_WIDTH-1:0] addr,
+                             logic [WORD_WIDTH-1:0] wdata = '0, logic [STRB_WIDTH-1:0] strb = '1);
+    directed_owns_stat = 1'b1;
+    step();
+    stat_req_drive   = 1'b1;
+    stat_write_drive = write;
+    stat_addr_drive  = addr;
+    stat_wdata_drive = wdata;
+    stat_strb_drive  = strb;
+    step();
+    stat_req_drive = 1'b0;
+    directed_owns_stat = 1'b0;
+  endtask
+
+  task automatic read_all_registers();
+    stat_access(1'b0, 12'h400);
+    stat_access(1'b0, 12'h404);
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      for (int word = 0; word < 2 + HISTOGRAM_BINS; word++) begin
+        stat_access(1'b0, APB_ADDR_WIDTH'('h500 + slot * 'h40 + word * 4));
+      end
+    end
+  endtask
+
+  task automatic pulse_abort(logic [TAG_WIDTH-1:0] tag);
+    abort_valid_drive = 1'b1;
+    abort_tag_drive   = tag;
+  endtask
+
+  // Runs one record through an idle unit and aborts it in the chosen cycle after it is offered
+  task automatic abort_test(done_t rec, int unsigned delay);
+    directed_owns_abort = 1'b1;
+    offer_gap_max = 0;
+    pending[PATH_HARD].push_back(rec);
+    step();
+    while (!offer_valid[PATH_HARD]) step();
+    wait_cycles(delay);
+    pulse_abort(rec.tag);
+    step();
+    abort_valid_drive   = 1'b0;
+    directed_owns_abort = 1'b0;
+    wait_drained();
+  endtask
+
+  // Aborts a data job in the cycle its first beat is presented
+  task automatic abort_at_first_beat(done_t rec);
+    directed_owns_abort = 1'b1;
+    pending[PATH_HARD].push_back(rec);
+    step();
+    while (!m_axis_tvalid) step();
+    pulse_abort(rec.tag);
+    step();
+    abort_valid_drive   = 1'b0;
+    directed_owns_abort = 1'b0;
+    wait_drained();
+  endtask
+
+  // Writes a register in the cycle of the next completion handshake
+  task automatic write_at_handshake(done_t rec, logic [APB_ADDR_WIDTH-1:0] addr,
+                                    logic [WORD_WIDTH-1:0] wdata, bit drop_event = 1'b0);
+    cpl_ready_mode   = READY_MANUAL;
+    manual_cpl_ready = 1'b0;
+    pending[PATH_HARD].push_back(rec);
+    step();
+    while (!cpl_valid) step();
+    directed_owns_stat = 1'b1;
+    manual_cpl_ready = 1'b1;
+    cpl_ready = 1'b1;
+    stat_req_drive = 1'b1;
+    stat_write_drive = 1'b1;
+    stat_addr_drive = addr;
+    stat_wdata_drive = wdata;
+    stat_strb_drive = '1;
+    event_drop_drive = drop_event;
+    step();
+    stat_req_drive = 1'b0;
+    directed_owns_stat = 1'b0;
+    cpl_ready_mode = READY_ALWAYS;
+    wait_drained();
+  endtask
+
+  // Sets a counter close to its limit in the design and in the model. The whole counter array
+  // is held for one cycle, which is safe because the unit is idle here.
+  logic [SLOT_COUNT-1:0][WORD_WIDTH-1:0] preset_single;
+  logic [SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0][WORD_WIDTH-1:0] preset_histogram;
+
+  task automatic preset_counter(int unsigned slot, int unsigned word, logic [WORD_WIDTH-1:0] value);
+    step();
+    case (word)
+      0: begin
+        preset_single = u_out.u_regs.corrected_count;
+        preset_single[slot] = value;
+        force u_out.u_regs.corrected_count = preset_single;
+        model_corrected[slot] = value;
+      end
+      1: begin
+        preset_single = u_out.u_regs.uncorrectable_count;
+        preset_single[slot] = value;
+        force u_out.u_regs.uncorrectable_count = preset_single;
+        model_uncorrectable[slot] = value;
+      end
+      default: begin
+        preset_histogram = u_out.u_regs.histogram_count;
+        preset_histogram[slot][word-2] = value;
+        force u_out.u_regs.histogram_count = preset_histogram;
+        model_histogram[slot][word-2] = value;
+      end
+    endcase
+    step();
+    case (word)
+      0: release u_out.u_regs.corrected_count;
+      1: release u_out.u_regs.uncorrectable_count;
+      default: release u_out.u_regs.histogram_count;
+    endcase
+  endtask
+
+  // Test sequence
+  initial begin
+    done_t rec;
+    int unsigned saturation_slot;
+
+    model_reset();
+    rbuf_wr.valid = 1'b0;
+    hard_wr.valid = 1'b0;
+    enc_wr.valid  = 1'b0;
+    apply_reset(4);
+    preload_memories();
+
+    // Register map: reset values, unmapped addresses and enable
+    read_all_registers();
+    stat_access(1'b0, 12'h408);
+    stat_access(1'b1, 12'h408, 32'hFFFF_FFFF);
+    stat_access(1'b0, 12'h4FC);
+    stat_access(1'b0, 12'h401);
+    stat_access(1'b1, 12'h52C, 32'h1);
+    stat_access(1'b0, 12'h53C);
+    stat_access(1'b0, 12'h6EC);
+    stat_access(1'b1, 12'h700, 32'h0);
+    stat_access(1'b0, 12'h7FC);
+    stat_access(1'b0, 12'h506);
+    stat_access(1'b1, 12'h404, 32'h0000_001F);
+    stat_access(1'b0, 12'h404);
+    stat_access(1'b1, 12'h404, 32'h0000_0000, 4'b1110);
+    stat_access(1'b0, 12'h404);
+
+    // Every source and every data-less status at full rate, hard then soft
+    tready_mode = READY_ALWAYS;
+    cpl_ready_mode = READY_ALWAYS;
+    offer_gap_max = 0;
+    for (int path = 0; path < 2; path++) begin
+      pending[path].push_back(make_record(STATUS_OK, SOURCE_HARD_STAGING, 813));
+      pending[path].push_back(make_record(STATUS_OK, SOURCE_ENC_STAGING, 1023));
+      pending[path].push_back(make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 813));
+      pending[path].push_back(make_record(STATUS_OK, SOURCE_HARD_STAGING, 1));
+      pending[path].push_back(make_record(STATUS_OK, SOURCE_ENC_STAGING, 33));
+      pending[path].push_back(make_record(STATUS_PROFILE_ERROR, SOURCE_NONE, 1023));
+      pending[path].push_back(make_record(STATUS_FRAMING_ERROR, SOURCE_NONE, 1023));
+      pending[path].push_back(make_record(STATUS_INVALID, SOURCE_NONE, 0, 1'b0));
+      pending[path].push_back(make_record(STATUS_ABORTED, SOURCE_NONE, 45));
+    end
+    wait_drained();
+    read_all_registers();
+
+    // Abort: in the cycle the record is taken, before the first beat, in the cycle of the first
+    // beat, for a job without data, and for a record that does not own its tag
+    abort_test(make_record(STATUS_OK, SOURCE_HARD_STAGING, 1023), 0);
+    abort_test(make_record(STATUS_OK, SOURCE_ENC_STAGING, 500), 1);
+    abort_test(make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 255), 2);
+    abort_at_first_beat(make_record(STATUS_OK, SOURCE_HARD_STAGING, 64));
+    abort_test(make_record(STATUS_FRAMING_ERROR, SOURCE_NONE, 63), 0);
+    abort_test(make_record(STATUS_PROFILE_ERROR, SOURCE_NONE, 63), 1);
+    abort_test(make_record(STATUS_OK, SOURCE_HARD_STAGING, 100, 1'b0), 0);
+    abort_test(make_record(STATUS_OK, SOURCE_HARD_STAGING, 100, 1'b0), 1);
+
+    // A counter clear and an interrupt clear in the cycle of a completion that updates them
+    rec = make_record(STATUS_OK, SOURCE_HARD_STAGING, 96);
+    rec.corrected = 11'd7;
+    write_at_handshake(rec, APB_ADDR_WIDTH'('h500 + rec.slot * 'h40), '0);
+    stat_access(1'b0, APB_ADDR_WIDTH'('h500 + rec.slot * 'h40));
+    rec = make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 96);
+    write_at_handshake(rec, APB_ADDR_WIDTH'('h504 + rec.slot * 'h40), '0);
+    stat_access(1'b0, APB_ADDR_WIDTH'('h504 + rec.slot * 'h40));
+    rec = make_record(STATUS_OK, SOURCE_NONE, 0);
+    rec.stage = STAGE_SOFT3;
+    rec.iterations = 4'd5;
+    write_at_handshake(rec, APB_ADDR_WIDTH'('h508 + rec.slot * 'h40 + 5 * 4), '0);
+    stat_access(1'b0, APB_ADDR_WIDTH'('h508 + rec.slot * 'h40 + 5 * 4));
+    stat_access(1'b1, 12'h404, 32'h0000_001F);
+    write_at_handshake(make_record(STATUS_INVALID, SOURCE_NONE, 0, 1'b0), 12'h400, 32'h1F, 1'b1);
+    stat_access(1'b0, 12'h400);
+    stat_access(1'b1, 12'h400, 32'h0000_001F);
+    stat_access(1'b0, 12'h400);
+    wait_cycles(2);
+
+    // Saturation of every counter kind
+    rec = make_record(STATUS_OK, SOURCE_NONE, 0);
+    saturation_slot = rec.slot;
+    rec.corrected = 11'd2047;
+    rec.stage = STAGE_SOFT1;
+    rec.iterations = 4'd8;
+    preset_counter(rec.slot, 0, 32'hFFFF_FC00);
+    preset_counter(rec.slot, 10, 32'hFFFF_FFFF);
+    pending[PATH_SOFT].push_back(rec);
+    wait_drained();
+    stat_access(1'b0, APB_ADDR_WIDTH'('h500 + rec.slot * 'h40));
+    stat_access(1'b0, APB_ADDR_WIDTH'('h508 + rec.slot * 'h40 + 8 * 4));
+    rec = make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 40);
+    preset_counter(rec.slot, 1, 32'hFFFF_FFFE);
+    pending[PATH_HARD].push_back(rec);
+    pending[PATH_HARD].push_back(make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 40));
+    pending[PATH_HARD][1].slot = rec.slot;
+    wait_drained();
+    stat_access(1'b0, APB_ADDR_WIDTH'('h504 + rec.slot * 'h40));
+    if (model_uncorrectable[rec.slot] == 32'hFFFF_FFFF &&
+        model_corrected[saturation_slot] == 32'hFFFF_FFFF &&
+        model_histogram[saturation_slot][8] == 32'hFFFF_FFFF) begin
+      cover_saturated++;
+    end
+
+    // Random traffic on both paths with back-pressure, aborts, register traffic and events
+    tready_mode = READY_RANDOM;
+    cpl_ready_mode = READY_RANDOM;
+    offer_gap_max = 3;
+    random_stat = 1'b1;
+    random_events = 1'b1;
+    random_aborts = 1'b1;
+    for (int unsigned job = 0; job < RANDOM_JOBS; job++) begin
+      int unsigned path;
+      path = $urandom_range(1, 0);
+      pending[path].push_back(random_record(path));
+      if (job % 50 == 49) begin
+        stall_percent = $urandom_range(80, 0);
+        offer_gap_max = $urandom_range(3, 0);
+        while (pending[0].size() + pending[1].size() > 8) step();
+      end
+    end
+    wait_drained();
+
+    // Both paths always offering, full rate
+    random_aborts = 1'b0;
+    tready_mode = READY_ALWAYS;
+    cpl_ready_mode = READY_ALWAYS;
+    offer_gap_max = 0;
+    for (int unsigned job = 0; job < 40; job++) begin
+      pending[job%2].push_back(random_record(job % 2));
+    end
+    wait_drained();
+    random_stat   = 1'b0;
+    random_events = 1'b0;
+    wait_cycles(2);
+    read_all_registers();
+
+    // Reset while a job streams, then an access and a job right after it
+    tready_mode = READY_RANDOM;
+    pending[PATH_HARD].push_back(make_record(STATUS_OK, SOURCE_HARD_STAGING, 1023));
+    pending[PATH_SOFT].push_back(make_record(STATUS_OK, SOURCE_READ0, 1023));
+    while (!(m_axis_tvalid && beats_seen > 4)) step();
+    cover_reset_in_traffic++;
+    apply_reset(3);
+    read_all_registers();
+    tready_mode = READY_ALWAYS;
+    pending[PATH_SOFT].push_back(make_record(STATUS_OK, SOURCE_READ0, 700));
+    pending[PATH_HARD].push_back(make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 64));
+    wait_drained();
+
+    finish_test();
+  end
+
+  task automatic finish_test();
+    string missing = "";
+    if (cover_alternate == 0) missing = {missing, " alternate"};
+    if (cover_source[SOURCE_HARD_STAGING] == 0) missing = {missing, " hard_staging"};
+    if (cover_source[SOURCE_ENC_STAGING] == 0) missing = {missing, " enc_staging"};
+    if (cover_source[SOURCE_READ0] == 0) missing = {missing, " read0"};
+    for (int status = STATUS_PROFILE_ERROR; status <= STATUS_ABORTED; status++) begin
+      if (cover_no_data[status] == 0) missing = {missing, $sformatf(" no_data_%0d", status)};
+    end
+    if (cover_abort_at_take == 0) missing = {missing, " abort_at_take"};
+    if (cover_abort_before_beat == 0) missing = {missing, " abort_before_beat"};
+    if (cover_abort_at_first_beat == 0) missing = {missing, " abort_at_first_beat"};
+    if (cover_abort_no_data_at_take == 0) missing = {missing, " abort_no_data_at_take"};
+    if (cover_abort_at_completion == 0) missing = {missing, " abort_at_completion"};
+    if (cover_abort_not_owner == 0) missing = {missing, " abort_not_owner"};
+    if (cover_abort_offered == 0) missing = {missing, " abort_offered"};
+    if (cover_clear_with_update < 2) missing = {missing, " clear_with_update"};
+    if (cover_irq_clear_with_event == 0) missing = {missing, " irq_clear_with_event"};
+    if (cover_irq_high == 0) missing = {missing, " irq_high"};
+    if (cover_irq_cleared == 0) missing = {missing, " irq_cleared"};
+    if (cover_read_error == 0) missing = {missing, " read_error"};
+    if (cover_write_error == 0) missing = {missing, " write_error"};
+    if (cover_histogram == 0) missing = {missing, " histogram"};
+    if (cover_saturated == 0) missing = {missing, " saturated"};
+    if (cover_full_rate_jobs == 0) missing = {missing, " full_rate"};
+    if (cover_stall == 0) missing = {missing, " stall"};
+    if (cover_reset_in_traffic == 0) missing = {missing, " reset_in_traffic"};
+    if (missing != "") fail({"cases not reached:", missing});
+    if (u_out.u_chk.failures != 0 || u_mem.u_chk.failures != 0) begin
+      fail($sformatf("%0d assertion failures", u_out.u_chk.failures + u_mem.u_chk.failures));
+    end
+    $display("acf_out_tb: %0d completions, %0d checks, %0d errors", completions, checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED out");
+    else $display("TEST FAILED out");
+    $finish;
+  endtask
+
+endmodule

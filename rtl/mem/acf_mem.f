@@ -1,0 +1,2 @@
+acf_sram_2p.sv
+acf_mem.sv

@@ -1,0 +1,2 @@
+-F acf_mem.f
+sim/RM_IHPSG13_2P_256x32_c2_bm_bist.sv

@@ -1,0 +1,2 @@
+acf_out_regs.sv
+acf_out.sv

@@ -1,0 +1,193 @@
+// Per-slot completion counters and interrupt registers, at 0x400 and above
+module acf_out_regs
+  import acf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                          cpl_handshake,
+    input status_e                       cpl_status,
+    input stage_e                        cpl_stage,
+    input logic    [     ITER_WIDTH-1:0] cpl_iterations,
+    input logic    [BIT_COUNT_WIDTH-1:0] cpl_corrected,
+    input logic    [     SLOT_WIDTH-1:0] cpl_slot,
+
+    output logic irq,
+
+    acf_stat_if.out stat
+);
+
+  localparam int unsigned REG_WORD_LSB = 2;
+  localparam int unsigned COUNTER_SLOT_LSB = $clog2(COUNTER_SLOT_STRIDE);
+  localparam int unsigned COUNTER_WORD_WIDTH = COUNTER_SLOT_LSB - REG_WORD_LSB;
+  localparam int unsigned CORRECTED_WORD = COUNTER_CORRECTED_OFFSET >> REG_WORD_LSB;
+  localparam int unsigned UNCORRECTABLE_WORD = COUNTER_UNCORRECTABLE_OFFSET >> REG_WORD_LSB;
+  localparam int unsigned HISTOGRAM_WORD = COUNTER_HISTOGRAM_OFFSET >> REG_WORD_LSB;
+  localparam logic [APB_ADDR_WIDTH-1:0] COUNTER_END =
+      REG_COUNTER_BASE + APB_ADDR_WIDTH'(SLOT_COUNT * COUNTER_SLOT_STRIDE);
+
+  typedef logic [WORD_WIDTH-1:0] counter_t;
+
+  function automatic counter_t saturating_add(counter_t value, logic [BIT_COUNT_WIDTH-1:0] amount);
+    logic [WORD_WIDTH:0] sum;
+    sum = {1'b0, value} + (WORD_WIDTH + 1)'(amount);
+    return sum[WORD_WIDTH] ? '1 : sum[WORD_WIDTH-1:0];
+  endfunction
+
+  // Address decode
+  logic                                   access_write;
+  logic                                   irq_status_hit;
+  logic                                   irq_enable_hit;
+  logic [COUNTER_SLOT_LSB+SLOT_WIDTH-1:0] counter_offset;
+  logic [                 SLOT_WIDTH-1:0] counter_slot;
+  logic [         COUNTER_WORD_WIDTH-1:0] counter_word;
+  logic                                   counter_hit;
+  logic                                   mapped;
+
+  assign access_write = stat.req && stat.write;
+  assign irq_status_hit = stat.addr == REG_IRQ_STATUS;
+  assign irq_enable_hit = stat.addr == REG_IRQ_ENABLE;
+  assign counter_offset = (COUNTER_SLOT_LSB + SLOT_WIDTH)'(stat.addr - REG_COUNTER_BASE);
+  assign counter_slot = counter_offset[COUNTER_SLOT_LSB+:SLOT_WIDTH];
+  assign counter_word = counter_offset[REG_WORD_LSB+:COUNTER_WORD_WIDTH];
+  assign counter_hit = stat.addr >= REG_COUNTER_BASE && stat.addr < COUNTER_END &&
+      counter_offset[REG_WORD_LSB-1:0] == '0 &&
+      counter_word < COUNTER_WORD_WIDTH'(HISTOGRAM_WORD + HISTOGRAM_BINS);
+  assign mapped = irq_status_hit || irq_enable_hit || counter_hit;
+
+  // Counters
+  counter_t [SLOT_COUNT-1:0]                     corrected_count;
+  counter_t [SLOT_COUNT-1:0]                     uncorrectable_count;
+  counter_t [SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] histogram_count;
+  logic                                          count_corrected;
+  logic                                          count_uncorrectable;
+  logic                                          count_histogram;
+  counter_t                                      histogram_current;
+  counter_t                                      corrected_next;
+  counter_t                                      uncorrectable_next;
+  counter_t                                      histogram_next;
+
+  assign count_corrected = cpl_handshake && cpl_status == STATUS_OK;
+  assign count_uncorrectable = cpl_handshake && cpl_status == STATUS_UNCORRECTABLE;
+  assign count_histogram = cpl_handshake &&
+      (cpl_stage == STAGE_SOFT1 || cpl_stage == STAGE_SOFT3) &&
+      (cpl_status == STATUS_OK || cpl_status == STATUS_UNCORRECTABLE) &&
+      cpl_iterations < ITER_WIDTH'(HISTOGRAM_BINS);
+
+  always_comb begin
+    histogram_current = '0;
+    for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
+      if (cpl_iterations == ITER_WIDTH'(bin)) histogram_current = histogram_count[cpl_slot][bin];
+    end
+  end
+
+  assign corrected_next = saturating_add(corrected_count[cpl_slot], cpl_corrected);
+  assign uncorrectable_next = saturating_add(uncorrectable_count[cpl_slot], BIT_COUNT_WIDTH'(1));
+  assign histogram_next = saturating_add(histogram_current, BIT_COUNT_WIDTH'(1));
+
+  // A clear written in the same cycle as an update wins
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected_count <= '0;
+      uncorrectable_count <= '0;
+      histogram_count <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
+        if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
+            counter_word == COUNTER_WORD_WIDTH'(CORRECTED_WORD)) begin
+          corrected_count[slot] <= '0;
+        end else if (count_corrected && cpl_slot == SLOT_WIDTH'(slot)) begin
+          corrected_count[slot] <= corrected_next;
+        end
+
+        if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
+            counter_word == COUNTER_WORD_WIDTH'(UNCORRECTABLE_WORD)) begin
+          uncorrectable_count[slot] <= '0;
+        end else if (count_uncorrectable && cpl_slot == SLOT_WIDTH'(slot)) begin
+          uncorrectable_count[slot] <= uncorrectable_next;
+        end
+
+        for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
+          if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
+              counter_word == COUNTER_WORD_WIDTH'(HISTOGRAM_WORD + bin)) begin
+            histogram_count[slot][bin] <= '0;
+          end else if (count_histogram && cpl_slot == SLOT_WIDTH'(slot) &&
+                       cpl_iterations == ITER_WIDTH'(bin)) begin
+            histogram_count[slot][bin] <= histogram_next;
+          end
+        end
+      end
+    end
+  end
+
+  // Interrupt status and enable. An event in the same cycle as its clear leaves the bit set.
+  logic [IRQ_WIDTH-1:0] irq_status;
+  logic [IRQ_WIDTH-1:0] irq_enable;
+  logic [IRQ_WIDTH-1:0] irq_event;
+  logic [IRQ_WIDTH-1:0] irq_clear;
+  logic                 irq_line;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_DONE] = cpl_handshake;
+    irq_event[IRQ_UNCORRECTABLE] = cpl_handshake && cpl_status == STATUS_UNCORRECTABLE;
+    irq_event[IRQ_ERROR] = cpl_handshake && (cpl_status == STATUS_PROFILE_ERROR ||
+        cpl_status == STATUS_FRAMING_ERROR || cpl_status == STATUS_INVALID);
+    irq_event[IRQ_DROP] = stat.event_drop;
+    irq_event[IRQ_COMMIT] = stat.event_commit;
+  end
+
+  assign irq_clear = (access_write && irq_status_hit && stat.strb[0]) ?
+      stat.wdata[IRQ_WIDTH-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq_enable <= '0;
+      irq_line   <= 1'b0;
+    end else begin
+      irq_status <= (irq_status & ~irq_clear) | irq_event;
+      if (access_write && irq_enable_hit && stat.strb[0]) irq_enable <= stat.wdata[IRQ_WIDTH-1:0];
+      irq_line <= |(irq_status & irq_enable);
+    end
+  end
+
+  assign irq = rst_n && irq_line;
+
+  // Counters clear on any write, and the interrupt fields sit in byte 0
+  logic unused_write_bits;
+  assign unused_write_bits = ^{stat.wdata[WORD_WIDTH-1:IRQ_WIDTH], stat.strb[STRB_WIDTH-1:1]};
+
+  // Register read, answered in the next cycle
+  logic [WORD_WIDTH-1:0] read_value;
+
+  always_comb begin
+    read_value = '0;
+    if (irq_status_hit) read_value = WORD_WIDTH'(irq_status);
+    if (irq_enable_hit) read_value = WORD_WIDTH'(irq_enable);
+    if (counter_hit) begin
+      if (counter_word == COUNTER_WORD_WIDTH'(CORRECTED_WORD)) begin
+        read_value = corrected_count[counter_slot];
+      end
+      if (counter_word == COUNTER_WORD_WIDTH'(UNCORRECTABLE_WORD)) begin
+        read_value = uncorrectable_count[counter_slot];
+      end
+      for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
+        if (counter_word == COUNTER_WORD_WIDTH'(HISTOGRAM_WORD + bin)) begin
+          read_value = histogram_count[counter_slot][bin];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.rdata <= '0;
+      stat.error <= 1'b0;
+    end else begin
+      stat.rdata <= (stat.req && !stat.write) ? read_value : '0;
+      stat.error <= stat.req && !mapped;
+    end
+  end
+
+endmodule
