@@ -1,0 +1,3 @@
+acf_syn_engine.sv
+acf_div_step.sv
+acf_syn.sv

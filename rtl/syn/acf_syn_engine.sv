@@ -1,0 +1,151 @@
+// Remainder engine for one word stream, STEP_WIDTH coefficients per cycle.
+// Words are registered on entry, then divided by the g(X) of their code, so the remainder register holds a
+// job's final remainder one cycle after its last word leaves the entry stage. We sample the zero check in
+// that cycle and pulse the verdict in the next, three cycles after the last word was accepted. The remainder
+// restarts from zero on every first word, so jobs may follow each other without a gap and the engine never
+// stalls its source.
+module acf_syn_engine
+  import acf_pkg::*;
+  import acf_code_tables_pkg::*;
+#(
+    parameter int unsigned STEP_WIDTH = WORD_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Word stream
+    input  logic                        word_valid,
+    output logic                        word_ready,
+    input  logic  [     STEP_WIDTH-1:0] word_data,
+    input  logic                        word_first,
+    input  logic                        word_last,
+    input  logic  [JOB_INDEX_WIDTH-1:0] word_job,
+    input  code_e                       word_code,
+    input  logic  [BIT_COUNT_WIDTH-1:0] word_count,
+
+    // Verdict
+    output logic                       verdict_valid,
+    output logic [JOB_INDEX_WIDTH-1:0] verdict_job,
+    output logic                       verdict_zero,
+    output logic [BIT_COUNT_WIDTH-1:0] verdict_corrected
+);
+
+  localparam int unsigned PARITY_63 = code_parity(CODE_63_45);
+  localparam int unsigned PARITY_255 = code_parity(CODE_255_191);
+  localparam int unsigned PARITY_1023 = code_parity(CODE_1023_813);
+
+  // Entry stage
+  logic                        entry_valid;
+  logic  [     STEP_WIDTH-1:0] entry_data;
+  logic                        entry_first;
+  logic                        entry_last;
+  logic  [JOB_INDEX_WIDTH-1:0] entry_job;
+  code_e                       entry_code;
+  logic  [BIT_COUNT_WIDTH-1:0] entry_count;
+
+  // Division state
+  logic  [     MAX_PARITY-1:0] remainder;
+  logic  [     MAX_PARITY-1:0] seed;
+  logic  [     MAX_PARITY-1:0] next_remainder;
+  logic  [      PARITY_63-1:0] next_63;
+  logic  [     PARITY_255-1:0] next_255;
+  logic  [    PARITY_1023-1:0] next_1023;
+
+  // Check stage
+  logic                        check_valid;
+  logic  [JOB_INDEX_WIDTH-1:0] check_job;
+  logic  [BIT_COUNT_WIDTH-1:0] check_count;
+
+  assign word_ready = 1'b1;
+
+  // Entry registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid <= 1'b0;
+    end else begin
+      entry_valid <= word_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid) begin
+      entry_data  <= word_data;
+      entry_first <= word_first;
+      entry_last  <= word_last;
+      entry_job   <= word_job;
+      entry_code  <= word_code;
+      entry_count <= word_count;
+    end
+  end
+
+  // Division step per code
+  assign seed = entry_first ? '0 : remainder;
+
+  acf_div_step #(
+      .PARITY    (PARITY_63),
+      .GEN_POLY  (GEN_POLY_63),
+      .STEP_WIDTH(STEP_WIDTH)
+  ) u_step_63 (
+      .remainder     (seed[PARITY_63-1:0]),
+      .word          (entry_data),
+      .next_remainder(next_63)
+  );
+
+  acf_div_step #(
+      .PARITY    (PARITY_255),
+      .GEN_POLY  (GEN_POLY_255),
+      .STEP_WIDTH(STEP_WIDTH)
+  ) u_step_255 (
+      .remainder     (seed[PARITY_255-1:0]),
+      .word          (entry_data),
+      .next_remainder(next_255)
+  );
+
+  acf_div_step #(
+      .PARITY    (PARITY_1023),
+      .GEN_POLY  (GEN_POLY_1023),
+      .STEP_WIDTH(STEP_WIDTH)
+  ) u_step_1023 (
+      .remainder     (seed[PARITY_1023-1:0]),
+      .word          (entry_data),
+      .next_remainder(next_1023)
+  );
+
+  // The smaller codes leave the upper remainder bits at zero, so one zero check serves all three
+  always_comb begin
+    case (entry_code)
+      CODE_63_45:    next_remainder = MAX_PARITY'(next_63);
+      CODE_255_191:  next_remainder = MAX_PARITY'(next_255);
+      CODE_1023_813: next_remainder = next_1023;
+      default:       next_remainder = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_valid) remainder <= next_remainder;
+  end
+
+  // Zero check and verdict
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid   <= 1'b0;
+      verdict_valid <= 1'b0;
+    end else begin
+      check_valid   <= entry_valid && entry_last;
+      verdict_valid <= check_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_valid && entry_last) begin
+      check_job   <= entry_job;
+      check_count <= entry_count;
+    end
+    if (check_valid) begin
+      verdict_job       <= check_job;
+      verdict_zero      <= ~|remainder;
+      verdict_corrected <= check_count;
+    end
+  end
+
+endmodule
