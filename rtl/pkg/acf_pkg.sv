@@ -75,11 +75,14 @@ package acf_pkg;
     STAGE_SOFT3 = 2'd3
   } stage_e;
 
-  // Fixed-point widths of the iterative path (planning values)
+  // Fixed-point widths of the iterative path, set by the model's fixed-point study
   localparam int unsigned CHAN_LLR_WIDTH = 5;
+  localparam int unsigned LLR_FRAC_BITS = 2;
   localparam int unsigned LLR_WIDTH = 7;
   localparam int unsigned MSG_MAG_WIDTH = 6;
   localparam int unsigned BUNDLE_SUM_WIDTH = 12;
+  localparam int unsigned SVN_WIDTH = 10;
+  localparam int unsigned UPDATE_SUM_WIDTH = 13;
   localparam int unsigned SCALE_WIDTH = 4;
   localparam int unsigned LANE_COUNT = 16;
   localparam int unsigned CONTEXT_COUNT = 2;
