@@ -56,33 +56,62 @@ module acf_out_regs
   assign mapped = irq_status_hit || irq_enable_hit || counter_hit;
 
   // Counters
-  counter_t [SLOT_COUNT-1:0]                     corrected_count;
-  counter_t [SLOT_COUNT-1:0]                     uncorrectable_count;
-  counter_t [SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] histogram_count;
-  logic                                          count_corrected;
-  logic                                          count_uncorrectable;
-  logic                                          count_histogram;
-  counter_t                                      histogram_current;
-  counter_t                                      corrected_next;
-  counter_t                                      uncorrectable_next;
-  counter_t                                      histogram_next;
+  counter_t [     SLOT_COUNT-1:0]                     corrected_count;
+  counter_t [     SLOT_COUNT-1:0]                     uncorrectable_count;
+  counter_t [     SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] histogram_count;
+  logic                                               count_corrected;
+  logic                                               count_uncorrectable;
+  logic                                               count_histogram;
+  counter_t                                           histogram_current;
+  counter_t                                           corrected_next;
+  counter_t                                           uncorrectable_next;
+  counter_t                                           histogram_next;
 
-  assign count_corrected = cpl_handshake && cpl_status == STATUS_OK;
-  assign count_uncorrectable = cpl_handshake && cpl_status == STATUS_UNCORRECTABLE;
-  assign count_histogram = cpl_handshake &&
-      (cpl_stage == STAGE_SOFT1 || cpl_stage == STAGE_SOFT3) &&
-      (cpl_status == STATUS_OK || cpl_status == STATUS_UNCORRECTABLE) &&
-      cpl_iterations < ITER_WIDTH'(HISTOGRAM_BINS);
+  // The completion is registered before the counters see it: the slot mux and the 32-bit
+  // saturating add do not fit behind the output unit's record in one cycle.
+  logic                                               event_valid;
+  logic                                               event_corrected;
+  logic                                               event_uncorrectable;
+  logic                                               event_histogram;
+  logic     [     ITER_WIDTH-1:0]                     event_iterations;
+  logic     [BIT_COUNT_WIDTH-1:0]                     event_amount;
+  logic     [     SLOT_WIDTH-1:0]                     event_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid <= 1'b0;
+    end else begin
+      event_valid <= cpl_handshake;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_handshake) begin
+      event_corrected <= cpl_status == STATUS_OK;
+      event_uncorrectable <= cpl_status == STATUS_UNCORRECTABLE;
+      event_histogram <= (cpl_stage == STAGE_SOFT1 || cpl_stage == STAGE_SOFT3) &&
+          (cpl_status == STATUS_OK || cpl_status == STATUS_UNCORRECTABLE) &&
+          cpl_iterations < ITER_WIDTH'(HISTOGRAM_BINS);
+      event_iterations <= cpl_iterations;
+      event_amount <= cpl_corrected;
+      event_slot <= cpl_slot;
+    end
+  end
+
+  assign count_corrected = event_valid && event_corrected;
+  assign count_uncorrectable = event_valid && event_uncorrectable;
+  assign count_histogram = event_valid && event_histogram;
 
   always_comb begin
     histogram_current = '0;
     for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
-      if (cpl_iterations == ITER_WIDTH'(bin)) histogram_current = histogram_count[cpl_slot][bin];
+      if (event_iterations == ITER_WIDTH'(bin))
+        histogram_current = histogram_count[event_slot][bin];
     end
   end
 
-  assign corrected_next = saturating_add(corrected_count[cpl_slot], cpl_corrected);
-  assign uncorrectable_next = saturating_add(uncorrectable_count[cpl_slot], BIT_COUNT_WIDTH'(1));
+  assign corrected_next = saturating_add(corrected_count[event_slot], event_amount);
+  assign uncorrectable_next = saturating_add(uncorrectable_count[event_slot], BIT_COUNT_WIDTH'(1));
   assign histogram_next = saturating_add(histogram_current, BIT_COUNT_WIDTH'(1));
 
   // A clear written in the same cycle as an update wins
@@ -96,14 +125,14 @@ module acf_out_regs
         if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
             counter_word == COUNTER_WORD_WIDTH'(CORRECTED_WORD)) begin
           corrected_count[slot] <= '0;
-        end else if (count_corrected && cpl_slot == SLOT_WIDTH'(slot)) begin
+        end else if (count_corrected && event_slot == SLOT_WIDTH'(slot)) begin
           corrected_count[slot] <= corrected_next;
         end
 
         if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
             counter_word == COUNTER_WORD_WIDTH'(UNCORRECTABLE_WORD)) begin
           uncorrectable_count[slot] <= '0;
-        end else if (count_uncorrectable && cpl_slot == SLOT_WIDTH'(slot)) begin
+        end else if (count_uncorrectable && event_slot == SLOT_WIDTH'(slot)) begin
           uncorrectable_count[slot] <= uncorrectable_next;
         end
 
@@ -111,8 +140,8 @@ module acf_out_regs
           if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
               counter_word == COUNTER_WORD_WIDTH'(HISTOGRAM_WORD + bin)) begin
             histogram_count[slot][bin] <= '0;
-          end else if (count_histogram && cpl_slot == SLOT_WIDTH'(slot) &&
-                       cpl_iterations == ITER_WIDTH'(bin)) begin
+          end else if (count_histogram && event_slot == SLOT_WIDTH'(slot) &&
+                       event_iterations == ITER_WIDTH'(bin)) begin
             histogram_count[slot][bin] <= histogram_next;
           end
         end

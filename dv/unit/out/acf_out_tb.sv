@@ -341,6 +341,10 @@ module acf_out_tb;
   bit answer_error;
   logic [WORD_WIDTH-1:0] answer_data;
   int unsigned completions = 0;
+  bit counter_next_valid = 1'b0;
+  bit counter_due_valid = 1'b0;
+  done_t counter_next_rec;
+  done_t counter_due_rec;
   logic [APB_ADDR_WIDTH-1:0] stat_addr_q;
 
   always @(posedge clk) begin
@@ -463,21 +467,9 @@ module acf_out_tb;
                        held_rec);
           if (held_rec.owner) tag_live[held_rec.tag] = 1'b0;
 
-          // Counters and interrupt events
-          if (held_rec.status == STATUS_OK) begin
-            model_corrected[held_rec.slot] =
-                saturate(longint'(model_corrected[held_rec.slot]) + held_rec.corrected);
-          end
-          if (held_rec.status == STATUS_UNCORRECTABLE) begin
-            model_uncorrectable[held_rec.slot] =
-                saturate(longint'(model_uncorrectable[held_rec.slot]) + 1);
-          end
-          if ((held_rec.stage == STAGE_SOFT1 || held_rec.stage == STAGE_SOFT3) &&
-              (held_rec.status == STATUS_OK || held_rec.status == STATUS_UNCORRECTABLE)) begin
-            model_histogram[held_rec.slot][held_rec.iterations] =
-                saturate(longint'(model_histogram[held_rec.slot][held_rec.iterations]) + 1);
-            cover_histogram++;
-          end
+          // Counters follow in the next cycle, interrupt events at once
+          counter_next_valid = 1'b1;
+          counter_next_rec = held_rec;
           irq_event[IRQ_DONE] = 1'b1;
           irq_event[IRQ_UNCORRECTABLE] = held_rec.status == STATUS_UNCORRECTABLE;
           irq_event[IRQ_ERROR] = held_rec.status inside {STATUS_PROFILE_ERROR,
@@ -558,6 +550,24 @@ module acf_out_tb;
       if ((irq_clear & model_irq_status & ~irq_event) != '0) cover_irq_cleared++;
       model_irq_status = (model_irq_status & ~irq_clear) | irq_event;
 
+      // Counter update of the previous cycle's completion
+      if (counter_due_valid) begin
+        if (counter_due_rec.status == STATUS_OK) begin
+          model_corrected[counter_due_rec.slot] =
+              saturate(longint'(model_corrected[counter_due_rec.slot]) + counter_due_rec.corrected);
+        end
+        if (counter_due_rec.status == STATUS_UNCORRECTABLE) begin
+          model_uncorrectable[counter_due_rec.slot] =
+              saturate(longint'(model_uncorrectable[counter_due_rec.slot]) + 1);
+        end
+        if ((counter_due_rec.stage == STAGE_SOFT1 || counter_due_rec.stage == STAGE_SOFT3) &&
+            (counter_due_rec.status == STATUS_OK || counter_due_rec.status == STATUS_UNCORRECTABLE)) begin
+          model_histogram[counter_due_rec.slot][counter_due_rec.iterations] = saturate(
+              longint'(model_histogram[counter_due_rec.slot][counter_due_rec.iterations]) + 1);
+          cover_histogram++;
+        end
+      end
+
       // Writes after the counter updates, so a clear wins
       if (stat.req && stat.write && register_mapped(stat.addr)) begin
         if (stat.addr == 12'h404) begin
@@ -565,9 +575,9 @@ module acf_out_tb;
         end else if (stat.addr != 12'h400) begin
           slot   = (stat.addr - 12'h500) / 'h40;
           offset = (stat.addr - 12'h500) % 'h40;
-          if (handshake && held_rec.slot == slot) begin
-            if ((offset == 0 && held_rec.status == STATUS_OK) ||
-                (offset == 4 && held_rec.status == STATUS_UNCORRECTABLE)) begin
+          if (counter_due_valid && counter_due_rec.slot == slot) begin
+            if ((offset == 0 && counter_due_rec.status == STATUS_OK) ||
+                (offset == 4 && counter_due_rec.status == STATUS_UNCORRECTABLE)) begin
               cover_clear_with_update++;
             end
           end
@@ -577,6 +587,9 @@ module acf_out_tb;
         end
       end
     end
+    counter_due_valid = rst_n && counter_next_valid;
+    counter_due_rec = counter_next_rec;
+    counter_next_valid = 1'b0;
     cycle++;
   end
 
@@ -772,7 +785,7 @@ module acf_out_tb;
     wait_drained();
   endtask
 
-  // Writes a register in the cycle of the next completion handshake
+  // Writes a register in the cycle after the next completion handshake, when its counter update lands
   task automatic write_at_handshake(done_t rec, logic [APB_ADDR_WIDTH-1:0] addr,
                                     logic [WORD_WIDTH-1:0] wdata, bit drop_event = 1'b0);
     cpl_ready_mode   = READY_MANUAL;
@@ -780,9 +793,12 @@ module acf_out_tb;
     pending[PATH_HARD].push_back(rec);
     step();
     while (!cpl_valid) step();
-    directed_owns_stat = 1'b1;
     manual_cpl_ready = 1'b1;
     cpl_ready = 1'b1;
+    step();
+    manual_cpl_ready = 1'b0;
+    cpl_ready = 1'b0;
+    directed_owns_stat = 1'b1;
     stat_req_drive = 1'b1;
     stat_write_drive = 1'b1;
     stat_addr_drive = addr;
