@@ -21,20 +21,30 @@ SYNTH_BUILD := build/synth
 sim-test:
 	$(PYTHON) tools/run_tests.py --list dv/tests/testlist.py --build build/test $(if $(TESTS),--only $(TESTS)) $(if $(GROUP),--group $(GROUP))
 
-# Elaboration check: no latch, loop, undriven or multiply driven net
+# Elaboration check: no latch, loop, undriven or multiply driven net. The SRAM macro is declared
+# by its ports only and stays a black box.
+SRAM_PORTS := syn/macros/$(SRAM_MACRO).sv
+
 .PHONY: elab
 elab:
 	@mkdir -p build/elab
-	$(SYNTH) lint --top acf_top --rules chip --no-latches --ours rtl/mem/sim/$(SRAM_MACRO).sv -F rtl/acf_rtl.f \
-	  > build/elab/lint.log 2>&1; status=$$?; tail -n 20 build/elab/lint.log; \
+	$(SYNTH) lint --top acf_top --rules chip --no-latches --ours $(SRAM_PORTS) --empty-blackboxes \
+	  --blackbox $(SRAM_MACRO) -F rtl/acf_rtl.f > build/elab/lint.log 2>&1; status=$$?; \
+	  tail -n 20 build/elab/lint.log; \
 	  if [ $$status -eq 0 ]; then echo "RESULT elab PASS"; else echo "RESULT elab FAIL"; exit 1; fi
 
 # Synthesis of the whole design at the slow corner, 80 MHz
+SYNTH_THREADS ?= 8
+
 .PHONY: synth
 synth:
+	rm -rf $(SYNTH_BUILD)
 	@mkdir -p $(SYNTH_BUILD)
-	$(SYNTH) --top acf_top $(foreach lib,$(SLOW_LIBS),--lib $(lib)) $(foreach lef,$(TECH_LEFS),--lef $(lef)) \
-	  --sdc syn/acf_top.sdc --same-polarity --threads 8 --blackbox $(SRAM_MACRO) \
-	  --stat $(SYNTH_BUILD)/stat.txt -o $(SYNTH_BUILD)/acf_top.v -F rtl/acf_rtl.f rtl/mem/sim/$(SRAM_MACRO).sv \
-	  > $(SYNTH_BUILD)/synth.log 2>&1; status=$$?; tail -n 40 $(SYNTH_BUILD)/synth.log; exit $$status
+	$(SYNTH) tools/acf_synth.tcl -out $(SYNTH_BUILD) -top acf_top -sdc syn/acf_top.sdc \
+	  -filelist rtl/acf_rtl.f -macro $(SRAM_PORTS) -blackbox $(SRAM_MACRO) \
+	  $(foreach lib,$(SLOW_LIBS),-lib $(lib)) $(foreach lef,$(TECH_LEFS),-lef $(lef)) \
+	  -threads $(SYNTH_THREADS) > $(SYNTH_BUILD)/synth.log 2>&1; status=$$?; \
+	  grep -v "BASE-009" $(SYNTH_BUILD)/synth.log | tail -n 20; \
+	  if [ $$status -ne 0 ]; then echo "RESULT synth FAIL"; exit 1; fi
 	$(PYTHON) tools/synth_summary.py $(SYNTH_BUILD)
+	@echo "RESULT synth PASS"
