@@ -1,0 +1,227 @@
+// Assertions for acf_soft
+module acf_soft_chk
+  import acf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic s_axis_tvalid,
+    input logic s_axis_tready,
+
+    // Bound with the unit's own modports, which the checker only reads
+    acf_dispatch_if.ingress dispatch,
+    acf_pass_if.ingress     pass,
+    acf_word_if.source      hard_words,
+    acf_word_if.source      enc_words,
+    acf_sram_wr_if.writer   read_buffer_wr
+);
+
+  localparam int unsigned COUNT_WIDTH = JOB_INDEX_WIDTH + 1;
+  localparam int unsigned RBUF_WORD_LSB = 0;
+  localparam int unsigned RBUF_JOB_LSB = WORD_INDEX_WIDTH;
+  localparam int unsigned RBUF_PASS_LSB = REGION_ADDR_WIDTH;
+
+  // Shadow of the dispatched jobs, in dispatch order
+  logic       [    FLIGHT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] order;
+  logic       [     COUNT_WIDTH-1:0]                      held;
+  logic       [      PASS_WIDTH-1:0]                      expect_pass;
+  logic       [    FLIGHT_COUNT-1:0]                      holding;
+  route_e     [    FLIGHT_COUNT-1:0]                      job_route;
+  logic       [    FLIGHT_COUNT-1:0][     PASS_WIDTH-1:0] job_last_pass;
+  logic       [    FLIGHT_COUNT-1:0][ WORD_INDEX_WIDTH:0] job_words;
+
+  logic                                                   dispatch_take;
+  logic                                                   job_leaves;
+  logic                                                   close_routed_hard;
+  logic                                                   close_routed_enc;
+  logic                                                   hard_take;
+  logic                                                   enc_take;
+  logic       [     COUNT_WIDTH-1:0]                      hard_owed;
+  logic       [     COUNT_WIDTH-1:0]                      enc_owed;
+  logic       [WORD_INDEX_WIDTH-1:0]                      hard_index;
+  logic       [WORD_INDEX_WIDTH-1:0]                      enc_index;
+  logic       [WORD_INDEX_WIDTH-1:0]                      hard_last_index;
+  logic       [WORD_INDEX_WIDTH-1:0]                      enc_last_index;
+  word_meta_t                                             hard_meta;
+  word_meta_t                                             enc_meta;
+  logic       [ JOB_INDEX_WIDTH-1:0]                      read_buffer_job;
+  logic       [      PASS_WIDTH-1:0]                      read_buffer_pass;
+  logic       [WORD_INDEX_WIDTH-1:0]                      read_buffer_word;
+
+  assign dispatch_take = dispatch.valid && dispatch.ready;
+  assign job_leaves = pass.close_valid && pass.close_last;
+  assign close_routed_hard = pass.close_valid && job_route[pass.close_job] == ROUTE_HARD
+      && pass.close_pass == '0;
+  assign close_routed_enc = pass.close_valid && job_route[pass.close_job] == ROUTE_ENC;
+  assign hard_take = hard_words.valid && hard_words.ready;
+  assign enc_take = enc_words.valid && enc_words.ready;
+
+  assign hard_last_index = WORD_INDEX_WIDTH'(bits_to_words(
+      pass_bits(hard_words.meta.code, hard_words.meta.shortening, OP_DECODE)
+  ) - 1'b1);
+  assign enc_last_index = WORD_INDEX_WIDTH'(bits_to_words(
+      pass_bits(enc_words.meta.code, enc_words.meta.shortening, OP_ENCODE)
+  ) - 1'b1);
+
+  assign read_buffer_job = read_buffer_wr.addr[RBUF_JOB_LSB+:JOB_INDEX_WIDTH];
+  assign read_buffer_pass = read_buffer_wr.addr[RBUF_PASS_LSB+:PASS_WIDTH];
+  assign read_buffer_word = read_buffer_wr.addr[RBUF_WORD_LSB+:WORD_INDEX_WIDTH];
+
+  // Shadow job order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held        <= '0;
+      expect_pass <= '0;
+      holding     <= '0;
+    end else begin
+      if (job_leaves) begin
+        order                   <= order >> JOB_INDEX_WIDTH;
+        expect_pass             <= '0;
+        holding[pass.close_job] <= 1'b0;
+      end else if (pass.close_valid) begin
+        expect_pass <= expect_pass + 1'b1;
+      end
+      if (dispatch_take) begin
+        order[held-COUNT_WIDTH'(job_leaves)] <= dispatch.job;
+        holding[dispatch.job] <= 1'b1;
+        job_route[dispatch.job] <= dispatch.route;
+        job_last_pass[dispatch.job] <= dispatch.pass_count - 1'b1;
+        job_words[dispatch.job] <= bits_to_words(
+            pass_bits(dispatch.code, dispatch.shortening, dispatch.op)
+        );
+      end
+      held <= held + COUNT_WIDTH'(dispatch_take) - COUNT_WIDTH'(job_leaves);
+    end
+  end
+
+  // Words per routed pass, and passes owed on each stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hard_index <= '0;
+      enc_index  <= '0;
+      hard_owed  <= '0;
+      enc_owed   <= '0;
+    end else begin
+      if (hard_take) begin
+        hard_index <= hard_words.last ? '0 : hard_index + 1'b1;
+        hard_meta  <= hard_words.meta;
+      end
+      if (enc_take) begin
+        enc_index <= enc_words.last ? '0 : enc_index + 1'b1;
+        enc_meta  <= enc_words.meta;
+      end
+      hard_owed <= hard_owed + COUNT_WIDTH'(close_routed_hard)
+          - COUNT_WIDTH'(hard_take && hard_words.last);
+      enc_owed <= enc_owed + COUNT_WIDTH'(close_routed_enc)
+          - COUNT_WIDTH'(enc_take && enc_words.last);
+    end
+  end
+
+  // Reset and input port
+  a_tready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+
+  a_tready_low_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !s_axis_tready);
+
+  a_tready_needs_job :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> held != '0);
+
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
+
+  // Dispatch queue
+  a_dispatch_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_take |-> held != COUNT_WIDTH'(FLIGHT_COUNT) || job_leaves);
+
+  a_dispatch_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_take |-> dispatch.pass_count != '0 && !holding[dispatch.job]);
+
+  // Close events, one per pass in order
+  a_close_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) pass.close_valid |-> held != '0);
+
+  a_close_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass.close_valid |-> pass.close_job == order[0] && pass.close_pass == expect_pass);
+
+  a_close_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass.close_valid |-> pass.close_last == (expect_pass == job_last_pass[pass.close_job]));
+
+  a_close_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pass.close_valid && pass.drop));
+
+  // Stream handshakes
+  a_hard_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hard_words.valid && !hard_words.ready |=> hard_words.valid
+      && $stable(
+      {hard_words.data, hard_words.raw, hard_words.first, hard_words.last,
+                  hard_words.meta, hard_words.count}
+  ));
+
+  a_enc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_words.valid && !enc_words.ready |=> enc_words.valid
+      && $stable(
+      {enc_words.data, enc_words.raw, enc_words.first, enc_words.last,
+                  enc_words.meta, enc_words.count}
+  ));
+
+  // Exactly W words per routed pass
+  a_hard_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hard_take |-> hard_words.first == (hard_index == '0));
+
+  a_hard_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hard_take |-> hard_words.last == (hard_index == hard_last_index));
+
+  a_enc_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_take |-> enc_words.first == (enc_index == '0));
+
+  a_enc_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_take |-> enc_words.last == (enc_index == enc_last_index));
+
+  a_hard_meta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hard_take && !hard_words.first |-> hard_words.meta == hard_meta);
+
+  a_enc_meta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_take && !enc_words.first |-> enc_words.meta == enc_meta);
+
+  // A pass leaves the stream no earlier than its close event, and the stream register holds two
+  a_hard_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hard_take && hard_words.last |-> hard_owed != '0 || close_routed_hard);
+
+  a_enc_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_take && enc_words.last |-> enc_owed != '0 || close_routed_enc);
+
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hard_owed <= COUNT_WIDTH'(2'd2) && enc_owed <= COUNT_WIDTH'(2'd2));
+
+  a_unused_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!hard_words.valid || hard_words.count == '0) && (!enc_words.valid || enc_words.count == '0));
+
+  // Read buffer writes stay inside a held job's region
+  a_read_buffer_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_buffer_wr.valid |-> holding[read_buffer_job] && read_buffer_job == order[0] && read_buffer_pass == expect_pass
+      && (job_route[read_buffer_job] == ROUTE_HARD || job_route[read_buffer_job] == ROUTE_SOFT)
+      && read_buffer_pass <= job_last_pass[read_buffer_job]
+      && (WORD_INDEX_WIDTH + 1)'(read_buffer_word) < job_words[read_buffer_job]);
+
+endmodule
+
+bind acf_soft acf_soft_chk u_chk (.*);

@@ -1,0 +1,3 @@
+acf_soft_skid.sv
+acf_soft_ingress.sv
+acf_soft.sv
