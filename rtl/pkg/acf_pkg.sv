@@ -14,6 +14,7 @@ package acf_pkg;
   localparam int unsigned PASS_COUNT = 3;
   localparam int unsigned PASS_WIDTH = 2;
   localparam int unsigned IN_USER_WIDTH = 1 + PASS_WIDTH + TAG_WIDTH;
+  localparam int unsigned PROT_WIDTH = 3;
   localparam int unsigned OUT_USER_WIDTH = TAG_WIDTH;
 
   // Input TUSER fields
@@ -94,6 +95,13 @@ package acf_pkg;
   localparam int unsigned PROFILE_WORD_WIDTH = 2;
   localparam int unsigned MAP1_ENTRIES = 2;
   localparam int unsigned MAP3_ENTRIES = 8;
+  localparam int unsigned MAP_ENTRIES_PER_WORD = 4;
+  localparam int unsigned MAP_ENTRY_STRIDE = 8;
+  localparam int unsigned PROFILE_CFG_WORD = 0;
+  localparam int unsigned PROFILE_MAP1_WORD = 1;
+  localparam int unsigned PROFILE_MAP3_WORD = 2;
+  localparam int unsigned SCALE_ONE = 8;
+  localparam logic [CHAN_LLR_WIDTH-1:0] CHAN_LLR_REFUSED = CHAN_LLR_WIDTH'(1 << (CHAN_LLR_WIDTH - 1));
 
   localparam int unsigned CFG_CODE_LSB = 0;
   localparam int unsigned CFG_SHORTEN_LSB = 4;
@@ -110,12 +118,12 @@ package acf_pkg;
   localparam int unsigned POLICY_SOFT3 = 2;
 
   typedef struct packed {
-    logic [2:0]             policy;
-    logic [SCALE_WIDTH-1:0] lambda8;
-    logic [SCALE_WIDTH-1:0] tau8;
-    logic [ITER_WIDTH-1:0]  kmax;
-    logic [POS_WIDTH-1:0]   shortening;
-    code_e                  code;
+    logic [POLICY_WIDTH-1:0] policy;
+    logic [SCALE_WIDTH-1:0]  lambda8;
+    logic [SCALE_WIDTH-1:0]  tau8;
+    logic [ITER_WIDTH-1:0]   kmax;
+    logic [POS_WIDTH-1:0]    shortening;
+    code_e                   code;
   } profile_cfg_t;
 
   typedef struct packed {
@@ -281,17 +289,17 @@ package acf_pkg;
     if (code > CODE_WIDTH'(CODE_1023_813)) return 1'b0;
     if (32'(shortening) >= code_k(code_e'(code))) return 1'b0;
     if (kmax == '0 || kmax > ITER_WIDTH'(MAX_ITERATIONS)) return 1'b0;
-    if (tau8 == '0 || tau8 > SCALE_WIDTH'(8)) return 1'b0;
-    if (lambda8 == '0 || lambda8 > SCALE_WIDTH'(8)) return 1'b0;
+    if (tau8 == '0 || tau8 > SCALE_WIDTH'(SCALE_ONE)) return 1'b0;
+    if (lambda8 == '0 || lambda8 > SCALE_WIDTH'(SCALE_ONE)) return 1'b0;
     return 1'b1;
   endfunction
 
   // Map words hold 5-bit LLRs in -15..+15 at the low bits of each byte
   function automatic logic map_word_valid(logic [WORD_WIDTH-1:0] word, int unsigned entries);
     if ((word & ~MAP_WRITABLE_MASK) != '0) return 1'b0;
-    for (int unsigned entry = 0; entry < 4; entry++) begin
-      if (entry >= entries && word[entry*8+:8] != '0) return 1'b0;
-      if (word[entry*8+:CHAN_LLR_WIDTH] == 5'b10000) return 1'b0;
+    for (int unsigned entry = 0; entry < MAP_ENTRIES_PER_WORD; entry++) begin
+      if (entry >= entries && word[entry*MAP_ENTRY_STRIDE+:MAP_ENTRY_STRIDE] != '0) return 1'b0;
+      if (word[entry*MAP_ENTRY_STRIDE+:CHAN_LLR_WIDTH] == CHAN_LLR_REFUSED) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -299,17 +307,18 @@ package acf_pkg;
   // Unpack the four profile words
   function automatic profile_t profile_unpack(logic [PROFILE_WORDS-1:0][WORD_WIDTH-1:0] words);
     profile_t profile;
-    profile.cfg.code = code_e'(words[0][CFG_CODE_LSB+:CODE_WIDTH]);
-    profile.cfg.shortening = words[0][CFG_SHORTEN_LSB+:POS_WIDTH];
-    profile.cfg.kmax = words[0][CFG_KMAX_LSB+:ITER_WIDTH];
-    profile.cfg.tau8 = words[0][CFG_TAU_LSB+:SCALE_WIDTH];
-    profile.cfg.lambda8 = words[0][CFG_LAMBDA_LSB+:SCALE_WIDTH];
-    profile.cfg.policy = words[0][CFG_POLICY_LSB+:POLICY_WIDTH];
+    profile.cfg.code = code_e'(words[PROFILE_CFG_WORD][CFG_CODE_LSB+:CODE_WIDTH]);
+    profile.cfg.shortening = words[PROFILE_CFG_WORD][CFG_SHORTEN_LSB+:POS_WIDTH];
+    profile.cfg.kmax = words[PROFILE_CFG_WORD][CFG_KMAX_LSB+:ITER_WIDTH];
+    profile.cfg.tau8 = words[PROFILE_CFG_WORD][CFG_TAU_LSB+:SCALE_WIDTH];
+    profile.cfg.lambda8 = words[PROFILE_CFG_WORD][CFG_LAMBDA_LSB+:SCALE_WIDTH];
+    profile.cfg.policy = words[PROFILE_CFG_WORD][CFG_POLICY_LSB+:POLICY_WIDTH];
     for (int unsigned entry = 0; entry < MAP1_ENTRIES; entry++) begin
-      profile.map1[entry] = words[1][entry*8+:CHAN_LLR_WIDTH];
+      profile.map1[entry] = words[PROFILE_MAP1_WORD][entry*MAP_ENTRY_STRIDE+:CHAN_LLR_WIDTH];
     end
     for (int unsigned entry = 0; entry < MAP3_ENTRIES; entry++) begin
-      profile.map3[entry] = words[2+entry/4][(entry%4)*8+:CHAN_LLR_WIDTH];
+      profile.map3[entry] = words[PROFILE_MAP3_WORD+entry/MAP_ENTRIES_PER_WORD]
+          [(entry%MAP_ENTRIES_PER_WORD)*MAP_ENTRY_STRIDE+:CHAN_LLR_WIDTH];
     end
     return profile;
   endfunction

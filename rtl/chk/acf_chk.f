@@ -1,0 +1,9 @@
+acf_regs_chk.sv
+acf_jobq_chk.sv
+acf_soft_chk.sv
+acf_enc_chk.sv
+acf_syn_chk.sv
+acf_mlgd_chk.sv
+acf_mem_chk.sv
+acf_out_chk.sv
+acf_top_chk.sv

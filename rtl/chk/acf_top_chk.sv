@@ -1,0 +1,192 @@
+// Cross-unit invariants of the codec: each bound job completes once, under the bank it was admitted
+// with, never OK from a failed verdict, and no bank is reused for admissions before it drained.
+module acf_top_chk
+  import acf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 cmd_valid,
+    input logic                 cmd_ready,
+    input logic [TAG_WIDTH-1:0] cmd_tag,
+
+    input logic [    WORD_WIDTH-1:0] m_axis_tdata,
+    input logic                      m_axis_tvalid,
+    input logic                      m_axis_tready,
+    input logic                      m_axis_tlast,
+    input logic [OUT_USER_WIDTH-1:0] m_axis_tuser,
+
+    input logic                       cpl_valid,
+    input logic                       cpl_ready,
+    input logic [      TAG_WIDTH-1:0] cpl_tag,
+    input logic [   STATUS_WIDTH-1:0] cpl_status,
+    input logic                       cpl_retry,
+    input logic [    STAGE_WIDTH-1:0] cpl_stage,
+    input logic [     ITER_WIDTH-1:0] cpl_iterations,
+    input logic [BIT_COUNT_WIDTH-1:0] cpl_corrected,
+    input logic [     SLOT_WIDTH-1:0] cpl_slot,
+    input logic                       cpl_bank,
+
+    acf_admit_if   admit,
+    acf_verdict_if hard_verdict,
+    acf_done_if    hard_done,
+    acf_done_if    soft_done
+);
+
+  localparam int unsigned TAG_COUNT = 1 << TAG_WIDTH;
+
+  int unsigned failures;
+
+  // Ghost state per tag: an owner is outstanding from admission to its completion handshake
+  logic [TAG_COUNT-1:0] outstanding;
+  logic [TAG_COUNT-1:0] bound_bank;
+  logic [TAG_COUNT-1:0][SLOT_WIDTH-1:0] bound_slot;
+
+  // Last hard verdict of each job index
+  logic [FLIGHT_COUNT-1:0] verdict_zero;
+
+  // Ghost live count per slot and bank
+  logic [SLOT_COUNT-1:0][BANK_COUNT-1:0][LIVE_COUNT_WIDTH:0] ghost_live;
+
+  logic cmd_handshake;
+  logic cpl_handshake;
+  logic admitted;
+  logic admitted_bank;
+  // Only the record fields that the checks name are read
+  // verilator lint_off UNUSEDSIGNAL
+  done_t completed;
+  // verilator lint_on UNUSEDSIGNAL
+  logic completed_valid;
+
+  assign cmd_handshake = cmd_valid && cmd_ready;
+  assign cpl_handshake = cpl_valid && cpl_ready;
+  assign admitted = admit.admit_valid;
+  assign admitted_bank = admit.admission_bank[admit.admit_slot];
+  assign completed_valid = hard_done.complete_valid || soft_done.complete_valid;
+  assign completed = hard_done.complete_valid ? hard_done.complete_rec : soft_done.complete_rec;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding  <= '0;
+      verdict_zero <= '0;
+    end else begin
+      if (hard_verdict.valid) verdict_zero[hard_verdict.job] <= hard_verdict.zero;
+      if (completed_valid && completed.owner) outstanding[completed.tag] <= 1'b0;
+      if (admitted) begin
+        outstanding[cmd_tag] <= 1'b1;
+        bound_bank[cmd_tag]  <= admitted_bank;
+        bound_slot[cmd_tag]  <= admit.admit_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ghost_live <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
+        for (int unsigned bank = 0; bank < BANK_COUNT; bank++) begin
+          ghost_live[slot][bank] <= ghost_live[slot][bank]
+              + (LIVE_COUNT_WIDTH + 1)'(admitted && admit.admit_slot == SLOT_WIDTH'(slot) && admitted_bank == 1'(bank))
+              - (LIVE_COUNT_WIDTH + 1)'(admit.release_valid && admit.release_slot == SLOT_WIDTH'(slot) &&
+                                        admit.release_bank == 1'(bank));
+        end
+      end
+    end
+  end
+
+  // Admission binds only a tag that no job owns
+  a_admit_free_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) admitted |-> cmd_handshake && !outstanding[cmd_tag])
+  else failures++;
+
+  // Each owner completes exactly once, at the slot and bank it was admitted with
+  a_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   completed_valid && completed.owner |-> outstanding[completed.tag])
+  else failures++;
+
+  a_complete_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   completed_valid && completed.bound |->
+                   completed.bank == bound_bank[completed.tag] && completed.slot == bound_slot[completed.tag])
+  else failures++;
+
+  a_one_path_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hard_done.complete_valid && soft_done.complete_valid))
+  else failures++;
+
+  // A completion at the port is the record that left the output unit
+  a_port_matches_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_handshake |-> completed_valid && cpl_tag == completed.tag && cpl_status == completed.status)
+  else failures++;
+
+  // OK from the hard path only after a zero verdict of that job
+  a_ok_needs_zero_syndrome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   completed_valid && completed.status == STATUS_OK && completed.stage == STAGE_HARD |->
+                   verdict_zero[completed.job])
+  else failures++;
+
+  // Records without data carry no decoding figures
+  a_no_data_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_valid && cpl_status inside {STATUS_PROFILE_ERROR, STATUS_FRAMING_ERROR, STATUS_INVALID,
+                                                   STATUS_ABORTED} |->
+                   cpl_stage == STAGE_NONE && !cpl_retry && cpl_iterations == '0 && cpl_corrected == '0)
+  else failures++;
+
+  // Releases never exceed admissions, and a bank takes admissions again only once drained
+  for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_slot
+    a_release_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     admit.release_valid && admit.release_slot == SLOT_WIDTH'(slot) |->
+                     ghost_live[slot][admit.release_bank] != '0)
+    else failures++;
+
+    a_flip_after_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        admit.admission_bank[slot]
+    ) |-> ghost_live[slot][admit.admission_bank[slot]] == '0)
+    else failures++;
+  end
+
+  // Output ports hold their payload until accepted
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axis_tvalid && !m_axis_tready |=>
+                   m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ))
+  else failures++;
+
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_valid && !cpl_ready |=>
+                   cpl_valid && $stable(
+      cpl_tag
+  ) && $stable(
+      cpl_status
+  ) && $stable(
+      cpl_retry
+  ) && $stable(
+      cpl_stage
+  ) && $stable(
+      cpl_iterations
+  ) && $stable(
+      cpl_corrected
+  ) && $stable(
+      cpl_slot
+  ) && $stable(
+      cpl_bank
+  ))
+  else failures++;
+
+endmodule
+
+bind acf_top acf_top_chk u_top_chk (.*);

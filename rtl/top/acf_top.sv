@@ -1,0 +1,222 @@
+// Acanthus-FEC codec, one instance per flash channel
+module acf_top
+  import acf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 register port
+    input  logic [APB_ADDR_WIDTH-1:0] paddr,
+    input  logic                      psel,
+    input  logic                      penable,
+    input  logic                      pwrite,
+    input  logic [    WORD_WIDTH-1:0] pwdata,
+    input  logic [    STRB_WIDTH-1:0] pstrb,
+    input  logic [    PROT_WIDTH-1:0] pprot,
+    output logic                      pready,
+    output logic [    WORD_WIDTH-1:0] prdata,
+    output logic                      pslverr,
+
+    // Command port
+    input  logic                   cmd_valid,
+    output logic                   cmd_ready,
+    input  logic [  TAG_WIDTH-1:0] cmd_tag,
+    input  logic [ SLOT_WIDTH-1:0] cmd_slot,
+    input  logic [READS_WIDTH-1:0] cmd_reads,
+    input  logic [   OP_WIDTH-1:0] cmd_op,
+
+    // Input stream
+    input  logic [   WORD_WIDTH-1:0] s_axis_tdata,
+    input  logic                     s_axis_tvalid,
+    output logic                     s_axis_tready,
+    input  logic                     s_axis_tlast,
+    input  logic [IN_USER_WIDTH-1:0] s_axis_tuser,
+
+    // Output stream
+    output logic [    WORD_WIDTH-1:0] m_axis_tdata,
+    output logic                      m_axis_tvalid,
+    input  logic                      m_axis_tready,
+    output logic                      m_axis_tlast,
+    output logic [OUT_USER_WIDTH-1:0] m_axis_tuser,
+
+    // Completion port
+    output logic                       cpl_valid,
+    input  logic                       cpl_ready,
+    output logic [      TAG_WIDTH-1:0] cpl_tag,
+    output logic [   STATUS_WIDTH-1:0] cpl_status,
+    output logic                       cpl_retry,
+    output logic [    STAGE_WIDTH-1:0] cpl_stage,
+    output logic [     ITER_WIDTH-1:0] cpl_iterations,
+    output logic [BIT_COUNT_WIDTH-1:0] cpl_corrected,
+    output logic [     SLOT_WIDTH-1:0] cpl_slot,
+    output logic                       cpl_bank,
+
+    output logic irq
+);
+
+  // Unit boundaries
+  acf_admit_if admit ();
+  acf_profile_if profile ();
+  acf_abort_if abort ();
+  acf_dispatch_if dispatch ();
+  acf_pass_if pass ();
+  acf_stat_if stat ();
+  acf_word_if hard_words ();
+  acf_word_if enc_words ();
+  acf_word_if syn_words ();
+  acf_word_if #(.WIDTH(LANE_COUNT)) soft_words ();
+  acf_word_if #(.WIDTH(LANE_COUNT)) load_words ();
+  acf_verdict_if hard_verdict ();
+  acf_verdict_if enc_verdict ();
+  acf_verdict_if soft_verdict ();
+  acf_verdict_if load_verdict ();
+  acf_done_if hard_done ();
+  acf_done_if soft_done ();
+  acf_sram_wr_if #(.ADDR_WIDTH(PASS_WIDTH + REGION_ADDR_WIDTH)) read_buffer_wr ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) read0_rd ();
+  acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_wr ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_rd ();
+  acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_wr ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_rd ();
+
+  acf_regs u_regs (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .paddr   (paddr),
+      .psel    (psel),
+      .penable (penable),
+      .pwrite  (pwrite),
+      .pwdata  (pwdata),
+      .pstrb   (pstrb),
+      .pprot   (pprot),
+      .pready  (pready),
+      .prdata  (prdata),
+      .pslverr (pslverr),
+      .admit   (admit.regs),
+      .profile (profile.regs),
+      .abort   (abort.source),
+      .pass_mon(pass.monitor),
+      .stat    (stat.regs)
+  );
+
+  acf_jobq u_jobq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd_tag     (cmd_tag),
+      .cmd_slot    (cmd_slot),
+      .cmd_reads   (cmd_reads),
+      .cmd_op      (cmd_op),
+      .admit       (admit.jobq),
+      .profile     (profile.jobq),
+      .abort       (abort.sink),
+      .dispatch    (dispatch.jobq),
+      .pass        (pass.jobq),
+      .hard_verdict(hard_verdict.sink),
+      .enc_verdict (enc_verdict.sink),
+      .hard_done   (hard_done.jobq),
+      .soft_done   (soft_done.jobq)
+  );
+
+  acf_soft u_soft (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .dispatch      (dispatch.ingress),
+      .pass          (pass.ingress),
+      .hard_words    (hard_words.source),
+      .enc_words     (enc_words.source),
+      .read_buffer_wr(read_buffer_wr.writer)
+  );
+
+  acf_enc u_enc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .words     (enc_words.sink),
+      .staging_wr(enc_wr.writer),
+      .done      (enc_verdict.source)
+  );
+
+  acf_mlgd u_mlgd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .words     (hard_words.sink),
+      .syn_words (syn_words.source),
+      .staging_wr(hard_wr.writer)
+  );
+
+  // The 16-bit remainder engines idle until the iterative path drives them
+  assign soft_words.valid = 1'b0;
+  assign soft_words.data  = '0;
+  assign soft_words.raw   = '0;
+  assign soft_words.first = 1'b0;
+  assign soft_words.last  = 1'b0;
+  assign soft_words.meta  = '0;
+  assign soft_words.count = '0;
+  assign load_words.valid = 1'b0;
+  assign load_words.data  = '0;
+  assign load_words.raw   = '0;
+  assign load_words.first = 1'b0;
+  assign load_words.last  = 1'b0;
+  assign load_words.meta  = '0;
+  assign load_words.count = '0;
+
+  logic unused_idle_ready;
+  assign unused_idle_ready = soft_words.ready & load_words.ready;
+
+  acf_syn u_syn (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hard_words  (syn_words.sink),
+      .hard_verdict(hard_verdict.source),
+      .soft_words  (soft_words.sink),
+      .soft_verdict(soft_verdict.source),
+      .load_words  (load_words.sink),
+      .load_verdict(load_verdict.source)
+  );
+
+  acf_mem u_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read_buffer_wr(read_buffer_wr.memory),
+      .read0_rd      (read0_rd.memory),
+      .hard_wr       (hard_wr.memory),
+      .hard_rd       (hard_rd.memory),
+      .enc_wr        (enc_wr.memory),
+      .enc_rd        (enc_rd.memory)
+  );
+
+  acf_out u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .cpl_valid     (cpl_valid),
+      .cpl_ready     (cpl_ready),
+      .cpl_tag       (cpl_tag),
+      .cpl_status    (cpl_status),
+      .cpl_retry     (cpl_retry),
+      .cpl_stage     (cpl_stage),
+      .cpl_iterations(cpl_iterations),
+      .cpl_corrected (cpl_corrected),
+      .cpl_slot      (cpl_slot),
+      .cpl_bank      (cpl_bank),
+      .irq           (irq),
+      .hard_done     (hard_done.out),
+      .soft_done     (soft_done.out),
+      .hard_rd       (hard_rd.reader),
+      .enc_rd        (enc_rd.reader),
+      .read0_rd      (read0_rd.reader),
+      .abort         (abort.sink),
+      .stat          (stat.out)
+  );
+
+endmodule
