@@ -4,14 +4,14 @@ module acf_mem_chk
 (
     input logic                         clk,
     input logic                         rst_n,
-    input logic                         rbuf_write,
-    input logic [       PASS_WIDTH-1:0] rbuf_write_pass,
-    input logic [REGION_ADDR_WIDTH-1:0] rbuf_write_addr,
-    input logic [       PASS_COUNT-1:0] rbuf_bank_write,
-    input logic [       PASS_COUNT-1:0] rbuf_bank_read,
-    input logic [       PASS_COUNT-1:0] rbuf_bank_valid,
-    input logic                         rbuf0_read,
-    input logic [REGION_ADDR_WIDTH-1:0] rbuf0_read_addr,
+    input logic                         read_buffer_write,
+    input logic [       PASS_WIDTH-1:0] read_buffer_write_pass,
+    input logic [REGION_ADDR_WIDTH-1:0] read_buffer_write_addr,
+    input logic [       PASS_COUNT-1:0] read_buffer_bank_write,
+    input logic [       PASS_COUNT-1:0] read_buffer_bank_read,
+    input logic [       PASS_COUNT-1:0] read_buffer_bank_valid,
+    input logic                         read0_read,
+    input logic [REGION_ADDR_WIDTH-1:0] read0_read_addr,
     input logic                         hard_write,
     input logic [REGION_ADDR_WIDTH-1:0] hard_write_addr,
     input logic                         hard_read,
@@ -28,42 +28,42 @@ module acf_mem_chk
   int unsigned failures = 0;
 
   // Read buffer write decode
-  a_rbuf_pass_in_range :
+  a_read_buffer_pass_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rbuf_write |-> 32'(rbuf_write_pass) < PASS_COUNT)
+      read_buffer_write |-> 32'(read_buffer_write_pass) < PASS_COUNT)
   else begin
     failures++;
-    $error("read buffer write names pass %0d, which has no bank", rbuf_write_pass);
+    $error("read buffer write names pass %0d, which has no bank", read_buffer_write_pass);
   end
 
-  a_rbuf_one_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rbuf_bank_write))
+  a_read_buffer_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_buffer_bank_write))
   else begin
     failures++;
     $error("read buffer write decoded to more than one bank");
   end
 
-  a_rbuf_idle_banks :
+  a_read_buffer_idle_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rbuf_bank_read[PASS_COUNT-1:1] == '0 && rbuf_bank_valid[PASS_COUNT-1:1] == '0)
+      read_buffer_bank_read[PASS_COUNT-1:1] == '0 && read_buffer_bank_valid[PASS_COUNT-1:1] == '0)
   else begin
     failures++;
     $error("read buffer bank without a reader was read");
   end
 
-  a_rbuf0_read_routed :
-  assert property (@(posedge clk) disable iff (!rst_n) rbuf_bank_read[0] == rbuf0_read)
+  a_read0_read_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) read_buffer_bank_read[0] == read0_read)
   else begin
     failures++;
     $error("bank 0 read enable differs from the granted request");
   end
 
   // Known controls and addresses
-  a_rbuf_write_known :
+  a_read_buffer_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      rbuf_write
-  ) && (!rbuf_write || !$isunknown(
-      {rbuf_write_pass, rbuf_write_addr}
+      read_buffer_write
+  ) && (!read_buffer_write || !$isunknown(
+      {read_buffer_write_pass, read_buffer_write_addr}
   )))
   else begin
     failures++;
@@ -92,11 +92,11 @@ module acf_mem_chk
     $error("encoder staging write control or address unknown");
   end
 
-  a_rbuf0_read_known :
+  a_read0_read_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      rbuf0_read
-  ) && (!rbuf0_read || !$isunknown(
-      rbuf0_read_addr
+      read0_read
+  ) && (!read0_read || !$isunknown(
+      read0_read_addr
   )))
   else begin
     failures++;
@@ -126,12 +126,12 @@ module acf_mem_chk
   end
 
   // A region is never read while it is written, because the macro has no collision logic
-  a_rbuf0_no_collision :
+  a_read0_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rbuf_bank_write[0] && rbuf0_read && rbuf_write_addr == rbuf0_read_addr))
+      !(read_buffer_bank_write[0] && read0_read && read_buffer_write_addr == read0_read_addr))
   else begin
     failures++;
-    $error("read buffer bank 0 read and written at address %0d in one cycle", rbuf0_read_addr);
+    $error("read buffer bank 0 read and written at address %0d in one cycle", read0_read_addr);
   end
 
   a_hard_no_collision :
@@ -151,17 +151,17 @@ module acf_mem_chk
   end
 
   // Read latency
-  a_rbuf0_latency :
+  a_read0_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rbuf0_read |-> ##SRAM_READ_LATENCY rbuf_bank_valid[0])
+      read0_read |-> ##SRAM_READ_LATENCY read_buffer_bank_valid[0])
   else begin
     failures++;
     $error("read buffer data missing %0d cycles after the read", SRAM_READ_LATENCY);
   end
 
-  a_rbuf0_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) rbuf_bank_valid[0] |-> $past(
-      rbuf0_read, SRAM_READ_LATENCY
+  a_read0_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) read_buffer_bank_valid[0] |-> $past(
+      read0_read, SRAM_READ_LATENCY
   ))
   else begin
     failures++;

@@ -7,8 +7,8 @@ module acf_mem
     input logic clk,
     input logic rst_n,
 
-    acf_sram_wr_if.memory rbuf_wr,
-    acf_sram_rd_if.memory rbuf0_rd,
+    acf_sram_wr_if.memory read_buffer_wr,
+    acf_sram_rd_if.memory read0_rd,
     acf_sram_wr_if.memory hard_wr,
     acf_sram_rd_if.memory hard_rd,
     acf_sram_wr_if.memory enc_wr,
@@ -18,23 +18,23 @@ module acf_mem
   localparam int unsigned REGION_DEPTH = FLIGHT_COUNT * MAX_WORDS;
 
   // Read buffer write decode
-  logic                         rbuf_write;
-  logic [       PASS_WIDTH-1:0] rbuf_write_pass;
-  logic [REGION_ADDR_WIDTH-1:0] rbuf_write_addr;
-  logic [       PASS_COUNT-1:0] rbuf_bank_write;
-  logic [       WORD_WIDTH-1:0] rbuf_write_data;
+  logic                         read_buffer_write;
+  logic [       PASS_WIDTH-1:0] read_buffer_write_pass;
+  logic [REGION_ADDR_WIDTH-1:0] read_buffer_write_addr;
+  logic [       PASS_COUNT-1:0] read_buffer_bank_write;
+  logic [       WORD_WIDTH-1:0] read_buffer_write_data;
 
-  assign rbuf_write = rbuf_wr.valid;
-  assign {rbuf_write_pass, rbuf_write_addr} = rbuf_wr.addr;
-  assign rbuf_write_data = rbuf_wr.data;
+  assign read_buffer_write = read_buffer_wr.valid;
+  assign {read_buffer_write_pass, read_buffer_write_addr} = read_buffer_wr.addr;
+  assign read_buffer_write_data = read_buffer_wr.data;
 
-  for (genvar bank = 0; bank < PASS_COUNT; bank++) begin : g_rbuf_decode
-    assign rbuf_bank_write[bank] = rbuf_write && rbuf_write_pass == bank[PASS_WIDTH-1:0];
+  for (genvar bank = 0; bank < PASS_COUNT; bank++) begin : g_read_buffer_decode
+    assign read_buffer_bank_write[bank] = read_buffer_write && read_buffer_write_pass == bank[PASS_WIDTH-1:0];
   end
 
   // Read grants
-  logic                         rbuf0_read;
-  logic [REGION_ADDR_WIDTH-1:0] rbuf0_read_addr;
+  logic                         read0_read;
+  logic [REGION_ADDR_WIDTH-1:0] read0_read_addr;
   logic                         hard_write;
   logic [REGION_ADDR_WIDTH-1:0] hard_write_addr;
   logic                         hard_read;
@@ -46,12 +46,12 @@ module acf_mem
   logic [REGION_ADDR_WIDTH-1:0] enc_read_addr;
   logic                         enc_read_valid;
 
-  assign rbuf0_rd.gnt = rst_n;
+  assign read0_rd.gnt = rst_n;
   assign hard_rd.gnt = rst_n;
   assign enc_rd.gnt = rst_n;
 
-  assign rbuf0_read = rbuf0_rd.req && rbuf0_rd.gnt;
-  assign rbuf0_read_addr = rbuf0_rd.addr;
+  assign read0_read = read0_rd.req && read0_rd.gnt;
+  assign read0_read_addr = read0_rd.addr;
   assign hard_write = hard_wr.valid;
   assign hard_write_addr = hard_wr.addr;
   assign hard_read = hard_rd.req && hard_rd.gnt;
@@ -62,35 +62,35 @@ module acf_mem
   assign enc_read_addr = enc_rd.addr;
 
   // Read buffer banks
-  logic [PASS_COUNT-1:0]                 rbuf_bank_read;
-  logic [PASS_COUNT-1:0]                 rbuf_bank_valid;
-  logic [PASS_COUNT-1:0][WORD_WIDTH-1:0] rbuf_bank_data;
+  logic [PASS_COUNT-1:0]                 read_buffer_bank_read;
+  logic [PASS_COUNT-1:0]                 read_buffer_bank_valid;
+  logic [PASS_COUNT-1:0][WORD_WIDTH-1:0] read_buffer_bank_data;
 
   // Banks 1 and 2 hold later reads for the iterative path, which has no read port yet
-  assign rbuf_bank_read = PASS_COUNT'(rbuf0_read);
+  assign read_buffer_bank_read = PASS_COUNT'(read0_read);
 
-  for (genvar bank = 0; bank < PASS_COUNT; bank++) begin : g_rbuf_bank
+  for (genvar bank = 0; bank < PASS_COUNT; bank++) begin : g_read_buffer_bank
     acf_sram_2p #(
         .DEPTH(REGION_DEPTH),
         .WIDTH(WORD_WIDTH)
     ) u_sram (
         .clk     (clk),
         .rst_n   (rst_n),
-        .wr_en   (rbuf_bank_write[bank]),
-        .wr_addr (rbuf_write_addr),
-        .wr_data (rbuf_write_data),
-        .rd_en   (rbuf_bank_read[bank]),
-        .rd_addr (rbuf0_read_addr),
-        .rd_valid(rbuf_bank_valid[bank]),
-        .rd_data (rbuf_bank_data[bank])
+        .wr_en   (read_buffer_bank_write[bank]),
+        .wr_addr (read_buffer_write_addr),
+        .wr_data (read_buffer_write_data),
+        .rd_en   (read_buffer_bank_read[bank]),
+        .rd_addr (read0_read_addr),
+        .rd_valid(read_buffer_bank_valid[bank]),
+        .rd_data (read_buffer_bank_data[bank])
     );
   end
 
-  logic unused_rbuf_banks;
-  assign unused_rbuf_banks = ^{rbuf_bank_valid[PASS_COUNT-1:1], rbuf_bank_data[PASS_COUNT-1:1]};
+  logic unused_read_buffer_banks;
+  assign unused_read_buffer_banks = ^{read_buffer_bank_valid[PASS_COUNT-1:1], read_buffer_bank_data[PASS_COUNT-1:1]};
 
-  assign rbuf0_rd.rvalid = rbuf_bank_valid[0];
-  assign rbuf0_rd.rdata = rbuf_bank_data[0];
+  assign read0_rd.rvalid = read_buffer_bank_valid[0];
+  assign read0_rd.rdata = read_buffer_bank_data[0];
   assign hard_rd.rvalid = hard_read_valid;
   assign enc_rd.rvalid = enc_read_valid;
 

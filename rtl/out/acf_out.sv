@@ -33,7 +33,7 @@ module acf_out
 
     acf_sram_rd_if.reader hard_rd,
     acf_sram_rd_if.reader enc_rd,
-    acf_sram_rd_if.reader rbuf0_rd,
+    acf_sram_rd_if.reader read0_rd,
 
     acf_abort_if.sink abort,
     acf_stat_if.out   stat
@@ -201,12 +201,12 @@ module acf_out
 
   assign hard_rd.req = read_request && read_source == SOURCE_HARD_STAGING;
   assign enc_rd.req = read_request && read_source == SOURCE_ENC_STAGING;
-  assign rbuf0_rd.req = read_request && read_source == SOURCE_READ0;
+  assign read0_rd.req = read_request && read_source == SOURCE_READ0;
   assign hard_rd.addr = read_addr;
   assign enc_rd.addr = read_addr;
-  assign rbuf0_rd.addr = read_addr;
+  assign read0_rd.addr = read_addr;
   assign read_granted = (hard_rd.req && hard_rd.gnt) || (enc_rd.req && enc_rd.gnt) ||
-      (rbuf0_rd.req && rbuf0_rd.gnt);
+      (read0_rd.req && read0_rd.gnt);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -254,8 +254,8 @@ module acf_out
       response_present = enc_rd.rvalid;
       response_data = enc_rd.rdata;
     end else begin
-      response_present = rbuf0_rd.rvalid;
-      response_data = rbuf0_rd.rdata;
+      response_present = read0_rd.rvalid;
+      response_data = read0_rd.rdata;
     end
   end
 

@@ -62,13 +62,9 @@ module acf_out_regs
   logic                                               count_corrected;
   logic                                               count_uncorrectable;
   logic                                               count_histogram;
-  counter_t                                           histogram_current;
-  counter_t                                           corrected_next;
-  counter_t                                           uncorrectable_next;
-  counter_t                                           histogram_next;
 
-  // The completion is registered before the counters see it: the slot mux and the 32-bit
-  // saturating add do not fit behind the output unit's record in one cycle.
+  // The completion is registered before the counters see it, and every counter has its own
+  // saturating adder, so no slot mux sits in front of a 32-bit add.
   logic                                               event_valid;
   logic                                               event_corrected;
   logic                                               event_uncorrectable;
@@ -102,18 +98,6 @@ module acf_out_regs
   assign count_uncorrectable = event_valid && event_uncorrectable;
   assign count_histogram = event_valid && event_histogram;
 
-  always_comb begin
-    histogram_current = '0;
-    for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
-      if (event_iterations == ITER_WIDTH'(bin))
-        histogram_current = histogram_count[event_slot][bin];
-    end
-  end
-
-  assign corrected_next = saturating_add(corrected_count[event_slot], event_amount);
-  assign uncorrectable_next = saturating_add(uncorrectable_count[event_slot], BIT_COUNT_WIDTH'(1));
-  assign histogram_next = saturating_add(histogram_current, BIT_COUNT_WIDTH'(1));
-
   // A clear written in the same cycle as an update wins
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,14 +110,15 @@ module acf_out_regs
             counter_word == COUNTER_WORD_WIDTH'(CORRECTED_WORD)) begin
           corrected_count[slot] <= '0;
         end else if (count_corrected && event_slot == SLOT_WIDTH'(slot)) begin
-          corrected_count[slot] <= corrected_next;
+          corrected_count[slot] <= saturating_add(corrected_count[slot], event_amount);
         end
 
         if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
             counter_word == COUNTER_WORD_WIDTH'(UNCORRECTABLE_WORD)) begin
           uncorrectable_count[slot] <= '0;
         end else if (count_uncorrectable && event_slot == SLOT_WIDTH'(slot)) begin
-          uncorrectable_count[slot] <= uncorrectable_next;
+          uncorrectable_count[slot] <=
+              saturating_add(uncorrectable_count[slot], BIT_COUNT_WIDTH'(1));
         end
 
         for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
@@ -142,7 +127,8 @@ module acf_out_regs
             histogram_count[slot][bin] <= '0;
           end else if (count_histogram && event_slot == SLOT_WIDTH'(slot) &&
                        event_iterations == ITER_WIDTH'(bin)) begin
-            histogram_count[slot][bin] <= histogram_next;
+            histogram_count[slot][bin] <=
+                saturating_add(histogram_count[slot][bin], BIT_COUNT_WIDTH'(1));
           end
         end
       end

@@ -17,7 +17,7 @@ module acf_regs
     input  logic [    WORD_WIDTH-1:0] pwdata,
     input  logic [    STRB_WIDTH-1:0] pstrb,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [               2:0] pprot,
+    input  logic [    PROT_WIDTH-1:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      pready,
     output logic [    WORD_WIDTH-1:0] prdata,

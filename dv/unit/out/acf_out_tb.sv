@@ -47,22 +47,22 @@ module acf_out_tb;
   acf_done_if soft_done ();
   acf_abort_if abort ();
   acf_stat_if stat ();
-  acf_sram_wr_if #(.ADDR_WIDTH(PASS_WIDTH + REGION_ADDR_WIDTH)) rbuf_wr ();
-  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) rbuf0_rd ();
+  acf_sram_wr_if #(.ADDR_WIDTH(PASS_WIDTH + REGION_ADDR_WIDTH)) read_buffer_wr ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) read0_rd ();
   acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_wr ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_rd ();
   acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_wr ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_rd ();
 
   acf_mem u_mem (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rbuf_wr (rbuf_wr.memory),
-      .rbuf0_rd(rbuf0_rd.memory),
-      .hard_wr (hard_wr.memory),
-      .hard_rd (hard_rd.memory),
-      .enc_wr  (enc_wr.memory),
-      .enc_rd  (enc_rd.memory)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read_buffer_wr(read_buffer_wr.memory),
+      .read0_rd      (read0_rd.memory),
+      .hard_wr       (hard_wr.memory),
+      .hard_rd       (hard_rd.memory),
+      .enc_wr        (enc_wr.memory),
+      .enc_rd        (enc_rd.memory)
   );
 
   acf_out u_out (
@@ -88,7 +88,7 @@ module acf_out_tb;
       .soft_done     (soft_done.out),
       .hard_rd       (hard_rd.reader),
       .enc_rd        (enc_rd.reader),
-      .rbuf0_rd      (rbuf0_rd.reader),
+      .read0_rd      (read0_rd.reader),
       .abort         (abort.sink),
       .stat          (stat.out)
   );
@@ -111,8 +111,8 @@ module acf_out_tb;
 
   // Reference memory contents, written into acf_mem before traffic
   logic [WORD_WIDTH-1:0] ref_hard[REGION_WORDS];
-  logic [WORD_WIDTH-1:0] ref_enc [REGION_WORDS];
-  logic [WORD_WIDTH-1:0] ref_rbuf[  PASS_COUNT] [REGION_WORDS];
+  logic [WORD_WIDTH-1:0] ref_enc[REGION_WORDS];
+  logic [WORD_WIDTH-1:0] ref_read_buffer[PASS_COUNT][REGION_WORDS];
 
   // Stored words, with the bits past the job's last bit cleared on the last beat
   function automatic logic [WORD_WIDTH-1:0] expected_word(done_t rec, int unsigned beat);
@@ -122,7 +122,7 @@ module acf_out_tb;
     case (rec.source)
       SOURCE_HARD_STAGING: word = ref_hard[address];
       SOURCE_ENC_STAGING: word = ref_enc[address];
-      SOURCE_READ0: word = ref_rbuf[0][address];
+      SOURCE_READ0: word = ref_read_buffer[0][address];
       default: word = 'x;
     endcase
     for (int unsigned bit_index = valid_bits; bit_index < 32; bit_index++) word[bit_index] = 1'b0;
@@ -633,10 +633,10 @@ module acf_out_tb;
     for (int unsigned pass = 0; pass < PASS_COUNT; pass++) begin
       for (int unsigned address = 0; address < REGION_WORDS; address++) begin
         step();
-        ref_rbuf[pass][address] = $urandom();
-        rbuf_wr.valid = 1'b1;
-        rbuf_wr.addr = {PASS_WIDTH'(pass), REGION_ADDR_WIDTH'(address)};
-        rbuf_wr.data = ref_rbuf[pass][address];
+        ref_read_buffer[pass][address] = $urandom();
+        read_buffer_wr.valid = 1'b1;
+        read_buffer_wr.addr = {PASS_WIDTH'(pass), REGION_ADDR_WIDTH'(address)};
+        read_buffer_wr.data = ref_read_buffer[pass][address];
         if (pass == 0) begin
           ref_hard[address] = $urandom();
           ref_enc[address] = $urandom();
@@ -653,9 +653,9 @@ module acf_out_tb;
       end
     end
     step();
-    rbuf_wr.valid = 1'b0;
+    read_buffer_wr.valid = 1'b0;
     hard_wr.valid = 1'b0;
-    enc_wr.valid  = 1'b0;
+    enc_wr.valid = 1'b0;
   endtask
 
   function automatic logic [TAG_WIDTH-1:0] free_tag();
@@ -853,9 +853,9 @@ module acf_out_tb;
     int unsigned saturation_slot;
 
     model_reset();
-    rbuf_wr.valid = 1'b0;
+    read_buffer_wr.valid = 1'b0;
     hard_wr.valid = 1'b0;
-    enc_wr.valid  = 1'b0;
+    enc_wr.valid = 1'b0;
     apply_reset(4);
     preload_memories();
 
