@@ -248,7 +248,7 @@ usual, so a held slot stalls the port only while its own command is presented.
 Jobs are dispatched in admission order, at most four in flight. Dispatch reads the bound bank, checks
 its parity, and decides the stages. A job whose bound bank fails its parity check completes as
 PROFILE_ERROR and is never decoded. A DECODE job whose profile has no applicable stage completes as
-INVALID. Both still consume their passes.
+INVALID. Both still consume their passes, framed with the code and shortening read from the bank.
 
 Input passes
 ============
@@ -326,7 +326,8 @@ stages stop at the first zero syndrome, checked before every iteration, or after
 
    The iterative path is not yet present. Until it is, a job whose next stage would be SOFT1 or SOFT3
    completes in the hard path as UNCORRECTABLE with the read 0 data, ``cpl_stage`` naming the last
-   stage actually run (HARD, or NONE when no stage ran) and ``cpl_retry`` as above.
+   stage actually run (HARD, or NONE when no stage ran) and ``cpl_retry`` as above. No soft stage
+   starts, so there is no stage-start parity check after HARD either.
 
 Completion
 ==========
@@ -362,6 +363,9 @@ Every command completes exactly once. Statuses are listed below.
 When more than one status applies, the first of ABORTED, FRAMING_ERROR, PROFILE_ERROR and INVALID in
 that order wins over the others and over the decoding result.
 
+A completion without data (PROFILE_ERROR, FRAMING_ERROR, INVALID and ABORTED) reports ``cpl_stage`` NONE and zero
+``cpl_retry``, ``cpl_iterations`` and ``cpl_corrected``.
+
 ``cpl_corrected`` is the number of wire positions in which the decoded word differs from the hard
 decisions of read 0, for OK DECODE completions, and zero otherwise. ``cpl_iterations`` is the number of
 iterations of the soft stage that ended the job, and zero when none ran. ``cpl_bank`` is the bank the
@@ -381,8 +385,8 @@ alternates between them at job boundaries when both have a job ready.
 Abort
 =====
 
-Writing a tag to ``ABORT`` aborts the live owner of that tag. Let t be the cycle in which the write's
-access phase completes. If the job's first output beat, or its completion for a job without data, has
+Let t be the cycle in which the access phase of a write to ``ABORT`` completes. The write aborts the job
+that owns the written tag in cycle t + 1, which includes a job admitted in cycle t. If the job's first output beat, or its completion for a job without data, has
 not been presented in cycle t + 1 or earlier, the job completes as ABORTED with no data. Otherwise the
 abort has no effect. An abort naming a tag that is not live has no effect. An aborted job still consumes
 its passes and completes in its path's order after its last pass has closed. Aborting a soft job
@@ -470,8 +474,8 @@ word stays detectable in the bank.
 Register map
 ============
 
-Registers are 32 bits wide at word-aligned byte addresses. Local registers answer with no wait state.
-Registers at 0x400 and above answer with one wait state. A read of a write-only register returns zero.
+Registers are 32 bits wide at word-aligned byte addresses. Addresses from 0x400 to 0x7FF answer with one
+wait state, and all others with none. An address that is not word aligned is unmapped. A read of a write-only register returns zero.
 An access to an unmapped address gets PSLVERR, and so does a write to a read-only register. Writes to
 ``ABORT``, ``COMMIT`` and ``PARITY_INJECT`` with ``pstrb`` other than 0xF get PSLVERR and have no
 effect. Reading a profile word whose parity fails returns the stored data with PSLVERR.
@@ -491,7 +495,7 @@ effect. Reading a profile word whose parity fails returns the stored data with P
    * - 0x004
      - ``STATUS``
      - RO
-     - [4:0] jobs in the pending queue, [10:8] jobs in flight
+     - [4:0] admitted jobs not yet dispatched, [10:8] jobs holding one of the four job indices
    * - 0x008
      - ``ABORT``
      - WO
@@ -550,8 +554,9 @@ effect. Reading a profile word whose parity fails returns the stored data with P
      - Jobs of slot s that ended in a soft stage after i iterations, i = 0 to 8; any write clears it
 
 A live count counts the jobs bound to a bank from admission to completion handshake, pending and in
-flight alike. The counters are 32 bits and saturate. They change at the completion handshake. A write
-that clears a counter in the same cycle as an update wins, and that update is lost.
+flight alike. The counters are 32 bits and saturate. A counter is updated in the cycle after the completion
+handshake, and a write clears it in the first cycle of the write's access phase. When the two fall in one cycle the
+clear wins and that update is lost.
 
 Interrupt
 =========
@@ -593,8 +598,8 @@ Where requests meet
      - The job completes once, as ABORTED, in the path it is in.
    * - Framing error in a late pass after an earlier stage succeeded
      - FRAMING_ERROR, no data.
-   * - Parity flip on a bound bank before dispatch
-     - PROFILE_ERROR.
+   * - Parity flip on a bound bank at least two cycles before dispatch
+     - PROFILE_ERROR. A flip that lands later is seen at the next stage start or not at all.
    * - Parity flip on a bound bank between HARD and a soft stage
      - PROFILE_ERROR at the soft stage start.
    * - Parity flip on a bound bank after the last stage start

@@ -1,0 +1,145 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who had taken no part in it and worked from
+the requirements and the plan alone. They worked concrete cases through the plan and reported only faults they could
+show. A second review of the plan later added three cases, entered below from row 18 on. Each row gives the failing
+case, its severity, the fix now in the design, and the test or run that covers it. Tests named ``top_*`` are
+top-level tests and ``unit_*`` are unit benches, all in the simulation test list (``make test``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Job 1's pass loses its TLAST. Job 2's pass then closes job 1, job 2 takes job 3's data and reports OK with it,
+       every later job is one pass behind, and the last one hangs. TLAST alone cannot tell a late pass from a
+       missing one.
+     - serious
+     - Input TUSER names the pass (tag and pass index) on its first beat. Passes close on TLAST, on their length or on
+       a new first beat, and beats that name no expected pass are dropped.
+     - ``top_framing_tlast``, ``top_framing_passes``, ``top_framing_stray``, ``unit_soft``
+   * - 2
+     - A three-read job succeeds in HARD on read 0 and completes, then pass 2 ends early. Either a second completion
+       follows or the framing error is lost, after the tag and the bank count were released.
+     - serious
+     - Nothing of a job is presented before its last pass has closed, and a framing error in any pass decides the
+       status.
+     - ``top_framing_passes``, ``unit_jobq``
+   * - 3
+     - A soft-only job whose initial hard decisions already form a codeword ends OK at iteration 0, but nothing wrote
+       its soft staging, so stale data goes out as OK.
+     - serious
+     - The soft loader writes its hard decisions into the job's soft staging region.
+     - Not built yet: the iterative path. The rule is in the design notes and the test plan.
+   * - 4
+     - An unshortened (1023,813) job full of ones, then s = 812 with one parity error. Only seven words shift into the
+       majority-logic ring and 799 stale ones corrupt every line parity.
+     - serious
+     - The fill ring is cleared when each job's fill starts.
+     - ``top_max_shortening_parity``, ``unit_mlgd``
+   * - 5
+     - A lone three-read job with HARD, SOFT1 and SOFT3 enabled runs both soft stages, about 1,570 cycles against
+       1,000.
+     - serious
+     - A job with three reads and SOFT3 enabled skips SOFT1, so no job runs two soft stages. A one-read job that fails
+       with SOFT3 enabled completes with a three-read retry request.
+     - Stage decision in ``unit_jobq``. The lone-latency measurement waits for the iterative path.
+   * - 6
+     - Hard staging sized for throughput only: an encoder job and a decoder job take the regions, the older decoder
+       job reaches step 2 with none free, and in-order completion hangs.
+     - serious
+     - A region of every SRAM is reserved per job index at dispatch.
+     - ``top_mixed_traffic`` with random output and completion stalls and the cycle watchdog
+   * - 7
+     - Step 2, the encoder and the bit update all write staging in one cycle, the channel LLR word is wider than a
+       macro, and read buffer bank 0 has two readers in one cycle.
+     - serious
+     - One writer per SRAM port, staging banked by writer, channel LLRs over two macros, read buffer banked by pass.
+     - Port assertions in the memory checker, on in every test; ``top_mixed_traffic``
+   * - 8
+     - One shared channel ring: when both contexts finish in consecutive phases the second load waits a whole phase,
+       385 to 395 cycles per codeword against 400.
+     - minor
+     - One channel ring per context.
+     - Not built yet: the iterative path.
+   * - 9
+     - The encoder padded to n - s, so an ENCODE pass of k - s bits did not end on a word boundary and the parity was
+       wrong for (63,45) and (1023,813).
+     - minor
+     - Every pass is aligned by its own length.
+     - ``top_encode_roundtrip``, ``unit_enc``
+   * - 10
+     - An INVALID duplicate tag held the tag, made a later legal reuse INVALID and made abort by tag ambiguous.
+     - minor
+     - Jobs are kept by an internal index and the tag is data. An INVALID command never owns its tag, and a tag is
+       live up to its completion handshake.
+     - ``top_invalid_commands``, ``top_tag_reuse_cycle``, ``unit_jobq``
+   * - 11
+     - Parity injection only on the next write, and bound banks cannot be written, so a bound bank could never be
+       corrupted and the stage-start check was untestable.
+     - minor
+     - ``PARITY_INJECT`` flips a stored parity bit at once on any bank.
+     - ``top_profile_parity``, ``unit_regs``
+   * - 12
+     - Every port accepting in the first cycle after reset, although no pass can be open then.
+     - minor
+     - Input TREADY is high only while a dispatched job waits for or has open a pass. APB and commands accept in that
+       cycle.
+     - ``top_reset_traffic``
+   * - 13
+     - An abort in the cycle of a failed HARD verdict left a job in the soft order but completing in the hard path,
+       or completing twice.
+     - minor
+     - A job's path is set by one registered event, and an abort has no effect once anything of the job has been
+       presented.
+     - ``top_abort_sweep``, ``unit_jobq``, ``unit_out``
+   * - 14
+     - Rings visited in ascending order feed the remainder unit lowest degree first, so a correct word leaves a
+       nonzero remainder.
+     - minor
+     - Groups are visited in descending order, partial group first.
+     - Not built yet: the iterative path. The 16-bit remainder engines take that order in ``unit_syn``.
+   * - 15
+     - The hard path holds a job index about 140 cycles against 146 allowed with four in flight.
+     - minor
+     - A per-stage budget and a profile read done before an index frees.
+     - ``top_throughput`` (``make throughput``)
+   * - 16
+     - Step 2 of the majority logic is about 13 ns in one cycle.
+     - minor
+     - A register after the count.
+     - ``make synth``
+   * - 17
+     - The flop count was understated by about 70 %.
+     - minor
+     - Estimate raised to about 100,000 flops with the iterative path, and layout planned unit by unit.
+     - ``make synth`` cell and flop report
+   * - 18
+     - After an early TLAST, job A's tail beats wait in the source. A completes as FRAMING_ERROR and its tag is reused
+       by job C, whose pass takes A's tail and closes short. Job D reusing the tag then receives C's data and
+       reports OK.
+     - serious
+     - A first-beat flag in input TUSER. A pass opens only on a first beat that names it, and other beats outside an
+       open pass are dropped.
+     - ``top_framing_tag_reuse``, ``unit_soft``
+   * - 19
+     - A second commit that waits for the drain always activates the old profile, because a bank can only be written
+       while it has no live job and a freshly written bank never has to wait.
+     - serious
+     - Software writes a staging profile, and the commit copies it into the other bank once that bank has drained,
+       then flips.
+     - ``top_profile_second_commit``, ``unit_regs``
+   * - 20
+     - A three-read job skips SOFT1 even when SOFT3 is disabled, so with HARD and SOFT1 the enabled SOFT1 never runs,
+       and with SOFT1 alone the command is INVALID.
+     - minor
+     - SOFT1 is skipped only when the job has three reads and SOFT3 is enabled.
+     - Stage decision in ``unit_jobq`` and ``top_invalid_commands``. The soft stage itself waits for the iterative
+       path.
