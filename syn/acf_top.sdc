@@ -1,0 +1,19 @@
+# Acanthus-FEC timing constraints: one 80 MHz clock
+set clock_period 12.5
+set input_max [expr {0.25 * $clock_period}]
+set input_min 0.4
+set output_max [expr {0.25 * $clock_period}]
+set output_min 0.4
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold 0.05 [get_clocks clk]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+set_load 0.02 [all_outputs]
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_inputs
