@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Draws one-line RTL faults with shuf and appends them to the mutant table.
+# usage: draw_mutants.sh TABLE COUNT UNIT:TEST [UNIT:TEST ...]
+set -euo pipefail
+
+table=$1
+count=$2
+shift 2
+
+# Fixed operator list: pattern@@replacement (sed extended syntax, first match on the line)
+operators=(
+  '==@@!='
+  '!=@@=='
+  '&&@@||'
+  '\|\|@@\&\&'
+  ' < @@ <= '
+  ' > @@ >= '
+  ' >= @@ > '
+  " \\+ 1([^'0-9]|\$)@@ + 2\\1"
+  " - 1([^'0-9]|\$)@@ - 2\\1"
+  ' \+ @@ - '
+  "1'b1@@1'b0"
+  "1'b0@@1'b1"
+  ' \^ @@ \& '
+  ' \& @@ | '
+  '!\(@@('
+  '~@@'
+)
+control_words='valid|ready|state|pending|count|live|hold|first|last|full|empty|abort|commit|tag|status|busy|done|gnt|req|open|close|owner|bound|stall|flip|release|admit'
+
+candidates=$(mktemp)
+trap 'rm -f "$candidates"' EXIT
+for pair in "$@"; do
+  unit=${pair%%:*}
+  test=${pair#*:}
+  for file in rtl/"$unit"/*.sv; do
+    grep -n . "$file" | grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`)' |
+      while IFS= read -r numbered; do
+        line=${numbered%%:*}
+        text=${numbered#*:}
+        for op in "${operators[@]}"; do
+          pattern=${op%%@@*}
+          if printf '%s\n' "$text" | grep -q -E -- "$pattern"; then
+            kind=data
+            if printf '%s\n' "$text" | grep -q -i -E "$control_words"; then kind=control; fi
+            printf '%s\t%s\t%s\t%s\t%s\n' "$kind" "$unit" "$test" "$file" "$line"
+            break
+          fi
+        done
+      done
+  done
+done > "$candidates"
+
+half=$((count / 2))
+draw() {
+  grep -P "^$1\t" "$candidates" | shuf -n "$2"
+}
+
+next_id=$(($(awk '!/^#/ && NF {n++} END {print n + 0}' "$table" 2>/dev/null || echo 0) + 1))
+{ draw control "$half"; draw data "$((count - half))"; } | while IFS=$'\t' read -r kind unit test file line; do
+  old=$(sed -n "${line}p" "$file")
+  applicable=()
+  for op in "${operators[@]}"; do
+    pattern=${op%%@@*}
+    if printf '%s\n' "$old" | grep -q -E -- "$pattern"; then applicable+=("$op"); fi
+  done
+  op=$(printf '%s\n' "${applicable[@]}" | shuf -n 1)
+  pattern=${op%%@@*}
+  replacement=${op#*@@}
+  new=$(printf '%s\n' "$old" | sed -E "s/$pattern/$replacement/")
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$kind" "$file" "$line" "$test" "$old" "$new"
+  next_id=$((next_id + 1))
+done >> "$table"
