@@ -1,0 +1,102 @@
+"""Field codes, register addresses and reset values of the block's interface."""
+
+# Completion status
+OK = 0
+UNCORRECTABLE = 1
+PROFILE_ERROR = 2
+FRAMING_ERROR = 3
+INVALID = 4
+ABORTED = 5
+STATUS_NAMES = {
+    OK: "OK",
+    UNCORRECTABLE: "UNCORRECTABLE",
+    PROFILE_ERROR: "PROFILE_ERROR",
+    FRAMING_ERROR: "FRAMING_ERROR",
+    INVALID: "INVALID",
+    ABORTED: "ABORTED",
+}
+DATA_STATUSES = (OK, UNCORRECTABLE)
+
+# cpl_stage values; the interface names the stages but gives no codes, so these are our reading
+STAGE_NONE = 0
+STAGE_HARD = 1
+STAGE_SOFT1 = 2
+STAGE_SOFT3 = 3
+
+# Command fields
+OP_DECODE = 0
+OP_ENCODE = 1
+
+POLICY_HARD = 1
+POLICY_SOFT1 = 2
+POLICY_SOFT3 = 4
+
+NUM_SLOTS = 8
+WORDS_PER_PROFILE = 4
+TAG_COUNT = 256
+PENDING_DEPTH = 16
+IN_FLIGHT = 4
+DROP_COUNT_MAX = 0xFFFF
+COUNTER_MAX = 0xFFFF_FFFF
+
+# Registers
+REG_ID = 0x000
+REG_STATUS = 0x004
+REG_ABORT = 0x008
+REG_COMMIT = 0x00C
+REG_COMMIT_STATUS = 0x010
+REG_PARITY_INJECT = 0x014
+REG_DROP_COUNT = 0x018
+REG_LIVE = 0x040
+REG_STAGING = 0x100
+REG_BANK0 = 0x110
+REG_BANK1 = 0x120
+REG_IRQ_STATUS = 0x400
+REG_IRQ_ENABLE = 0x404
+REG_CORRECTED = 0x500
+REG_UNCORRECTABLE = 0x504
+REG_HISTOGRAM = 0x508
+HISTOGRAM_BINS = 9
+SLOT_STRIDE = 0x40
+ID_VALUE = 0x4143_4631
+
+IRQ_DONE = 1 << 0
+IRQ_UNCORRECTABLE = 1 << 1
+IRQ_ERROR = 1 << 2
+IRQ_DROP = 1 << 3
+IRQ_COMMIT = 1 << 4
+IRQ_MASK = 0x1F
+
+STORE_BANK0 = 0
+STORE_BANK1 = 1
+STORE_STAGING = 2
+
+RESET_PROFILE = (0x7445_0002, 0x0000_1A06, 0x1C04_040C, 0x141C_1C04)
+
+
+def staging_addr(slot, word):
+    return REG_STAGING + SLOT_STRIDE * slot + 4 * word
+
+
+def bank_addr(slot, bank, word):
+    return (REG_BANK0 if bank == 0 else REG_BANK1) + SLOT_STRIDE * slot + 4 * word
+
+
+def corrected_addr(slot):
+    return REG_CORRECTED + SLOT_STRIDE * slot
+
+
+def uncorrectable_addr(slot):
+    return REG_UNCORRECTABLE + SLOT_STRIDE * slot
+
+
+def histogram_addr(slot, index):
+    return REG_HISTOGRAM + SLOT_STRIDE * slot + 4 * index
+
+
+def live_addr(slot):
+    return REG_LIVE + 4 * slot
+
+
+def inject_value(slot, store, word):
+    return (slot & 7) | ((store & 3) << 4) | ((word & 3) << 8)

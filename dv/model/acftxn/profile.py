@@ -1,0 +1,87 @@
+"""Profile words: field decoding and the write check."""
+
+from dataclasses import dataclass
+
+from acfmodel import codes
+
+from . import constants as k
+
+CFG_FIELDS_MASK = 0x0000_0003 | 0x0000_3FF0 | 0x000F_0000 | 0x00F0_0000 | 0x0F00_0000 | 0x7000_0000
+MAP1_MASK = 0x0000_1F1F
+MAP3_MASK = 0x1F1F_1F1F
+WORD_MASKS = (CFG_FIELDS_MASK, MAP1_MASK, MAP3_MASK, MAP3_MASK)
+MAP_ENTRY_MIN = 0x10
+
+
+def merge(old, data, strb):
+    mask = 0
+    for byte in range(4):
+        if strb >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return (old & ~mask | data & mask) & 0xFFFF_FFFF
+
+
+def word_is_legal(word_index, value):
+    if value & ~WORD_MASKS[word_index]:
+        return False
+    if word_index == 0:
+        code = value & 3
+        if code not in codes.CODES:
+            return False
+        shortening = value >> 4 & 0x3FF
+        if shortening > codes.CODES[code].k - 1:
+            return False
+        for shift in (16, 20, 24):
+            field = value >> shift & 0xF
+            if not 1 <= field <= 8:
+                return False
+        return True
+    entries = 2 if word_index == 1 else 4
+    return all((value >> (8 * i) & 0x1F) != MAP_ENTRY_MIN for i in range(entries))
+
+
+def cfg_word(code, shortening, kmax=5, tau=4, lam=4, policy=k.POLICY_HARD):
+    return code | shortening << 4 | kmax << 16 | tau << 20 | lam << 24 | policy << 28
+
+
+@dataclass(frozen=True)
+class Profile:
+    words: tuple
+    corrupt: tuple = (False, False, False, False)
+
+    @property
+    def code(self):
+        return self.words[0] & 3
+
+    @property
+    def shortening(self):
+        return self.words[0] >> 4 & 0x3FF
+
+    @property
+    def policy(self):
+        return self.words[0] >> 28 & 7
+
+    @property
+    def parity_ok(self):
+        return not any(self.corrupt)
+
+    def pass_bits(self, op):
+        code = codes.CODES[self.code]
+        if op == k.OP_ENCODE:
+            return code.k - self.shortening
+        return code.n - self.shortening
+
+    def flipped(self, word):
+        corrupt = list(self.corrupt)
+        corrupt[word] = not corrupt[word]
+        return Profile(self.words, tuple(corrupt))
+
+    def written(self, word, value):
+        words = list(self.words)
+        corrupt = list(self.corrupt)
+        words[word] = value
+        corrupt[word] = False
+        return Profile(tuple(words), tuple(corrupt))
+
+
+RESET = Profile(k.RESET_PROFILE)

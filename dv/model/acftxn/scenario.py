@@ -1,0 +1,813 @@
+"""Transaction-level model of the whole block, driven by a scenario in script order."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import constants as k
+from . import script as op
+from .framing import ExpectedJob, Item, ScenarioError, simulate
+from .outcome import job_result, no_data
+from .profile import RESET, merge, word_is_legal
+
+NO_GEN = 0xFFFF
+ABORT_NONE = 0
+ABORT_KNOWN = 1
+ABORT_MAYBE = 2
+INVALID_NONE = 0
+INVALID_COMMAND = 1
+INVALID_TAG = 2
+
+
+@dataclass
+class Image:
+    index: int
+    codeword: np.ndarray
+    errors: list
+    junk: int = 0
+
+    @property
+    def reads(self):
+        return [self.codeword ^ error for error in self.errors]
+
+
+@dataclass
+class Job:
+    index: int
+    epoch: int
+    tag: int
+    slot: int
+    reads: int
+    op: int
+    image: Image
+    invalid: int = INVALID_NONE
+    tag_uncertain: bool = False
+    candidates: dict = field(default_factory=dict)
+    admitted_known: bool = False
+    done_known: bool = False
+    abort_state: int = ABORT_NONE
+    items: list = field(default_factory=list)
+    results: dict = field(default_factory=dict)
+    close: tuple = None
+    pass_beats: list = None
+    framing_error: bool = None
+
+    @property
+    def expects_passes(self):
+        return self.invalid == INVALID_NONE
+
+
+@dataclass
+class ReadCheck:
+    step: list
+    kind: int
+    slot: int
+    index: int
+    event_position: int
+    quiescent: bool
+
+
+class Scenario:
+    """A test builds a scenario step by step: register accesses, commits, commands, input passes
+    and the points where the testbench waits. The model follows the interface rules for
+    everything it can decide from that order alone. Outcomes that depend on exact cycles (an
+    abort racing the first output beat, a tag reused around its completion handshake, a commit
+    in the cycle of an admission) are left to the testbench, which sees the ports; for those the
+    model supplies every result the rules allow and marks the job so that the testbench picks.
+    """
+
+    def __init__(self, name, seed):
+        self.name = name
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.steps = []
+        self.jobs = []
+        self.images = []
+        self.items = []
+        self.released = 0
+        self.gens = [RESET]
+        self.epoch = 0
+        self.events = []
+        self.read_checks = []
+        self.barriers = []
+        self.completion_waits = []
+        self.irq_enable = 0
+        self._power_on()
+
+    # State that reset returns to
+    def _power_on(self):
+        self.staging = [RESET] * k.NUM_SLOTS
+        self.bank_gen = [[0, 0] for _ in range(k.NUM_SLOTS)]
+        self.admission = [0] * k.NUM_SLOTS
+        self.pending = [None] * k.NUM_SLOTS
+        self.flip_job = [None] * k.NUM_SLOTS
+        self.quiescent = True
+        self.irq_enable = 0
+        self.events.append(("reset",))
+
+    # Images and passes
+    def image(self, codeword, errors=None, junk=True):
+        codeword = np.asarray(codeword, dtype=np.uint8)
+        padded = []
+        for read in range(3):
+            error = np.zeros(len(codeword), dtype=np.uint8)
+            if errors is not None and read < len(errors) and errors[read] is not None:
+                error = np.asarray(errors[read], dtype=np.uint8)
+            padded.append(error)
+        image = Image(len(self.images), codeword, padded, self._junk(len(codeword)) if junk else 0)
+        self.images.append(image)
+        return image
+
+    def _junk(self, nbits):
+        spare = (32 - nbits % 32) % 32
+        if spare == 0:
+            return 0
+        return int(self.rng.integers(0, 1 << spare)) << (32 - spare)
+
+    def item(self, job=None, read=0, beats=None, tlast_at=None, first=True, tag=None, pass_index=None,
+             image=None, gate=None):
+        """Add a run of input beats in stream order; by default one well-formed pass of job."""
+        if job is not None:
+            image = job.image if image is None else image
+            tag = job.tag if tag is None else tag
+            pass_index = read if pass_index is None else pass_index
+            if beats is None:
+                beats = self._pass_beats(job)
+            gate = job.index if gate is None else gate
+        if beats is None or image is None or tag is None:
+            raise ValueError("a stray item needs its image, tag and length")
+        if tlast_at is None:
+            tlast_at = beats - 1
+        entry = Item(
+            epoch=self.epoch,
+            index=len(self.items),
+            job=job.index if job is not None else -1,
+            image=image.index,
+            read=read,
+            tag=tag,
+            pass_index=0 if pass_index is None else pass_index,
+            beats=beats,
+            tlast_at=tlast_at,
+            first=first,
+            gate=-1 if gate is None else gate,
+        )
+        if job is not None:
+            job.items.append(entry)
+            if job.tag_uncertain:
+                entry.skip_owner = job.index
+        self.items.append(entry)
+        return entry
+
+    def passes(self, job):
+        """Every pass the job expects, well formed."""
+        count = 1 if job.op == k.OP_ENCODE else job.reads
+        return [self.item(job, read) for read in range(count)]
+
+    def _pass_beats(self, job):
+        return (job.image.codeword.size + 31) // 32
+
+    def send(self):
+        if self.released == len(self.items):
+            return
+        self.steps.append([op.SEND, self.released, len(self.items) - 1, 0, 0, 0])
+        self.events.append(("items", self.released, len(self.items) - 1))
+        for entry in self.items[self.released:]:
+            entry.sent = True
+        self.released = len(self.items)
+        self.quiescent = False
+
+    # Commands
+    def command(self, tag, slot, reads=1, opcode=k.OP_DECODE, image=None, passes=True, send=True):
+        job = Job(len(self.jobs), self.epoch, tag, slot, reads, opcode, image)
+        if opcode not in (k.OP_DECODE, k.OP_ENCODE) or reads not in (1, 3) or (
+            opcode == k.OP_ENCODE and reads != 1
+        ):
+            job.invalid = INVALID_COMMAND
+        else:
+            self._check_tag(job)
+            if job.invalid == INVALID_NONE:
+                self._bind(job)
+        self.jobs.append(job)
+        self.steps.append([op.CMD, job.index, 0, 0, 0, 0])
+        self.quiescent = False
+        if job.expects_passes and passes:
+            self.passes(job)
+        if send:
+            self.send()
+        return job
+
+    def _epoch_jobs(self):
+        return [job for job in self.jobs if job.epoch == self.epoch]
+
+    def _check_tag(self, job):
+        owners = [
+            other
+            for other in self._epoch_jobs()
+            if other.tag == job.tag and other.invalid == INVALID_NONE and not other.done_known
+        ]
+        if any(self._known_live(other) for other in owners):
+            job.invalid = INVALID_TAG
+        elif owners:
+            job.tag_uncertain = True
+
+    def _bind(self, job):
+        slot = job.slot
+        if self.pending[slot] is not None:
+            # The command is held until the drain, then binds the new bank
+            gen, bank = self.pending[slot]
+            job.candidates = {gen: bank}
+            self.bank_gen[slot][bank] = gen
+            self.admission[slot] = bank
+            self.pending[slot] = None
+            self.flip_job[slot] = job
+            self.events.append(("flip", slot))
+        else:
+            bank = self.admission[slot]
+            job.candidates = {self.bank_gen[slot][bank]: bank}
+        lengths = {self.gens[gen].pass_bits(job.op) for gen in job.candidates}
+        if len(lengths) != 1:
+            raise ScenarioError(f"job {job.index} may bind profiles with different pass lengths")
+
+    def _own_items_released(self, job):
+        return all(entry.sent for entry in job.items) and bool(job.items)
+
+    def _known_live(self, job):
+        return (
+            job.invalid == INVALID_NONE
+            and not job.tag_uncertain
+            and job.admitted_known
+            and not job.done_known
+            and not self._own_items_released(job)
+        )
+
+    def _known_undispatched(self, job):
+        earlier = [other for other in self._epoch_jobs() if other.index < job.index]
+        return sum(self._known_live(other) for other in earlier) >= k.IN_FLIGHT
+
+    def _maybe_bound(self, slot, bank):
+        return [
+            job
+            for job in self._epoch_jobs()
+            if job.slot == slot
+            and job.invalid == INVALID_NONE
+            and not job.done_known
+            and bank in job.candidates.values()
+        ]
+
+    # Waits
+    def wait_cmd(self, job):
+        self.steps.append([op.WAIT_CMD, job.index, 0, 0, 0, 0])
+        for other in self._epoch_jobs():
+            if other.index <= job.index:
+                other.admitted_known = True
+
+    def wait_cpl(self, job):
+        self.steps.append([op.WAIT_CPL, job.index, 0, 0, 0, 0])
+        self.completion_waits.append((job, self.released))
+        for other in self._epoch_jobs():
+            if other.index <= job.index:
+                other.admitted_known = True
+                self._mark_done(other)
+        self._resolve_pending()
+
+    def wait_idle(self):
+        self.steps.append([op.WAIT_IDLE, 0, 0, 0, 0, 0])
+        self.barriers.append((self.epoch, self.released, len(self.jobs)))
+        for other in self._epoch_jobs():
+            other.admitted_known = True
+            self._mark_done(other)
+        self._resolve_pending()
+        self.quiescent = True
+
+    def _mark_done(self, job):
+        if not job.done_known:
+            job.done_known = True
+            self.events.append(("done", job.index))
+
+    def _resolve_pending(self):
+        for slot in range(k.NUM_SLOTS):
+            if self.pending[slot] is None:
+                continue
+            gen, bank = self.pending[slot]
+            if not self._maybe_bound(slot, bank):
+                self.bank_gen[slot][bank] = gen
+                self.admission[slot] = bank
+                self.pending[slot] = None
+                self.events.append(("flip", slot))
+
+    def delay(self, cycles):
+        self.steps.append([op.DELAY, cycles, 0, 0, 0, 0])
+
+    def knobs(self, in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0):
+        """Percentages of idle input cycles, output and completion stalls, and command gaps."""
+        self.steps.append([op.KNOBS, in_gap, out_stall, cpl_stall, cmd_gap, 0])
+
+    def hold_completions(self, hold):
+        self.steps.append([op.HOLD_CPL, int(hold), 0, 0, 0, 0])
+
+    # Registers
+    @staticmethod
+    def decode_addr(addr):
+        """Return (name, slot, index) of an address, or None when unmapped."""
+        if addr & 3:
+            return None
+        fixed = {
+            k.REG_ID: "id",
+            k.REG_STATUS: "status",
+            k.REG_ABORT: "abort",
+            k.REG_COMMIT: "commit",
+            k.REG_COMMIT_STATUS: "commit_status",
+            k.REG_PARITY_INJECT: "parity_inject",
+            k.REG_DROP_COUNT: "drop_count",
+            k.REG_IRQ_STATUS: "irq_status",
+            k.REG_IRQ_ENABLE: "irq_enable",
+        }
+        if addr in fixed:
+            return fixed[addr], 0, 0
+        if k.REG_LIVE <= addr < k.REG_LIVE + 4 * k.NUM_SLOTS:
+            return "live", (addr - k.REG_LIVE) // 4, 0
+        if k.REG_STAGING <= addr < k.REG_STAGING + k.SLOT_STRIDE * k.NUM_SLOTS:
+            offset = addr - k.REG_STAGING
+            slot, within = divmod(offset, k.SLOT_STRIDE)
+            store, word = divmod(within, 16)
+            if store < 3:
+                return ("staging", "bank0", "bank1")[store], slot, word // 4
+            return None
+        if k.REG_CORRECTED <= addr < k.REG_CORRECTED + k.SLOT_STRIDE * k.NUM_SLOTS:
+            slot, within = divmod(addr - k.REG_CORRECTED, k.SLOT_STRIDE)
+            if within == 0:
+                return "corrected", slot, 0
+            if within == 4:
+                return "uncorrectable", slot, 0
+            index = (within - 8) // 4
+            if 0 <= index < k.HISTOGRAM_BINS:
+                return "histogram", slot, index
+        return None
+
+    @staticmethod
+    def wait_states(addr):
+        return 1 if 0x400 <= addr <= 0x7FF else 0
+
+    def write(self, addr, data, strb=0xF, expect=None):
+        decoded = self.decode_addr(addr)
+        err = self._write_effect(decoded, addr, data, strb)
+        if expect is not None and expect != err:
+            raise ScenarioError(f"write to {addr:#x}: test expects PSLVERR {expect}, model says {err}")
+        self.steps.append([op.WRITE, addr, data, strb, err, self.wait_states(addr)])
+        return err
+
+    def _write_effect(self, decoded, addr, data, strb):
+        if decoded is None:
+            return op.ERR_YES
+        name, slot, index = decoded
+        if name in ("id", "status", "commit_status", "live", "bank0", "bank1"):
+            return op.ERR_YES
+        if name in ("abort", "commit", "parity_inject") and strb != 0xF:
+            return op.ERR_YES
+        if name == "abort":
+            raise ScenarioError("use abort() so that the model sees the tag")
+        if name == "commit":
+            raise ScenarioError("use commit() so that the model sees the slot")
+        if name == "parity_inject":
+            raise ScenarioError("use inject() so that the model sees the target")
+        if name == "staging":
+            if self._commit_pending(slot):
+                return op.ERR_YES
+            merged = merge(self.staging[slot].words[index], data, strb)
+            if not word_is_legal(index, merged):
+                return op.ERR_YES
+            self.staging[slot] = self.staging[slot].written(index, merged)
+            return op.ERR_NO
+        if name == "drop_count":
+            self._clear_event("drop_count", 0)
+            return op.ERR_NO
+        if name in ("corrected", "uncorrectable", "histogram"):
+            self._clear_event(name, slot)
+            return op.ERR_NO
+        if name == "irq_status":
+            value = merge(0, data, strb) & k.IRQ_MASK
+            self._clear_event("irq_status", value)
+            return op.ERR_NO
+        if name == "irq_enable":
+            self.irq_enable = merge(self.irq_enable, data, strb) & k.IRQ_MASK
+            return op.ERR_NO
+        raise AssertionError(name)
+
+    def _clear_event(self, name, detail):
+        self.events.append(("clear", name, detail, self.quiescent))
+
+    def _commit_pending(self, slot):
+        """True when a commit is known to be pending; raise when it may or may not be."""
+        flip_job = self.flip_job[slot]
+        if flip_job is not None and not flip_job.admitted_known:
+            raise ScenarioError(f"slot {slot}: the held command may not have been admitted yet")
+        if self.pending[slot] is None:
+            return False
+        _, bank = self.pending[slot]
+        holders = self._maybe_bound(slot, bank)
+        if any(self._known_live(job) and set(job.candidates.values()) == {bank} for job in holders):
+            return True
+        raise ScenarioError(f"slot {slot}: the pending commit may already have drained")
+
+    def read(self, addr):
+        decoded = self.decode_addr(addr)
+        step = [op.READ, addr, 0, 0, 0, self.wait_states(addr)]
+        self.steps.append(step)
+        if decoded is None:
+            step[4] = op.ERR_YES
+            return
+        name, slot, index = decoded
+        if name == "id":
+            self._fixed(step, k.ID_VALUE)
+        elif name in ("abort", "commit", "parity_inject"):
+            self._fixed(step, 0)
+        elif name in ("staging", "bank0", "bank1"):
+            if name == "staging":
+                profile = self.staging[slot]
+            else:
+                bank = 0 if name == "bank0" else 1
+                flip_job = self.flip_job[slot]
+                if flip_job is not None and not flip_job.admitted_known:
+                    raise ScenarioError(f"slot {slot}: bank contents depend on a held command")
+                if self.pending[slot] is not None:
+                    self._commit_pending(slot)
+                profile = self.gens[self.bank_gen[slot][bank]]
+            self._fixed(step, profile.words[index])
+            step[4] = op.ERR_YES if profile.corrupt[index] else op.ERR_NO
+        elif name == "irq_enable":
+            self._fixed(step, self.irq_enable)
+            step[4] |= op.TRACK_IRQ_ENABLE << 4
+        else:
+            track = {
+                "status": op.TRACK_STATUS,
+                "commit_status": op.TRACK_COMMIT_STATUS,
+                "drop_count": op.TRACK_DROP_COUNT,
+                "live": op.TRACK_LIVE,
+                "irq_status": op.TRACK_IRQ_STATUS,
+                "corrected": op.TRACK_CORRECTED,
+                "uncorrectable": op.TRACK_UNCORRECTABLE,
+                "histogram": op.TRACK_HISTOGRAM,
+            }[name]
+            step[4] = track << 4 | slot << 8 | index << 12
+            self.read_checks.append(ReadCheck(step, track, slot, index, len(self.events), self.quiescent))
+            if name == "commit_status" and self.quiescent:
+                self._fixed(step, self._commit_status())
+
+    @staticmethod
+    def _fixed(step, value, mask=0xFFFF_FFFF):
+        step[2] = value
+        step[3] = mask
+        step[4] |= 1 << 2
+
+    def _commit_status(self):
+        value = 0
+        for slot in range(k.NUM_SLOTS):
+            if self.pending[slot] is not None:
+                value |= 1 << slot
+            value |= self.admission[slot] << (8 + slot)
+        return value
+
+    def commit(self, slot, strb=0xF):
+        """Write COMMIT and follow the commit table for the slot."""
+        if strb != 0xF:
+            self.steps.append([op.COMMIT, slot, NO_GEN, op.ERR_YES, strb, 0])
+            return op.ERR_YES
+        gen, bank, err = self._commit_effect(slot)
+        self.steps.append([op.COMMIT, slot, gen, err, strb, 0])
+        return err
+
+    def _commit_effect(self, slot):
+        if self._commit_pending(slot):
+            return NO_GEN, None, op.ERR_YES
+        gen = len(self.gens)
+        self.gens.append(self.staging[slot])
+        other = 1 - self.admission[slot]
+        holders = self._maybe_bound(slot, other)
+        waiting = [
+            job
+            for job in self._epoch_jobs()
+            if job.slot == slot and job.invalid == INVALID_NONE and not job.admitted_known
+        ]
+        if not holders:
+            for job in waiting:
+                job.candidates[gen] = other
+            self.bank_gen[slot][other] = gen
+            self.admission[slot] = other
+            self.events.append(("flip", slot))
+        elif all(self._known_live(job) and set(job.candidates.values()) == {other} for job in holders):
+            for job in waiting:
+                job.candidates[gen] = other
+            self.pending[slot] = (gen, other)
+        else:
+            raise ScenarioError(f"slot {slot}: whether the commit waits depends on timing")
+        for job in waiting:
+            lengths = {self.gens[g].pass_bits(job.op) for g in job.candidates}
+            if len(lengths) != 1:
+                raise ScenarioError(f"job {job.index} may bind profiles with different pass lengths")
+        return gen, other, op.ERR_NO
+
+    def commit_in_admission_cycle(self, slot, tag, image, reads=1, opcode=k.OP_DECODE, delta=0):
+        """Time a commit against the handshake of a new command naming the slot.
+
+        delta is the command handshake cycle minus the commit's access cycle, aimed at by the
+        testbench; the binding is then decided from what it observes.
+        """
+        job = Job(len(self.jobs), self.epoch, tag, slot, reads, opcode, image)
+        self._check_tag(job)
+        if job.invalid != INVALID_NONE or job.tag_uncertain:
+            raise ScenarioError("the command of a timed commit must own its tag")
+        old_bank = self.admission[slot]
+        job.candidates = {self.bank_gen[slot][old_bank]: old_bank}
+        self.jobs.append(job)
+        gen, bank, err = self._commit_effect(slot)
+        if err != op.ERR_NO or self.pending[slot] is not None:
+            raise ScenarioError("a timed commit must flip at once")
+        job.candidates[gen] = bank
+        lengths = {self.gens[g].pass_bits(job.op) for g in job.candidates}
+        if len(lengths) != 1:
+            raise ScenarioError("the two banks of a timed commit must agree on the pass length")
+        self.steps.append([op.COMMIT_SYNC, slot, gen, job.index, delta + 8, 0])
+        self.quiescent = False
+        self.passes(job)
+        self.send()
+        return job
+
+    def inject(self, slot, store, word, strb=0xF):
+        value = k.inject_value(slot, store, word)
+        if strb != 0xF or store == 3:
+            self.steps.append([op.INJECT, value, NO_GEN, 0, op.ERR_YES, strb])
+            return
+        if store == k.STORE_STAGING:
+            self.staging[slot] = self.staging[slot].flipped(word)
+            self.steps.append([op.INJECT, value, NO_GEN, 0, op.ERR_NO, strb])
+            return
+        if self.pending[slot] is not None or (
+            self.flip_job[slot] is not None and not self.flip_job[slot].admitted_known
+        ):
+            raise ScenarioError("injection into a slot whose banks are changing")
+        old = self.bank_gen[slot][store]
+        gen = len(self.gens)
+        self.gens.append(self.gens[old].flipped(word))
+        self.bank_gen[slot][store] = gen
+        rebind = 0
+        for job in self._maybe_bound(slot, store):
+            if not (self._known_undispatched(job) and set(job.candidates.values()) == {store}):
+                raise ScenarioError(f"job {job.index} may or may not have read its bank already")
+            del job.candidates[old]
+            job.candidates[gen] = store
+            rebind = 1
+        self.steps.append([op.INJECT, value, gen, rebind, op.ERR_NO, strb])
+
+    def abort(self, tag, strb=0xF):
+        self.steps.append([op.ABORT, tag, strb, 0, 0, 0])
+        if strb != 0xF:
+            self.steps[-1][3] = op.ERR_YES
+            return
+        for job in self._epoch_jobs():
+            if job.tag != tag or job.invalid != INVALID_NONE or job.done_known:
+                continue
+            if self._known_live(job) and job.abort_state == ABORT_NONE:
+                job.abort_state = ABORT_KNOWN
+            else:
+                job.abort_state = ABORT_MAYBE
+
+    def abort_in_admission_cycle(self, slot, tag, image, delta=0):
+        """Time an abort of a new command's tag against that command's handshake.
+
+        delta is the command handshake cycle minus the abort's access cycle; the testbench
+        decides from what it observes whether the job owned the tag in the cycle after.
+        """
+        job = Job(len(self.jobs), self.epoch, tag, slot, 1, k.OP_DECODE, image)
+        self._check_tag(job)
+        if job.invalid != INVALID_NONE or job.tag_uncertain:
+            raise ScenarioError("the command of a timed abort must own its tag")
+        self._bind(job)
+        job.abort_state = ABORT_MAYBE
+        self.jobs.append(job)
+        self.steps.append([op.ABORT_SYNC, tag, job.index, delta + 8, 0, 0])
+        self.quiescent = False
+        self.passes(job)
+        self.send()
+        return job
+
+    # Timed steps that race a completion handshake
+    def command_at_completion(self, tag, slot, reads=1, opcode=k.OP_DECODE, image=None, owner_tag=None,
+                              delta=0):
+        """Present a command so that its handshake lands delta cycles after the completion
+        handshake of owner_tag, which the testbench holds until then."""
+        job = Job(len(self.jobs), self.epoch, tag, slot, reads, opcode, image)
+        job.tag_uncertain = True
+        bank = self.admission[slot]
+        if self.pending[slot] is not None:
+            raise ScenarioError("timed command on a slot with a pending commit")
+        job.candidates = {self.bank_gen[slot][bank]: bank}
+        self.jobs.append(job)
+        self.steps.append([op.SYNC_CMD, job.index, tag if owner_tag is None else owner_tag, delta + 8, 0, 0])
+        self.quiescent = False
+        self.passes(job)
+        self.send()
+        return job
+
+    def clear_at_completion(self, addr, data=0, lag=None):
+        """Clear a counter or IRQ_STATUS bits lag cycles after the next completion handshake,
+        which the testbench holds until then. By default the clear meets the update."""
+        decoded = self.decode_addr(addr)
+        if decoded is None or decoded[0] not in ("corrected", "uncorrectable", "irq_status"):
+            raise ScenarioError("timed clears are for the per-slot counters and IRQ_STATUS")
+        name, slot, _ = decoded
+        # A counter takes a completion in the cycle after its handshake and is cleared in the
+        # first cycle of the access phase, one before the access completes; IRQ_STATUS takes
+        # DONE in the handshake cycle
+        if lag is None:
+            lag = 0 if name == "irq_status" else 2
+        if not 0 <= lag <= 4:
+            raise ScenarioError("a timed clear lags its completion by 0 to 4 cycles")
+        self.steps.append([op.CLEAR_SYNC, addr, data, lag, 0, 0])
+        detail = data & k.IRQ_MASK if name == "irq_status" else slot
+        self.events.append(("clear", name, detail, False))
+
+    def check_irq(self):
+        self.steps.append([op.CHECK_IRQ, 0, 0, 0, 0, 0])
+
+    def check_pending(self, slot, expected):
+        self.steps.append([op.CHECK_PENDING, slot, int(expected), 0, 0, 0])
+
+    def mark_start(self):
+        self.steps.append([op.MARK, 0, 0, 0, 0, 0])
+
+    def mark_stop(self, code_bits, minimum_bits_per_cycle):
+        self.steps.append([op.MARK, 1, code_bits, int(round(minimum_bits_per_cycle * 100)), 0, 0])
+
+    def reset(self, cycles=3, first_job_args=None, first_read=None):
+        """Reset in mid-traffic; optionally a command (the arguments of command()) and an APB
+        read in the first cycle after."""
+        self.epoch += 1
+        self._power_on()
+        step = [op.RESET, cycles, op.NO_JOB, 0xFFF, 0, 0]
+        self.steps.append(step)
+        job = None
+        if first_read is not None:
+            step[3] = first_read
+            step[4] = self._reset_value(first_read)
+        if first_job_args is not None:
+            job = self.command(send=False, **first_job_args)
+            self.steps.pop()
+            step[2] = job.index
+            self.send()
+        return job
+
+    def _reset_value(self, addr):
+        decoded = self.decode_addr(addr)
+        if decoded is None:
+            raise ScenarioError("the read after reset must name a register")
+        name, _, word = decoded
+        if name == "id":
+            return k.ID_VALUE
+        if name in ("staging", "bank0", "bank1"):
+            return k.RESET_PROFILE[word]
+        return 0
+
+    # Results
+    def finish(self, cover=0):
+        """Close the script; cover is the mask of timed collisions the run must reach."""
+        self.steps.append([op.END, cover, 0, 0, 0, 0])
+        for epoch in range(self.epoch + 1):
+            self._frame_epoch(epoch, epoch == self.epoch)
+        for job in self.jobs:
+            self._results(job)
+        for check in self.read_checks:
+            self._resolve_read(check)
+
+    def _frame_epoch(self, epoch, last):
+        jobs = [job for job in self.jobs if job.epoch == epoch and job.expects_passes]
+        items = [entry for entry in self.items if entry.epoch == epoch]
+        expected = []
+        for job in jobs:
+            profile = self.gens[next(iter(job.candidates))]
+            count = 1 if job.op == k.OP_ENCODE else job.reads
+            beats = (profile.pass_bits(job.op) + 31) // 32
+            if job.image is not None and job.image.codeword.size != profile.pass_bits(job.op):
+                raise ScenarioError(f"job {job.index}: image length does not match its profile")
+            job.pass_beats = [beats] * count
+            expected.append(ExpectedJob(job.index, job.tag, job.pass_beats))
+        for job in jobs:
+            if job.tag_uncertain:
+                own = [(item.tag, item.pass_index, item.beats, item.tlast_at, item.first) for item in job.items]
+                wanted = [(job.tag, index, beats, beats - 1, True) for index, beats in enumerate(job.pass_beats)]
+                if own != wanted:
+                    raise ScenarioError(f"job {job.index} may be INVALID, so its passes must be well formed")
+        barriers = [(released, count) for when, released, count in self.barriers if when == epoch]
+        try:
+            outcome = simulate(expected, items, barriers)
+        except ScenarioError:
+            if last:
+                raise
+            outcome = None
+        for job, released in self.completion_waits:
+            if job.epoch == epoch and outcome is not None and job.index in outcome.close:
+                if outcome.close[job.index][0] >= released:
+                    raise ScenarioError(f"the wait for job {job.index} needs passes sent only after it")
+        for job in jobs:
+            if outcome is not None and job.index not in outcome.close and last:
+                raise ScenarioError(f"job {job.index} never sees its last pass close")
+            if outcome is None or job.index not in outcome.close:
+                job.framing_error = None
+                job.close = None
+            else:
+                job.framing_error = outcome.framing_error[job.index]
+                job.close = outcome.close[job.index]
+
+    def _results(self, job):
+        if job.invalid != INVALID_NONE:
+            job.results = {NO_GEN: no_data(k.INVALID)}
+            return
+        if job.framing_error is None:
+            # Cut off by a reset: the job will never complete
+            job.results = {}
+            return
+        for gen in job.candidates:
+            job.results[gen] = job_result(job, self.gens[gen], job.framing_error, job.image)
+
+    def _job_certain(self, job):
+        if job.abort_state != ABORT_NONE or job.tag_uncertain:
+            return job.abort_state == ABORT_KNOWN and not job.tag_uncertain
+        if job.invalid != INVALID_NONE:
+            return True
+        if not job.results:
+            return False
+        keys = {(r.status, r.corrected) for r in job.results.values()}
+        return len(keys) == 1
+
+    def _job_final(self, job):
+        if job.abort_state == ABORT_KNOWN:
+            return no_data(k.ABORTED)
+        return next(iter(job.results.values()))
+
+    def _resolve_read(self, check):
+        """Give a tracked register read a fixed expectation where the scenario pins it down."""
+        if not check.quiescent:
+            return
+        history = self.events[: check.event_position]
+        start = max(i for i, event in enumerate(history) if event[0] == "reset")
+        window = history[start + 1:]
+        kind = check.kind
+        if kind in (op.TRACK_STATUS, op.TRACK_LIVE, op.TRACK_HISTOGRAM):
+            self._fixed(check.step, 0)
+            return
+        if kind == op.TRACK_DROP_COUNT:
+            count = 0
+            for event in window:
+                if event[0] == "clear" and event[1] == "drop_count":
+                    if not event[3]:
+                        return
+                    count = 0
+                elif event[0] == "items":
+                    for entry in self.items[event[1]: event[2] + 1]:
+                        count += entry.beats - entry.stray_from
+            self._fixed(check.step, min(count, k.DROP_COUNT_MAX))
+            return
+        if kind in (op.TRACK_CORRECTED, op.TRACK_UNCORRECTABLE):
+            name = "corrected" if kind == op.TRACK_CORRECTED else "uncorrectable"
+            total = 0
+            for event in window:
+                if event[0] == "clear" and event[1] == name and event[2] == check.slot:
+                    if not event[3]:
+                        return
+                    total = 0
+                elif event[0] == "done":
+                    job = self.jobs[event[1]]
+                    if job.slot != check.slot:
+                        continue
+                    if not self._job_certain(job):
+                        return
+                    result = self._job_final(job)
+                    if kind == op.TRACK_CORRECTED and result.status == k.OK:
+                        total += result.corrected
+                    if kind == op.TRACK_UNCORRECTABLE and result.status == k.UNCORRECTABLE:
+                        total += 1
+            self._fixed(check.step, min(total, k.COUNTER_MAX))
+            return
+        if kind == op.TRACK_IRQ_STATUS:
+            value = 0
+            for event in window:
+                if event[0] == "clear" and event[1] == "irq_status":
+                    if not event[3]:
+                        return
+                    value &= ~event[2]
+                elif event[0] == "flip":
+                    value |= k.IRQ_COMMIT
+                elif event[0] == "items":
+                    for entry in self.items[event[1]: event[2] + 1]:
+                        if entry.stray_from < entry.beats:
+                            value |= k.IRQ_DROP
+                elif event[0] == "done":
+                    job = self.jobs[event[1]]
+                    if not self._job_certain(job):
+                        return
+                    status = self._job_final(job).status
+                    value |= k.IRQ_DONE
+                    if status == k.UNCORRECTABLE:
+                        value |= k.IRQ_UNCORRECTABLE
+                    if status in (k.PROFILE_ERROR, k.FRAMING_ERROR, k.INVALID):
+                        value |= k.IRQ_ERROR
+            self._fixed(check.step, value)

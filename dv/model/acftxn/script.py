@@ -1,0 +1,69 @@
+"""Step codes of the testbench script. Every step line holds the code and five arguments."""
+
+CMD = 0x01
+SEND = 0x02
+WAIT_CMD = 0x03
+WAIT_CPL = 0x04
+WAIT_IDLE = 0x05
+WRITE = 0x06
+READ = 0x07
+DELAY = 0x08
+RESET = 0x09
+KNOBS = 0x0A
+COMMIT = 0x0B
+INJECT = 0x0C
+ABORT = 0x0D
+HOLD_CPL = 0x0E
+SYNC_CMD = 0x0F
+CLEAR_SYNC = 0x10
+CHECK_IRQ = 0x11
+MARK = 0x12
+COMMIT_SYNC = 0x13
+CHECK_PENDING = 0x14
+ABORT_SYNC = 0x15
+END = 0xFF
+
+NAMES = {
+    CMD: "CMD",
+    SEND: "SEND",
+    WAIT_CMD: "WAIT_CMD",
+    WAIT_CPL: "WAIT_CPL",
+    WAIT_IDLE: "WAIT_IDLE",
+    WRITE: "WRITE",
+    READ: "READ",
+    DELAY: "DELAY",
+    RESET: "RESET",
+    KNOBS: "KNOBS",
+    COMMIT: "COMMIT",
+    INJECT: "INJECT",
+    ABORT: "ABORT",
+    HOLD_CPL: "HOLD_CPL",
+    SYNC_CMD: "SYNC_CMD",
+    CLEAR_SYNC: "CLEAR_SYNC",
+    CHECK_IRQ: "CHECK_IRQ",
+    MARK: "MARK",
+    COMMIT_SYNC: "COMMIT_SYNC",
+    CHECK_PENDING: "CHECK_PENDING",
+    ABORT_SYNC: "ABORT_SYNC",
+    END: "END",
+}
+
+# Expected PSLVERR of a write or read
+ERR_NO = 0
+ERR_YES = 1
+ERR_TRACKED = 2
+
+# Read checks: bit 0 compares the data under the mask, bits 7:4 name a value the testbench tracks
+READ_FIXED = 1
+TRACK_NONE = 0
+TRACK_DROP_COUNT = 1
+TRACK_CORRECTED = 2
+TRACK_UNCORRECTABLE = 3
+TRACK_IRQ_STATUS = 4
+TRACK_IRQ_ENABLE = 5
+TRACK_LIVE = 6
+TRACK_COMMIT_STATUS = 7
+TRACK_HISTOGRAM = 8
+TRACK_STATUS = 9
+
+NO_JOB = 0xFFFF

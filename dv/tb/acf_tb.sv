@@ -1,0 +1,657 @@
+// Top-level testbench of acf_top, driven by the script of one generated case
+module acf_tb;
+
+  localparam int MAX_STEPS = 16384;
+  localparam longint WATCHDOG_CYCLES = 20000;
+  localparam int NONE = 'hFFFF;
+  localparam int DELTA_BIAS = 8;
+
+  // Script step codes
+  localparam int STEP_CMD = 'h01;
+  localparam int STEP_SEND = 'h02;
+  localparam int STEP_WAIT_CMD = 'h03;
+  localparam int STEP_WAIT_CPL = 'h04;
+  localparam int STEP_WAIT_IDLE = 'h05;
+  localparam int STEP_WRITE = 'h06;
+  localparam int STEP_READ = 'h07;
+  localparam int STEP_DELAY = 'h08;
+  localparam int STEP_RESET = 'h09;
+  localparam int STEP_KNOBS = 'h0A;
+  localparam int STEP_COMMIT = 'h0B;
+  localparam int STEP_INJECT = 'h0C;
+  localparam int STEP_ABORT = 'h0D;
+  localparam int STEP_HOLD_CPL = 'h0E;
+  localparam int STEP_SYNC_CMD = 'h0F;
+  localparam int STEP_CLEAR_SYNC = 'h10;
+  localparam int STEP_CHECK_IRQ = 'h11;
+  localparam int STEP_MARK = 'h12;
+  localparam int STEP_COMMIT_SYNC = 'h13;
+  localparam int STEP_CHECK_PENDING = 'h14;
+  localparam int STEP_ABORT_SYNC = 'h15;
+  localparam int STEP_END = 'hFF;
+
+  // Expected PSLVERR and read checks
+  localparam int ERR_TRACKED = 2;
+  localparam int TRACK_DROP_COUNT = 1;
+  localparam int TRACK_CORRECTED = 2;
+  localparam int TRACK_UNCORRECTABLE = 3;
+  localparam int TRACK_IRQ_STATUS = 4;
+  localparam int TRACK_IRQ_ENABLE = 5;
+  localparam int TRACK_LIVE = 6;
+  localparam int TRACK_COMMIT_STATUS = 7;
+  localparam int TRACK_HISTOGRAM = 8;
+  localparam int TRACK_STATUS = 9;
+
+  localparam logic [11:0] REG_ABORT = 12'h008;
+  localparam logic [11:0] REG_COMMIT = 12'h00C;
+  localparam logic [11:0] REG_PARITY_INJECT = 12'h014;
+
+  // Ports of acf_top
+  logic        clk;
+  logic        rst_n;
+  logic [11:0] paddr;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic        pready;
+  logic [31:0] prdata;
+  logic        pslverr;
+  logic        cmd_valid;
+  logic        cmd_ready;
+  logic [ 7:0] cmd_tag;
+  logic [ 2:0] cmd_slot;
+  logic [ 1:0] cmd_reads;
+  logic [ 1:0] cmd_op;
+  logic [31:0] s_axis_tdata;
+  logic        s_axis_tvalid;
+  logic        s_axis_tready;
+  logic        s_axis_tlast;
+  logic [10:0] s_axis_tuser;
+  logic [31:0] m_axis_tdata;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready;
+  logic        m_axis_tlast;
+  logic [ 7:0] m_axis_tuser;
+  logic        cpl_valid;
+  logic        cpl_ready;
+  logic [ 7:0] cpl_tag;
+  logic [ 2:0] cpl_status;
+  logic        cpl_retry;
+  logic [ 1:0] cpl_stage;
+  logic [ 3:0] cpl_iterations;
+  logic [10:0] cpl_corrected;
+  logic [ 2:0] cpl_slot;
+  logic        cpl_bank;
+  logic        irq;
+
+  // Testbench wiring
+  logic [63:0] cycle;
+  int          cmd_job;
+  int          beat_item;
+  int          beat_index;
+  logic        beat_stray;
+  int          gate_job;
+  logic        gate_open;
+  int          skip_job;
+  logic        gate_skip;
+  int          in_gap = 0;
+  int          out_stall = 0;
+  int          cpl_stall = 0;
+  int          cmd_gap = 0;
+  logic        cpl_hold = 1'b0;
+  logic        cpl_force = 1'b0;
+
+  acf_tb_clock u_clock (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  acf_tb_apb_master u_apb (
+      .clk    (clk),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr)
+  );
+
+  acf_tb_cmd_agent u_cmd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .gap_percent(cmd_gap),
+      .cmd_valid  (cmd_valid),
+      .cmd_ready  (cmd_ready),
+      .cmd_tag    (cmd_tag),
+      .cmd_slot   (cmd_slot),
+      .cmd_reads  (cmd_reads),
+      .cmd_op     (cmd_op),
+      .current_job(cmd_job)
+  );
+
+  acf_tb_cpl_agent u_cpl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stall_percent(cpl_stall),
+      .hold         (cpl_hold),
+      .force_ready  (cpl_force),
+      .cpl_ready    (cpl_ready)
+  );
+
+  acf_tb_axis_sink u_sink (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stall_percent(out_stall),
+      .tready       (m_axis_tready)
+  );
+
+  acf_tb_flash u_flash (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .gap_percent(in_gap),
+      .tdata      (s_axis_tdata),
+      .tvalid     (s_axis_tvalid),
+      .tready     (s_axis_tready),
+      .tlast      (s_axis_tlast),
+      .tuser      (s_axis_tuser),
+      .beat_item  (beat_item),
+      .beat_index (beat_index),
+      .beat_stray (beat_stray),
+      .gate_job   (gate_job),
+      .gate_open  (gate_open),
+      .skip_job   (skip_job),
+      .gate_skip  (gate_skip)
+  );
+
+  acf_tb_scoreboard #(
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_sb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .cmd_valid     (cmd_valid),
+      .cmd_ready     (cmd_ready),
+      .cmd_tag       (cmd_tag),
+      .cmd_slot      (cmd_slot),
+      .cmd_reads     (cmd_reads),
+      .cmd_op        (cmd_op),
+      .cmd_job       (cmd_job),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .beat_item     (beat_item),
+      .beat_index    (beat_index),
+      .beat_stray    (beat_stray),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .cpl_valid     (cpl_valid),
+      .cpl_ready     (cpl_ready),
+      .cpl_tag       (cpl_tag),
+      .cpl_status    (cpl_status),
+      .cpl_retry     (cpl_retry),
+      .cpl_stage     (cpl_stage),
+      .cpl_iterations(cpl_iterations),
+      .cpl_corrected (cpl_corrected),
+      .cpl_slot      (cpl_slot),
+      .cpl_bank      (cpl_bank),
+      .gate_job      (gate_job),
+      .gate_open     (gate_open),
+      .skip_job      (skip_job),
+      .gate_skip     (gate_skip),
+      .cycle         (cycle)
+  );
+
+  acf_tb_port_checker u_ports (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pready        (pready),
+      .prdata        (prdata),
+      .pslverr       (pslverr),
+      .cmd_valid     (cmd_valid),
+      .cmd_ready     (cmd_ready),
+      .cmd_tag       (cmd_tag),
+      .cmd_slot      (cmd_slot),
+      .cmd_reads     (cmd_reads),
+      .cmd_op        (cmd_op),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .cpl_valid     (cpl_valid),
+      .cpl_ready     (cpl_ready),
+      .cpl_tag       (cpl_tag),
+      .cpl_status    (cpl_status),
+      .cpl_retry     (cpl_retry),
+      .cpl_stage     (cpl_stage),
+      .cpl_iterations(cpl_iterations),
+      .cpl_corrected (cpl_corrected),
+      .cpl_slot      (cpl_slot),
+      .cpl_bank      (cpl_bank),
+      .irq           (irq)
+  );
+
+  acf_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .pready        (pready),
+      .prdata        (prdata),
+      .pslverr       (pslverr),
+      .cmd_valid     (cmd_valid),
+      .cmd_ready     (cmd_ready),
+      .cmd_tag       (cmd_tag),
+      .cmd_slot      (cmd_slot),
+      .cmd_reads     (cmd_reads),
+      .cmd_op        (cmd_op),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .cpl_valid     (cpl_valid),
+      .cpl_ready     (cpl_ready),
+      .cpl_tag       (cpl_tag),
+      .cpl_status    (cpl_status),
+      .cpl_retry     (cpl_retry),
+      .cpl_stage     (cpl_stage),
+      .cpl_iterations(cpl_iterations),
+      .cpl_corrected (cpl_corrected),
+      .cpl_slot      (cpl_slot),
+      .cpl_bank      (cpl_bank),
+      .irq           (irq)
+  );
+
+  // Script
+  int step_code[MAX_STEPS];
+  int step_arg[MAX_STEPS][5];
+  int step_count = 0;
+  string test_name;
+  string case_dir;
+  longint max_cycles = 20_000_000;
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endfunction
+
+  function automatic void check(input logic ok, input string message);
+    checks++;
+    if (!ok) fail(message);
+  endfunction
+
+  function automatic void load_script(input string dir);
+    int fd;
+    int f[6];
+    string name;
+    fd = $fopen({dir, "/script.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/script.txt", dir);
+    while ($fscanf(
+        fd, "%h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5]
+    ) == 6) begin
+      if (step_count >= MAX_STEPS) $fatal(1, "script too long");
+      step_code[step_count] = f[0];
+      for (int i = 0; i < 5; i++) step_arg[step_count][i] = f[i+1];
+      step_count++;
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/test.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/test.txt", dir);
+    if ($fscanf(fd, "%s", name) != 1 || name != test_name) begin
+      $fatal(1, "the case in %s was written for test '%s', not '%s'", dir, name, test_name);
+    end
+    $fclose(fd);
+  endfunction
+
+  // Waiting, with a bound on cycles in which no port moves
+  task automatic wait_for_progress(input string what);
+    @(posedge clk);
+    if (longint'(cycle) - u_sb.last_progress > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no transfer on any port for %0d cycles while waiting for %s",
+             WATCHDOG_CYCLES, what);
+    end
+  endtask
+
+  // Lets the monitors finish the edge that the caller resumed on
+  task automatic settle();
+    #1;
+  endtask
+
+  task automatic wait_idle();
+    forever begin
+      while (!(u_cmd.idle() && u_flash.idle() && u_sb.all_done())) wait_for_progress("idle");
+      // Let pending commits and interrupt events settle
+      repeat (4) @(posedge clk);
+      if (u_cmd.idle() && u_flash.idle() && u_sb.all_done()) break;
+    end
+  endtask
+
+  function automatic void push_command(input int job);
+    u_cmd.push(job, 8'(u_sb.j_tag[job]), 3'(u_sb.j_slot[job]), 2'(u_sb.j_reads[job]),
+               2'(u_sb.j_op[job]));
+  endfunction
+
+  function automatic void present_command(input int job);
+    u_cmd.present_next(job, 8'(u_sb.j_tag[job]), 3'(u_sb.j_slot[job]), 2'(u_sb.j_reads[job]),
+                       2'(u_sb.j_op[job]));
+  endfunction
+
+  function automatic logic check_error(input int expected, input logic seen, input string what);
+    if (expected == ERR_TRACKED) return 1'b1;
+    check(seen == expected[0], $sformatf("%s: PSLVERR %0d, expected %0d", what, seen, expected));
+    return seen == expected[0];
+  endfunction
+
+  function automatic logic [31:0] tracked_value(input int kind, input int slot, output logic known);
+    known = 1'b1;
+    case (kind)
+      TRACK_DROP_COUNT: return 32'(u_sb.drop_count);
+      TRACK_CORRECTED: return 32'(u_sb.corrected_count[slot]);
+      TRACK_UNCORRECTABLE: return 32'(u_sb.uncorrectable_count[slot]);
+      TRACK_IRQ_STATUS: return 32'(u_sb.irq_status);
+      TRACK_IRQ_ENABLE: return 32'(u_sb.irq_enable);
+      TRACK_LIVE: return 32'(u_sb.live_value(slot));
+      TRACK_COMMIT_STATUS: return 32'(u_sb.commit_status_value());
+      TRACK_HISTOGRAM: return 32'(0);
+      TRACK_STATUS: begin
+        known = u_sb.all_done() && u_cmd.idle();
+        return 32'(0);
+      end
+      default: begin
+        known = 1'b0;
+        return 32'(0);
+      end
+    endcase
+  endfunction
+
+  // Steps
+  task automatic do_write(input int addr, input int data, input int strb, input int expected,
+                          input int wait_states);
+    logic error;
+    u_apb.write(12'(addr), 32'(data), strb[3:0], wait_states, error);
+    void'(check_error(expected, error, $sformatf("write %08h to %03h", data, addr)));
+  endtask
+
+  task automatic do_read(input int addr, input int value, input int mask, input int flags,
+                         input int wait_states);
+    logic [31:0] data;
+    logic [31:0] tracked;
+    logic error;
+    logic known;
+    u_apb.read(12'(addr), wait_states, data, error);
+    void'(check_error(flags & 3, error, $sformatf("read of %03h", addr)));
+    if (flags[2]) begin
+      check((data & 32'(mask)) == (32'(value) & 32'(mask)), $sformatf(
+            "read of %03h: %08h, expected %08h", addr, data, value));
+    end
+    if (((flags >> 4) & 'hF) != 0) begin
+      settle();
+      tracked = tracked_value((flags >> 4) & 'hF, (flags >> 8) & 7, known);
+      if (known) begin
+        check(data == tracked, $sformatf(
+              "read of %03h: %08h, the testbench's view is %08h", addr, data, tracked));
+      end
+    end
+  endtask
+
+  task automatic do_reset(input int cycles, input int job, input int read_addr,
+                          input int read_value);
+    logic [31:0] data;
+    logic error;
+    @(posedge clk);
+    u_clock.begin_reset();
+    repeat (cycles > 1 ? cycles - 1 : 0) @(posedge clk);
+    if (job != NONE) begin
+      u_cmd.push_after_reset(job, 8'(u_sb.j_tag[job]), 3'(u_sb.j_slot[job]), 2'(u_sb.j_reads[job]),
+                             2'(u_sb.j_op[job]));
+      u_sb.expect_first_cycle_command(job);
+    end
+    if (read_addr != 'hFFF) u_apb.setup(12'(read_addr), 1'b0, '0, '0);
+    @(posedge clk);
+    u_clock.end_reset();
+    if (read_addr != 'hFFF) begin
+      // The setup phase was in the last reset cycle, so the access is the first cycle after it
+      u_apb.access(0, data, error);
+      check(!error && data == 32'(read_value), $sformatf(
+            "read of %03h in the first cycle after reset: %08h, PSLVERR %0d", read_addr, data, error
+            ));
+    end else begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Timed steps change their signals one time step after an edge, so nothing races the edge
+  // itself. A command asked for after edge r is accepted at edge r + 2 at the earliest, and
+  // cpl_ready raised after edge f completes the handshake at edge f + 1.
+  task automatic do_sync_command(input int job, input int owner_tag, input int delta);
+    int force_at = delta < 1 ? 1 - delta : 0;
+    int request_at = force_at - 1 + delta;
+    while (!u_cmd.idle()) wait_for_progress("the command port");
+    do wait_for_progress("the held completion"); while (!(cpl_valid && int'(cpl_tag) == owner_tag));
+    for (int offset = 0; offset <= (force_at > request_at ? force_at : request_at); offset++) begin
+      #1;
+      if (offset == force_at) cpl_force = 1'b1;
+      if (offset == request_at) present_command(job);
+      @(posedge clk);
+      if (offset >= force_at) begin
+        #1;
+        cpl_force = 1'b0;
+      end
+    end
+    while (!u_sb.job_admitted(job)) wait_for_progress("the timed command");
+  endtask
+
+  // The write completes at edge e3 (setup, one wait state); the held completion is released so
+  // that its handshake falls lag cycles before that
+  task automatic do_clear_sync(input int addr, input int data, input int lag);
+    logic error;
+    int   force_at = 2 - lag;
+    int   write_at = 0;
+    if (force_at < 0) begin
+      write_at = -force_at;
+      force_at = 0;
+    end
+    do wait_for_progress("a held completion"); while (!cpl_valid);
+    fork
+      begin
+        repeat (write_at) @(posedge clk);
+        u_apb.write(12'(addr), 32'(data), 4'hF, 1, error);
+      end
+      begin
+        repeat (force_at) @(posedge clk);
+        #1;
+        cpl_force = 1'b1;
+        @(posedge clk);
+        #1;
+        cpl_force = 1'b0;
+      end
+    join
+    check(!error, $sformatf("timed clear of %03h was refused", addr));
+  endtask
+
+  // A write whose access completes delta cycles before the handshake of the job's command
+  task automatic do_write_sync(input int addr, input int data, input int job, input int delta,
+                               output logic error);
+    int cmd_at = delta > 0 ? delta : 0;
+    int write_at = delta < 0 ? -delta : 0;
+    while (!u_cmd.idle()) wait_for_progress("the command port");
+    fork
+      begin
+        repeat (write_at) @(posedge clk);
+        u_apb.write(12'(addr), 32'(data), 4'hF, 0, error);
+      end
+      begin
+        repeat (cmd_at) @(posedge clk);
+        #1;
+        present_command(job);
+      end
+    join
+    while (!u_sb.job_admitted(job)) wait_for_progress("the command of a timed write");
+  endtask
+
+  task automatic do_throughput(input int bits, input int minimum_x100);
+    longint span = u_sb.last_completion - u_sb.first_cmd_after_mark + 1;
+    real rate;
+    if (u_sb.first_cmd_after_mark < 0 || span <= 0) begin
+      fail("throughput: no command after the start mark");
+      return;
+    end
+    rate = real'(bits) / real'(span);
+    $display("THROUGHPUT code_bits_per_cycle=%0.2f", rate);
+    $display("throughput: %0d code bits in %0d cycles, first command to last completion", bits,
+             span);
+    check(rate * 100.0 >= real'(minimum_x100), $sformatf(
+          "throughput %0.2f code bits per cycle is below %0.2f", rate, real'(minimum_x100) / 100.0
+          ));
+  endtask
+
+  task automatic run_step(input int index, output logic done);
+    logic error;
+    int   a = step_arg[index][0];
+    int   b = step_arg[index][1];
+    int   c = step_arg[index][2];
+    int   d = step_arg[index][3];
+    int   e = step_arg[index][4];
+    done = 1'b0;
+    case (step_code[index])
+      STEP_CMD: push_command(a);
+      STEP_SEND: u_flash.release_items(b);
+      STEP_WAIT_CMD: while (!u_sb.job_admitted(a)) wait_for_progress($sformatf("command %0d", a));
+      STEP_WAIT_CPL: while (!u_sb.job_finished(a)) wait_for_progress($sformatf("job %0d", a));
+      STEP_WAIT_IDLE: wait_idle();
+      STEP_WRITE: do_write(a, b, c, d, e);
+      STEP_READ: do_read(a, b, c, d, e);
+      STEP_DELAY: repeat (a) @(posedge clk);
+      STEP_RESET: do_reset(a, b, c, d);
+      STEP_KNOBS: begin
+        in_gap = a;
+        out_stall = b;
+        cpl_stall = c;
+        cmd_gap = d;
+      end
+      STEP_COMMIT: begin
+        u_sb.set_meta(b, 0);
+        do_write(int'(REG_COMMIT), a, d, c, 0);
+      end
+      STEP_INJECT: begin
+        u_sb.set_meta(b, c);
+        do_write(int'(REG_PARITY_INJECT), a, e, d, 0);
+      end
+      STEP_ABORT: do_write(int'(REG_ABORT), a, b, c, 0);
+      STEP_HOLD_CPL: begin
+        #1;
+        cpl_hold  = a != 0;
+        cpl_force = 1'b0;
+      end
+      STEP_SYNC_CMD: do_sync_command(a, b, c - DELTA_BIAS);
+      STEP_CLEAR_SYNC: do_clear_sync(a, b, c);
+      STEP_CHECK_IRQ: begin
+        repeat (2) @(posedge clk);
+        settle();
+        check(irq == |(u_sb.irq_status & u_sb.irq_enable), $sformatf(
+              "irq %0d with status %02h and enable %02h", irq, u_sb.irq_status, u_sb.irq_enable));
+      end
+      STEP_MARK: begin
+        if (a == 0) u_sb.mark_start();
+        else do_throughput(b, c);
+      end
+      STEP_COMMIT_SYNC: begin
+        u_sb.set_meta(b, 0);
+        do_write_sync(int'(REG_COMMIT), a, c, d - DELTA_BIAS, error);
+        check(!error, $sformatf("timed COMMIT of slot %0d was refused", a));
+      end
+      STEP_ABORT_SYNC: begin
+        do_write_sync(int'(REG_ABORT), a, b, c - DELTA_BIAS, error);
+        check(!error, $sformatf("timed ABORT of tag %0d was refused", a));
+      end
+      STEP_CHECK_PENDING: begin
+        settle();
+        check(u_sb.commit_pending[a] == (b != 0), $sformatf(
+              "slot %0d: commit pending %0d, the test expects %0d", a, u_sb.commit_pending[a], b));
+      end
+      STEP_END: begin
+        wait_idle();
+        if ((u_sb.cover_hits & a) != a) begin
+          fail($sformatf("timed collisions reached %02h of %02h", u_sb.cover_hits & a, a));
+        end
+        done = 1'b1;
+      end
+      default: $fatal(1, "unknown script step %0h", step_code[index]);
+    endcase
+  endtask
+
+  // Sequencer
+  initial begin : sequencer
+    logic done;
+    int   total_checks;
+    int   total_errors;
+    if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "+TEST=<name> is required");
+    if (!$value$plusargs("CASES=%s", case_dir)) $fatal(1, "+CASES=<dir> is required");
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    load_script(case_dir);
+    u_sb.load(case_dir);
+    u_flash.load(case_dir);
+
+    u_clock.begin_reset();
+    repeat (5) @(posedge clk);
+    u_clock.end_reset();
+    @(posedge clk);
+
+    done = 1'b0;
+    for (int index = 0; index < step_count && !done; index++) run_step(index, done);
+    if (!done) fail("the script has no END step");
+
+    total_checks = checks + u_sb.checks + u_apb.checks;
+    total_errors = errors + u_sb.errors + u_apb.errors + u_flash.errors + u_ports.errors;
+    if (total_errors == 0 && total_checks > 0) begin
+      $display("TEST PASSED %s checks=%0d", test_name, total_checks);
+      $finish;
+    end
+    $fatal(1, "TEST FAILED %s: %0d errors in %0d checks", test_name, total_errors, total_checks);
+  end
+
+  always @(posedge clk) begin
+    if (longint'(cycle) > max_cycles) $fatal(1, "simulation passed %0d cycles", max_cycles);
+  end
+
+endmodule

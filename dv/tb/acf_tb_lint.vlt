@@ -1,0 +1,6 @@
+`verilator_config
+// The scoreboard, flash model and command agent keep their bookkeeping in clocked processes with
+// blocking assignments on purpose, so each edge's events are applied in a fixed order
+lint_off -rule BLKSEQ -file "*dv/tb/acf_tb_*.sv"
+// Table indices are int, wider than the tables they index
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/acf_tb*.sv" -match "Bits of *"

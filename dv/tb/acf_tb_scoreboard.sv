@@ -1,0 +1,857 @@
+// Scoreboard of the whole block
+//
+// Every rising edge we take the cycle's port events in a fixed order, so that requests that
+// meet in one cycle are resolved the way the interface rules them: presentations and aborts
+// first, then IRQ_STATUS clears, admission, commit, abort and parity writes, input beats,
+// output beats, completions, the counter updates of the previous cycle's completion, and
+// counter clears last. A per-slot counter is cleared in the first cycle of the write's access
+// phase, one cycle before the access completes.
+module acf_tb_scoreboard #(
+    parameter int MAX_JOBS = 4096,
+    parameter int MAX_ALTS = 8192,
+    parameter int MAX_DATA = 1 << 17,
+    parameter int MAX_ITEMS = 16384,
+    parameter longint WATCHDOG_CYCLES = 20000
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [11:0] paddr,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        pready,
+    input logic        pslverr,
+
+    input logic       cmd_valid,
+    input logic       cmd_ready,
+    input logic [7:0] cmd_tag,
+    input logic [2:0] cmd_slot,
+    input logic [1:0] cmd_reads,
+    input logic [1:0] cmd_op,
+    input int         cmd_job,
+
+    input logic s_axis_tvalid,
+    input logic s_axis_tready,
+    input int   beat_item,
+    input int   beat_index,
+    input logic beat_stray,
+
+    input logic [31:0] m_axis_tdata,
+    input logic        m_axis_tvalid,
+    input logic        m_axis_tready,
+    input logic        m_axis_tlast,
+    input logic [ 7:0] m_axis_tuser,
+
+    input logic        cpl_valid,
+    input logic        cpl_ready,
+    input logic [ 7:0] cpl_tag,
+    input logic [ 2:0] cpl_status,
+    input logic        cpl_retry,
+    input logic [ 1:0] cpl_stage,
+    input logic [ 3:0] cpl_iterations,
+    input logic [10:0] cpl_corrected,
+    input logic [ 2:0] cpl_slot,
+    input logic        cpl_bank,
+
+    input  int          gate_job,
+    output logic        gate_open,
+    input  int          skip_job,
+    output logic        gate_skip,
+    output logic [63:0] cycle
+);
+
+  localparam int NONE = 'hFFFF;
+  localparam int SLOTS = 8;
+  localparam int TAGS = 256;
+
+  // Completion status
+  localparam int OK = 0;
+  localparam int UNCORRECTABLE = 1;
+  localparam int PROFILE_ERROR = 2;
+  localparam int FRAMING_ERROR = 3;
+  localparam int INVALID = 4;
+  localparam int ABORTED = 5;
+  localparam int STAGE_NONE = 0;
+
+  // Model annotations
+  localparam int INVALID_COMMAND = 1;
+  localparam int INVALID_TAG = 2;
+  localparam int ABORT_NONE = 0;
+  localparam int ABORT_KNOWN = 1;
+
+  // Registers and interrupt bits
+  localparam logic [11:0] REG_ABORT = 12'h008;
+  localparam logic [11:0] REG_COMMIT = 12'h00C;
+  localparam logic [11:0] REG_PARITY_INJECT = 12'h014;
+  localparam logic [11:0] REG_DROP_COUNT = 12'h018;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h400;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h404;
+  localparam logic [11:0] REG_COUNTERS = 12'h500;
+  localparam logic [11:0] REG_COUNTERS_END = 12'h700;
+  localparam logic [4:0] IRQ_DONE = 5'b00001;
+  localparam logic [4:0] IRQ_UNCORRECTABLE = 5'b00010;
+  localparam logic [4:0] IRQ_ERROR = 5'b00100;
+  localparam logic [4:0] IRQ_DROP = 5'b01000;
+  localparam logic [4:0] IRQ_COMMIT = 5'b10000;
+
+  // Cover points
+  localparam int COVER_TAG_REUSE = 0;
+  localparam int COVER_ABORT_EDGE = 1;
+  localparam int COVER_ABORT_FINISHED = 2;
+  localparam int COVER_COMMIT_ADMISSION = 3;
+  localparam int COVER_CLEAR_UPDATE = 4;
+  localparam int COVER_IRQ_CLEAR_EVENT = 5;
+  localparam int COVER_ABORT_ADMISSION = 6;
+
+  // Jobs from the case
+  int j_tag[MAX_JOBS];
+  int j_slot[MAX_JOBS];
+  int j_reads[MAX_JOBS];
+  int j_op[MAX_JOBS];
+  int j_invalid[MAX_JOBS];
+  int j_tag_uncertain[MAX_JOBS];
+  int j_abort_state[MAX_JOBS];
+  int j_alts[MAX_JOBS];
+  int j_alt_base[MAX_JOBS];
+  int j_close_item[MAX_JOBS];
+  int j_close_beat[MAX_JOBS];
+  int job_count = 0;
+
+  // Alternatives by bound profile
+  int a_gen[MAX_ALTS];
+  int a_status[MAX_ALTS];
+  int a_stage[MAX_ALTS];
+  int a_retry[MAX_ALTS];
+  int a_iterations[MAX_ALTS];
+  int a_corrected[MAX_ALTS];
+  int a_words[MAX_ALTS];
+  int a_data_base[MAX_ALTS];
+  int a_path[MAX_ALTS];
+  logic [31:0] data_mem[MAX_DATA];
+
+  // Jobs that close at a beat of an item; an item closes at most two
+  int close_job[MAX_ITEMS][2];
+  int close_beat[MAX_ITEMS][2];
+
+  // What we saw of each job
+  logic s_admitted[MAX_JOBS];
+  logic s_collision[MAX_JOBS];
+  logic s_closed[MAX_JOBS];
+  logic s_presented[MAX_JOBS];
+  logic s_aborted[MAX_JOBS];
+  logic s_completed[MAX_JOBS];
+  logic s_flushed[MAX_JOBS];
+  logic s_out_done[MAX_JOBS];
+  longint s_admit_cycle[MAX_JOBS];
+  longint s_close_cycle[MAX_JOBS];
+  longint s_present_cycle[MAX_JOBS];
+  int s_bank[MAX_JOBS];
+  int s_gen[MAX_JOBS];
+
+  // Testbench view of the block state
+  int owner[TAGS];
+  int admission_bank[SLOTS];
+  int bank_gen[SLOTS][2];
+  logic commit_pending[SLOTS];
+  int pending_gen[SLOTS];
+  int live[SLOTS][2];
+  longint corrected_count[SLOTS];
+  longint uncorrectable_count[SLOTS];
+  int drop_count;
+  logic [4:0] irq_status;
+  logic [4:0] irq_enable;
+  int order[$];
+  logic update_next;
+  int update_next_slot;
+  int update_next_status;
+  int update_next_corrected;
+  logic update_now;
+  int update_slot;
+  int update_status;
+  int update_corrected;
+  int abort_job[$];
+  longint abort_cycle[$];
+
+  // APB access phase in progress
+  logic in_access;
+
+  // Output stream position
+  logic out_in_job;
+  int out_job;
+  int out_beat;
+  logic cpl_shown;
+
+  // Sequencer side data for the next APB write
+  int meta_gen = NONE;
+  int meta_rebind = 0;
+
+  int errors;
+  int checks;
+  int cover_hits;
+  longint last_progress;
+  longint last_completion;
+  longint wait_start;
+  longint first_cmd_after_mark;
+  logic marking;
+  logic first_after_reset;
+  int first_cycle_job;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endfunction
+
+  function automatic void check(input logic ok, input string message);
+    checks++;
+    if (!ok) fail(message);
+  endfunction
+
+  // Case files
+  function automatic void load(input string dir);
+    int fd;
+    int f[12];
+    int count;
+    fd = $fopen({dir, "/jobs.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/jobs.txt", dir);
+    count = 0;
+    while ($fscanf(
+        fd,
+        "%h %h %h %h %h %h %h %h %h %h %h %h\n",
+        f[0],
+        f[1],
+        f[2],
+        f[3],
+        f[4],
+        f[5],
+        f[6],
+        f[7],
+        f[8],
+        f[9],
+        f[10],
+        f[11]
+    ) == 12) begin
+      if (count >= MAX_JOBS) $fatal(1, "too many jobs in the case");
+      j_tag[count] = f[0];
+      j_slot[count] = f[1];
+      j_reads[count] = f[2];
+      j_op[count] = f[3];
+      j_invalid[count] = f[4];
+      j_tag_uncertain[count] = f[5];
+      j_abort_state[count] = f[6];
+      j_alts[count] = f[7];
+      j_alt_base[count] = f[8];
+      j_close_item[count] = f[9];
+      j_close_beat[count] = f[10];
+      count++;
+    end
+    $fclose(fd);
+    job_count = count;
+    fd = $fopen({dir, "/alts.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/alts.txt", dir);
+    count = 0;
+    while ($fscanf(
+        fd, "%h %h %h %h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7], f[8]
+    ) == 9) begin
+      if (count >= MAX_ALTS) $fatal(1, "too many results in the case");
+      a_gen[count] = f[0];
+      a_status[count] = f[1];
+      a_stage[count] = f[2];
+      a_retry[count] = f[3];
+      a_iterations[count] = f[4];
+      a_corrected[count] = f[5];
+      a_words[count] = f[6];
+      a_data_base[count] = f[7];
+      a_path[count] = f[8];
+      count++;
+    end
+    $fclose(fd);
+    $readmemh({dir, "/data.hex"}, data_mem);
+    for (int item = 0; item < MAX_ITEMS; item++) begin
+      close_job[item][0] = -1;
+      close_job[item][1] = -1;
+    end
+    for (int job = 0; job < job_count; job++) begin
+      if (j_close_item[job] != NONE) begin
+        int slot = close_job[j_close_item[job]][0] < 0 ? 0 : 1;
+        if (close_job[j_close_item[job]][slot] >= 0) $fatal(1, "three jobs close in one item");
+        close_job[j_close_item[job]][slot]  = job;
+        close_beat[j_close_item[job]][slot] = j_close_beat[job];
+      end
+    end
+  endfunction
+
+  // Expected completion of a job, by the rules applied to what we saw
+  typedef struct {
+    int status;
+    int stage;
+    int retry;
+    int iterations;
+    int corrected;
+    int words;
+    int data_base;
+    int path;
+    int bank;
+  } expected_t;
+
+  function automatic expected_t expected(input int job);
+    expected_t e;
+    e.stage = STAGE_NONE;
+    e.retry = 0;
+    e.iterations = 0;
+    e.corrected = 0;
+    e.words = 0;
+    e.data_base = 0;
+    e.path = 0;
+    e.bank = 0;
+    if (j_invalid[job] != 0 || s_collision[job]) begin
+      e.status = INVALID;
+      return e;
+    end
+    e.bank = s_bank[job];
+    if (s_aborted[job]) begin
+      e.status = ABORTED;
+      return e;
+    end
+    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+      if (a_gen[alt] == s_gen[job]) begin
+        e.status = a_status[alt];
+        e.stage = a_stage[alt];
+        e.retry = a_retry[alt];
+        e.iterations = a_iterations[alt];
+        e.corrected = a_corrected[alt];
+        e.words = a_words[alt];
+        e.data_base = a_data_base[alt];
+        e.path = a_path[alt];
+        return e;
+      end
+    end
+    fail($sformatf(
+         "job %0d is bound to profile version %0d, for which the model has no result",
+         job,
+         s_gen[job]
+         ));
+    e.status = -1;
+    return e;
+  endfunction
+
+  function automatic logic has_data(input int status);
+    return status == OK || status == UNCORRECTABLE;
+  endfunction
+
+  // Sequencer queries
+  function automatic logic all_done();
+    return order.size() == 0 && !out_in_job;
+  endfunction
+
+  function automatic logic job_admitted(input int job);
+    return s_admitted[job] || s_flushed[job];
+  endfunction
+
+  function automatic logic job_finished(input int job);
+    return s_completed[job] || s_flushed[job];
+  endfunction
+
+  function automatic int live_value(input int slot);
+    return live[slot][1] << 8 | live[slot][0];
+  endfunction
+
+  function automatic int commit_status_value();
+    int value = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      value |= int'(commit_pending[slot]) << slot;
+      value |= admission_bank[slot] << (8 + slot);
+    end
+    return value;
+  endfunction
+
+  function automatic void set_meta(input int gen, input int rebind);
+    meta_gen = gen;
+    meta_rebind = rebind;
+  endfunction
+
+  function automatic void mark_start();
+    marking = 1'b1;
+    first_cmd_after_mark = -1;
+  endfunction
+
+  function automatic void expect_first_cycle_command(input int job);
+    first_cycle_job = job;
+  endfunction
+
+  // Block state after reset
+  function automatic void reset_view();
+    foreach (owner[tag]) owner[tag] = -1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      admission_bank[slot] = 0;
+      bank_gen[slot][0] = 0;
+      bank_gen[slot][1] = 0;
+      commit_pending[slot] = 1'b0;
+      live[slot][0] = 0;
+      live[slot][1] = 0;
+      corrected_count[slot] = 0;
+      uncorrectable_count[slot] = 0;
+    end
+    drop_count  = 0;
+    update_next = 1'b0;
+    update_now  = 1'b0;
+    irq_status  = '0;
+    irq_enable  = '0;
+    while (order.size() != 0) begin
+      s_flushed[order[0]] = 1'b1;
+      void'(order.pop_front());
+    end
+    abort_job.delete();
+    abort_cycle.delete();
+    out_in_job = 1'b0;
+    out_job = -1;
+    out_beat = 0;
+    cpl_shown = 1'b0;
+  endfunction
+
+  initial begin
+    foreach (s_admitted[job]) begin
+      s_admitted[job] = 1'b0;
+      s_collision[job] = 1'b0;
+      s_closed[job] = 1'b0;
+      s_presented[job] = 1'b0;
+      s_aborted[job] = 1'b0;
+      s_completed[job] = 1'b0;
+      s_flushed[job] = 1'b0;
+      s_out_done[job] = 1'b0;
+    end
+    reset_view();
+    cycle = 0;
+    in_access = 1'b0;
+    errors = 0;
+    checks = 0;
+    cover_hits = 0;
+    last_progress = 0;
+    last_completion = 0;
+    wait_start = 0;
+    first_cmd_after_mark = -1;
+    marking = 1'b0;
+    first_after_reset = 1'b0;
+    first_cycle_job = -1;
+  end
+
+  // Gates of the flash model
+  assign gate_open = gate_job >= 0 && gate_job < MAX_JOBS
+      && (s_admitted[gate_job] || s_flushed[gate_job]);
+  assign gate_skip = skip_job >= 0 && skip_job < MAX_JOBS && s_collision[skip_job];
+
+  function automatic logic [31:0] strobe_merge(input logic [31:0] old, input logic [31:0] data,
+                                               input logic [3:0] strb);
+    logic [31:0] merged = old;
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      if (strb[byte_index]) merged[8*byte_index+:8] = data[8*byte_index+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic void raise_irq(input logic [4:0] bits, input logic [4:0] cleared_now);
+    if ((bits & cleared_now) != 0) cover_hits |= 1 << COVER_IRQ_CLEAR_EVENT;
+    irq_status |= bits;
+  endfunction
+
+  function automatic void flip_bank(input int slot, input int gen, input logic [4:0] cleared_now);
+    int other = 1 - admission_bank[slot];
+    bank_gen[slot][other] = gen;
+    admission_bank[slot]  = other;
+    raise_irq(IRQ_COMMIT, cleared_now);
+  endfunction
+
+  // Per-cycle processing
+  logic apb_done;
+  logic access_first;
+  logic cmd_fire;
+  logic in_fire;
+  logic out_fire;
+  logic cpl_fire;
+  logic [4:0] cleared_now;
+  int admitted_slot;
+  longint closed_waiting;
+
+  always @(posedge clk) begin
+    apb_done = psel && penable && pready;
+    access_first = psel && penable && !in_access;
+    in_access = psel && penable && !pready;
+    cmd_fire = cmd_valid && cmd_ready;
+    in_fire = s_axis_tvalid && s_axis_tready;
+    out_fire = m_axis_tvalid && m_axis_tready;
+    cpl_fire = cpl_valid && cpl_ready;
+    cleared_now = '0;
+    admitted_slot = -1;
+
+    if (!rst_n) begin
+      reset_view();
+      first_after_reset = 1'b1;
+      last_progress = longint'(cycle);
+    end else begin
+      if (cmd_fire || in_fire || out_fire || cpl_fire || apb_done) last_progress = longint'(cycle);
+      update_now = update_next;
+      update_slot = update_next_slot;
+      update_status = update_next_status;
+      update_corrected = update_next_corrected;
+      update_next = 1'b0;
+
+      // The command and APB access of the first cycle after reset must be taken at once
+      if (first_after_reset) begin
+        if (first_cycle_job >= 0) begin
+          check(cmd_fire && cmd_job == first_cycle_job,
+                "the command presented in the first cycle after reset was not accepted");
+          first_cycle_job = -1;
+        end
+        first_after_reset = 1'b0;
+      end
+
+      // First presentation of an output job and of a completion
+      if (m_axis_tvalid && !out_in_job && out_job < 0) begin
+        out_job = owner[m_axis_tuser];
+        if (out_job < 0) begin
+          fail($sformatf("output beat with tag %0d, which no live job owns", m_axis_tuser));
+        end else begin
+          if (!s_presented[out_job]) begin
+            s_presented[out_job] = 1'b1;
+            s_present_cycle[out_job] = longint'(cycle);
+          end
+          check(s_closed[out_job] && s_close_cycle[out_job] < longint'(cycle), $sformatf(
+                "job %0d presents output before its last pass has closed", out_job));
+          for (int i = 0; i < order.size() && order[i] != out_job; i++) begin
+            if (path_of(order[i]) == path_of(out_job)) begin
+              fail($sformatf(
+                   "job %0d presents output before job %0d of its path completed", out_job, order[i]
+                   ));
+              break;
+            end
+          end
+        end
+      end
+      if (cpl_valid && !cpl_shown && order.size() != 0) begin
+        automatic int job = completing_job();
+        cpl_shown = 1'b1;
+        if (job >= 0 && !s_presented[job]) begin
+          s_presented[job] = 1'b1;
+          s_present_cycle[job] = longint'(cycle);
+        end
+      end
+
+      // Aborts whose cycle t + 1 has come
+      while (abort_job.size() != 0 && abort_cycle[0] + 1 <= longint'(cycle)) begin
+        automatic int job = abort_job.pop_front();
+        automatic longint when = abort_cycle.pop_front();
+        if (s_presented[job] && s_present_cycle[job] <= when + 1) begin
+          if (s_present_cycle[job] == when + 1) cover_hits |= 1 << COVER_ABORT_EDGE;
+        end else if (!s_completed[job]) begin
+          s_aborted[job] = 1'b1;
+          if (s_closed[job] && s_close_cycle[job] <= when) cover_hits |= 1 << COVER_ABORT_FINISHED;
+        end
+      end
+
+      // IRQ_STATUS and IRQ_ENABLE writes act before this cycle's events
+      if (apb_done && pwrite && !pslverr) begin
+        if (paddr == REG_IRQ_STATUS) begin
+          cleared_now = 5'(strobe_merge('0, pwdata, pstrb));
+          irq_status &= ~cleared_now;
+        end
+        if (paddr == REG_IRQ_ENABLE) irq_enable = 5'(strobe_merge(32'(irq_enable), pwdata, pstrb));
+      end
+
+      // Admission
+      if (cmd_fire) admit();
+
+      // Commit, abort and parity injection
+      if (apb_done && pwrite) control_write();
+
+      // Input beats
+      if (in_fire) begin
+        if (beat_item < 0) begin
+          fail("input beat accepted with no beat presented");
+        end else begin
+          if (beat_stray) begin
+            if (drop_count < 'hFFFF) drop_count++;
+            raise_irq(IRQ_DROP, cleared_now);
+          end
+          for (int slot = 0; slot < 2; slot++) begin
+            automatic int job = close_job[beat_item][slot];
+            if (job >= 0 && close_beat[beat_item][slot] == beat_index && !s_closed[job]) begin
+              s_closed[job] = 1'b1;
+              s_close_cycle[job] = longint'(cycle);
+            end
+          end
+        end
+      end
+
+      // Output beats
+      if (out_fire) output_beat();
+
+      // Completions
+      if (cpl_fire) complete();
+
+      // Counter updates of the previous cycle's completion, then clears, which win
+      if (update_now) begin
+        if (update_status == OK) begin
+          corrected_count[update_slot] += longint'(update_corrected);
+          if (corrected_count[update_slot] > 64'hFFFF_FFFF) begin
+            corrected_count[update_slot] = 64'hFFFF_FFFF;
+          end
+        end
+        if (update_status == UNCORRECTABLE) begin
+          if (uncorrectable_count[update_slot] < 64'hFFFF_FFFF) uncorrectable_count[update_slot]++;
+        end
+      end
+      if (apb_done && pwrite && !pslverr && paddr == REG_DROP_COUNT) drop_count = 0;
+
+      // A per-slot counter is cleared in the first cycle of the write's access phase
+      if (access_first && pwrite && paddr >= REG_COUNTERS && paddr < REG_COUNTERS_END) begin
+        automatic logic [11:0] offset = paddr - REG_COUNTERS;
+        automatic int slot = int'(offset[8:6]);
+        if (offset[5:0] == 6'h00 || offset[5:0] == 6'h04) begin
+          if (update_now && update_slot == slot) cover_hits |= 1 << COVER_CLEAR_UPDATE;
+        end
+        if (offset[5:0] == 6'h00) corrected_count[slot] = 0;
+        if (offset[5:0] == 6'h04) uncorrectable_count[slot] = 0;
+      end
+
+      // Watchdog: jobs that have all their passes must keep completing
+      closed_waiting = 0;
+      foreach (order[i]) if (s_closed[order[i]]) closed_waiting++;
+      if (closed_waiting == 0) wait_start = longint'(cycle);
+      if (closed_waiting != 0 && longint'(cycle) - wait_start > WATCHDOG_CYCLES &&
+          longint'(cycle) - last_completion > WATCHDOG_CYCLES) begin
+        $fatal(1, "watchdog: %0d jobs have all their passes but nothing completed for %0d cycles",
+               closed_waiting, WATCHDOG_CYCLES);
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  function automatic int path_of(input int job);
+    expected_t e;
+    if (j_invalid[job] != 0 || s_collision[job] || s_aborted[job]) return 0;
+    e = expected(job);
+    return e.path;
+  endfunction
+
+  // The job a presented completion belongs to: the oldest of its path with that tag
+  function automatic int completing_job();
+    foreach (order[i]) begin
+      if (j_tag[order[i]] == int'(cpl_tag)) return order[i];
+    end
+    return -1;
+  endfunction
+
+  function automatic void admit();
+    int job = cmd_job;
+    int tag;
+    int slot;
+    if (job < 0 || job >= job_count) begin
+      fail("command accepted that the testbench did not present");
+      return;
+    end
+    tag  = j_tag[job];
+    slot = j_slot[job];
+    if (marking && first_cmd_after_mark < 0) first_cmd_after_mark = longint'(cycle);
+    check(
+        int'(cmd_tag) == tag && int'(cmd_slot) == slot && int'(cmd_reads) == j_reads[job]
+          && int'(cmd_op) == j_op[job],
+        $sformatf("command %0d payload changed", job));
+    s_admitted[job] = 1'b1;
+    s_admit_cycle[job] = longint'(cycle);
+    order.push_back(job);
+    if (j_invalid[job] == INVALID_COMMAND) begin
+      s_closed[job] = 1'b1;
+      s_close_cycle[job] = longint'(cycle);
+      return;
+    end
+    if (owner[tag] >= 0) begin
+      // The tag is live up to and including its completion handshake cycle
+      s_collision[job] = 1'b1;
+      s_closed[job] = 1'b1;
+      s_close_cycle[job] = longint'(cycle);
+      if (cpl_valid && cpl_ready && int'(cpl_tag) == tag) cover_hits |= 1 << COVER_TAG_REUSE;
+      check(j_invalid[job] == INVALID_TAG || j_tag_uncertain[job] != 0, $sformatf(
+            "job %0d: tag %0d is live, but the model expected it free", job, tag));
+      return;
+    end
+    check(j_invalid[job] != INVALID_TAG, $sformatf(
+          "job %0d: tag %0d is free, but the model expected it live", job, tag));
+    check(!commit_pending[slot], $sformatf(
+          "job %0d admitted on slot %0d while its commit is pending", job, slot));
+    owner[tag]  = job;
+    s_bank[job] = admission_bank[slot];
+    s_gen[job]  = bank_gen[slot][admission_bank[slot]];
+    live[slot][s_bank[job]]++;
+    admitted_slot = slot;
+  endfunction
+
+  function automatic void control_write();
+    int   slot;
+    int   store;
+    logic expect_error;
+    if (paddr == REG_COMMIT) begin
+      slot = int'(pwdata[2:0]);
+      if (pstrb != 4'hF) begin
+        check(pslverr, "COMMIT with partial strobes was not refused");
+        return;
+      end
+      expect_error = commit_pending[slot];
+      check(pslverr == expect_error, $sformatf(
+            "COMMIT of slot %0d: PSLVERR %0d, expected %0d", slot, pslverr, expect_error));
+      if (pslverr || expect_error) return;
+      if (admitted_slot == slot) cover_hits |= 1 << COVER_COMMIT_ADMISSION;
+      if (live[slot][1-admission_bank[slot]] == 0) begin
+        flip_bank(slot, meta_gen, cleared_now);
+      end else begin
+        commit_pending[slot] = 1'b1;
+        pending_gen[slot] = meta_gen;
+      end
+    end else if (paddr == REG_PARITY_INJECT && pstrb == 4'hF && !pslverr) begin
+      slot  = int'(pwdata[2:0]);
+      store = int'(pwdata[5:4]);
+      if (store < 2) begin
+        int old_gen = bank_gen[slot][store];
+        bank_gen[slot][store] = meta_gen;
+        if (meta_rebind != 0) begin
+          foreach (order[i]) begin
+            int job = order[i];
+            if (j_slot[job] == slot && s_bank[job] == store && s_gen[job] == old_gen
+                && j_invalid[job] == 0 && !s_collision[job]) begin
+              s_gen[job] = meta_gen;
+            end
+          end
+        end
+      end
+    end else if (paddr == REG_ABORT && pstrb == 4'hF && !pslverr) begin
+      // The owner in cycle t + 1, which includes a job admitted in this cycle t
+      int job = owner[pwdata[7:0]];
+      if (job >= 0) begin
+        if (s_admit_cycle[job] == longint'(cycle)) cover_hits |= 1 << COVER_ABORT_ADMISSION;
+        abort_job.push_back(job);
+        abort_cycle.push_back(longint'(cycle));
+      end
+    end
+  endfunction
+
+  function automatic void output_beat();
+    expected_t e;
+    if (out_job < 0) return;
+    e = expected(out_job);
+    if (!has_data(e.status)) begin
+      fail($sformatf(
+           "job %0d (tag %0d) sends data, but its expected status is %0d",
+           out_job,
+           j_tag[out_job],
+           e.status
+           ));
+      out_job = -1;
+      return;
+    end
+    if (!out_in_job) begin
+      out_in_job = 1'b1;
+      out_beat   = 0;
+    end
+    check(int'(m_axis_tuser) == j_tag[out_job], $sformatf(
+          "job %0d beat %0d: TUSER %0d, expected tag %0d",
+          out_job,
+          out_beat,
+          m_axis_tuser,
+          j_tag[out_job]
+          ));
+    if (out_beat < e.words) begin
+      check(m_axis_tdata == data_mem[e.data_base+out_beat], $sformatf(
+            "job %0d beat %0d: data %08h, expected %08h",
+            out_job,
+            out_beat,
+            m_axis_tdata,
+            data_mem[e.data_base+out_beat]
+            ));
+    end
+    check(m_axis_tlast == (out_beat == e.words - 1), $sformatf(
+          "job %0d beat %0d of %0d: TLAST %0d", out_job, out_beat, e.words, m_axis_tlast));
+    out_beat++;
+    if (m_axis_tlast || out_beat >= e.words) begin
+      s_out_done[out_job] = out_beat == e.words;
+      out_in_job = 1'b0;
+      out_job = -1;
+    end
+  endfunction
+
+  function automatic void complete();
+    int job;
+    int slot;
+    expected_t e;
+    cpl_shown = 1'b0;
+    last_completion = longint'(cycle);
+    if (order.size() == 0) begin
+      fail($sformatf("completion for tag %0d with no job outstanding", cpl_tag));
+      return;
+    end
+    job = order[0];
+    if (int'(cpl_tag) != j_tag[job]) begin
+      int found = completing_job();
+      fail(
+          $sformatf(
+          "completion for tag %0d, but job %0d (tag %0d) is next in order", cpl_tag, job, j_tag[job]
+          ));
+      if (found < 0) return;
+      job = found;
+    end
+    e = expected(job);
+    slot = j_slot[job];
+    check(int'(cpl_status) == e.status, $sformatf(
+          "job %0d (tag %0d): status %0d, expected %0d", job, j_tag[job], cpl_status, e.status));
+    check(int'(cpl_stage) == e.stage, $sformatf(
+          "job %0d: stage %0d, expected %0d", job, cpl_stage, e.stage));
+    check(int'(cpl_retry) == e.retry, $sformatf(
+          "job %0d: retry %0d, expected %0d", job, cpl_retry, e.retry));
+    check(int'(cpl_iterations) == e.iterations, $sformatf(
+          "job %0d: iterations %0d, expected %0d", job, cpl_iterations, e.iterations));
+    check(int'(cpl_corrected) == e.corrected, $sformatf(
+          "job %0d: corrected %0d, expected %0d", job, cpl_corrected, e.corrected));
+    check(int'(cpl_slot) == slot, $sformatf("job %0d: slot %0d, expected %0d", job, cpl_slot, slot
+          ));
+    check(int'(cpl_bank) == e.bank, $sformatf(
+          "job %0d: bank %0d, expected %0d", job, cpl_bank, e.bank));
+    if (has_data(e.status)) begin
+      check(s_out_done[job], $sformatf("job %0d completed before all of its data was accepted", job
+            ));
+    end
+    if (j_abort_state[job] == ABORT_KNOWN) begin
+      check(s_aborted[job], $sformatf("job %0d: the model says the abort must land", job));
+    end else if (j_abort_state[job] == ABORT_NONE) begin
+      check(!s_aborted[job], $sformatf("job %0d: aborted, but no abort could reach it", job));
+    end
+
+    // Counters take the completion in the next cycle, interrupt events in this one
+    update_next = 1'b1;
+    update_next_slot = slot;
+    update_next_status = e.status;
+    update_next_corrected = e.corrected;
+    raise_irq(IRQ_DONE, cleared_now);
+    if (e.status == UNCORRECTABLE) raise_irq(IRQ_UNCORRECTABLE, cleared_now);
+    if (e.status == PROFILE_ERROR || e.status == FRAMING_ERROR || e.status == INVALID) begin
+      raise_irq(IRQ_ERROR, cleared_now);
+    end
+
+    // Tag and bank release
+    if (owner[j_tag[job]] == job) owner[j_tag[job]] = -1;
+    if (j_invalid[job] == 0 && !s_collision[job]) begin
+      live[slot][s_bank[job]]--;
+      if (commit_pending[slot] && live[slot][1-admission_bank[slot]] == 0) begin
+        commit_pending[slot] = 1'b0;
+        flip_bank(slot, pending_gen[slot], cleared_now);
+      end
+    end
+    s_completed[job] = 1'b1;
+    foreach (order[i]) begin
+      if (order[i] == job) begin
+        order.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,971 @@
+#!/usr/bin/env python3
+"""Write the stimulus and expected files of one top-level test."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+import acftxn  # noqa: E402
+from acfmodel import codes, encoder  # noqa: E402
+from acftxn import constants as k  # noqa: E402
+from acftxn.profile import cfg_word  # noqa: E402
+
+HARD = k.POLICY_HARD
+SOFT1 = k.POLICY_SOFT1
+SOFT3 = k.POLICY_SOFT3
+
+TESTS = {}
+
+
+def test(function):
+    TESTS[function.__name__] = function
+    return function
+
+
+# Helpers
+class Builder(acftxn.Scenario):
+    """Scenario with the shortcuts every test uses."""
+
+    def info(self, count):
+        return self.rng.integers(0, 2, count).astype(np.uint8)
+
+    def codeword(self, code, shortening, info=None):
+        c = codes.CODES[code]
+        if info is None:
+            info = self.info(c.k - shortening)
+        return np.asarray(encoder.encode(code, shortening, info), dtype=np.uint8)
+
+    def pattern(self, length, weight, region=None):
+        error = np.zeros(length, dtype=np.uint8)
+        positions = np.arange(length) if region is None else np.asarray(region)
+        if weight:
+            error[self.rng.choice(positions, weight, replace=False)] = 1
+        return error
+
+    def decode_image(self, code, shortening, weights=(0,), region=None, codeword=None):
+        if codeword is None:
+            codeword = self.codeword(code, shortening)
+        length = codes.CODES[code].n - shortening
+        errors = [self.pattern(length, w, region) for w in weights]
+        return self.image(codeword, errors)
+
+    def encode_image(self, code, shortening, info=None):
+        c = codes.CODES[code]
+        if info is None:
+            info = self.info(c.k - shortening)
+        return self.image(np.asarray(info, dtype=np.uint8))
+
+    def profile(self, slot, code, shortening, policy=HARD, commit=True, kmax=5, tau=4, lam=4):
+        self.write(k.staging_addr(slot, 0), cfg_word(code, shortening, kmax, tau, lam, policy), expect=0)
+        if commit:
+            return self.commit(slot)
+        return None
+
+    def decode(self, tag, slot, code, shortening, weights=(0,), reads=1, send=True, region=None):
+        weights = tuple(weights) + (0,) * (reads - len(weights))
+        image = self.decode_image(code, shortening, weights[:reads], region)
+        return self.command(tag, slot, reads=reads, image=image, send=send)
+
+    def encode(self, tag, slot, code, shortening, info=None, send=True):
+        image = self.encode_image(code, shortening, info)
+        return self.command(tag, slot, opcode=k.OP_ENCODE, image=image, send=send)
+
+
+class Tags:
+    """Hands out tags in turn so that a tag comes back only after 256 others."""
+
+    def __init__(self, start=0):
+        self.next = start
+
+    def __call__(self):
+        tag = self.next
+        self.next = (self.next + 1) & 0xFF
+        return tag
+
+
+def odd_shortening(sc, code):
+    c = codes.CODES[code]
+    return int(sc.rng.integers(0, (c.k - 1) // 2)) * 2 + 1
+
+
+def t_max(code):
+    return codes.CODES[code].j1 // 2
+
+
+# Encoder
+@test
+def encode_roundtrip(sc):
+    sc.knobs(in_gap=20, out_stall=20, cpl_stall=20)
+    combos = []
+    for code in (0, 1, 2):
+        c = codes.CODES[code]
+        for shortening in (0, odd_shortening(sc, code), c.k - 1):
+            combos.append((code, shortening))
+    tags = Tags()
+    for group in (combos[:8], combos[8:]):
+        sc.wait_idle()
+        for slot, (code, shortening) in enumerate(group):
+            sc.profile(slot, code, shortening)
+        for slot, (code, shortening) in enumerate(group):
+            c = codes.CODES[code]
+            count = c.k - shortening
+            for info in (sc.info(count), np.ones(count, dtype=np.uint8), np.zeros(count, dtype=np.uint8)):
+                sc.encode(tags(), slot, code, shortening, info)
+                codeword = sc.codeword(code, shortening, info)
+                sc.command(tags(), slot, image=sc.image(codeword))
+    sc.wait_idle()
+
+
+# Hard decoding
+def hard_decode(sc, code, per_weight, heavy):
+    c = codes.CODES[code]
+    sc.knobs(in_gap=10, out_stall=15, cpl_stall=15)
+    shortenings = (0, odd_shortening(sc, code), c.k - 1)
+    policies = {shortenings[0]: (HARD, HARD | SOFT1, HARD | SOFT3), shortenings[1]: (HARD, HARD | SOFT3),
+                shortenings[2]: (HARD, HARD | SOFT1, HARD | SOFT3)}
+    slot_of = {}
+    for shortening in shortenings:
+        for policy in policies[shortening]:
+            slot = len(slot_of)
+            sc.profile(slot, code, shortening, policy)
+            slot_of[shortening, policy] = slot
+    tags = Tags()
+    for shortening in shortenings:
+        length = c.n - shortening
+        weights = list(range(min(t_max(code), length) + 1))
+        for weight in weights:
+            for _ in range(per_weight):
+                policy = int(sc.rng.choice(policies[shortening]))
+                reads = 3 if sc.rng.random() < 0.3 else 1
+                extra = [int(sc.rng.integers(0, length // 4 + 1)) for _ in range(reads - 1)]
+                sc.decode(tags(), slot_of[shortening, policy], code, shortening, [weight] + extra, reads)
+        heavier = list(range(t_max(code) + 1, min(c.j1 + 2, length) + 1))
+        heavier += [int(sc.rng.integers(c.j1, max(c.j1 + 1, length // 3))) for _ in range(heavy)]
+        for weight in heavier:
+            if weight > length:
+                continue
+            policy = int(sc.rng.choice(policies[shortening]))
+            sc.decode(tags(), slot_of[shortening, policy], code, shortening, [weight])
+        # A received word that is a codeword other than the all-zero one
+        sc.command(tags(), slot_of[shortening, HARD], image=sc.image(sc.codeword(code, shortening)))
+    sc.wait_idle()
+    for slot in range(len(slot_of)):
+        sc.read(k.corrected_addr(slot))
+        sc.read(k.uncorrectable_addr(slot))
+
+
+@test
+def hard_decode_63(sc):
+    hard_decode(sc, 0, per_weight=6, heavy=8)
+
+
+@test
+def hard_decode_255(sc):
+    hard_decode(sc, 1, per_weight=3, heavy=6)
+
+
+@test
+def hard_decode_1023(sc):
+    hard_decode(sc, 2, per_weight=2, heavy=4)
+
+
+@test
+def hard_exhaustive_63(sc):
+    """Every weight 1 and weight 2 pattern on (63,45), unshortened."""
+    n = codes.CODES[0].n
+    sc.profile(0, 0, 0, HARD)
+    tags = Tags()
+    patterns = [(i,) for i in range(n)] + [(i, j) for i in range(n) for j in range(i + 1, n)]
+    for positions in patterns:
+        error = np.zeros(n, dtype=np.uint8)
+        error[list(positions)] = 1
+        sc.command(tags(), 0, image=sc.image(sc.codeword(0, 0), [error]))
+    sc.wait_idle()
+    sc.read(k.corrected_addr(0))
+    sc.read(k.uncorrectable_addr(0))
+
+
+@test
+def max_shortening_parity(sc):
+    """An unshortened all-ones word, then at once a maximally shortened word with parity errors."""
+    sc.knobs(in_gap=0, out_stall=10, cpl_stall=10)
+    tags = Tags()
+    for code in (0, 1, 2):
+        c = codes.CODES[code]
+        full, short = 2 * code, 2 * code + 1
+        sc.profile(full, code, 0, HARD)
+        sc.profile(short, code, c.k - 1, HARD)
+    for code in (0, 1, 2):
+        c = codes.CODES[code]
+        full, short = 2 * code, 2 * code + 1
+        shortening = c.k - 1
+        parity = np.arange(1, c.n - shortening)
+        ones = np.ones(c.n, dtype=np.uint8)
+        for weight in range(t_max(code) + 1):
+            sc.command(tags(), full, image=sc.image(ones, [sc.pattern(c.n, int(sc.rng.integers(0, 3)))]))
+            sc.decode(tags(), short, code, shortening, [weight], region=parity)
+            sc.command(tags(), full, image=sc.image(ones))
+            sc.encode(tags(), short, code, shortening)
+    sc.wait_idle()
+
+
+# Framing
+def good_jobs(sc, tags, count, slot=0, code=2, shortening=0):
+    weights = [int(sc.rng.integers(0, t_max(code) + 1)) for _ in range(count)]
+    return [sc.decode(tags(), slot, code, shortening, [weight]) for weight in weights]
+
+
+def framing_setup(sc):
+    sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+    sc.profile(0, 2, 0, HARD)
+    sc.profile(1, 0, 0, HARD | SOFT3)
+    sc.profile(2, 1, 17, HARD)
+
+
+@test
+def framing_tlast(sc):
+    framing_setup(sc)
+    tags = Tags(10)
+    beats = 32
+    cases = [
+        ("missing", dict(tlast_at=0xFFFF)),
+        ("early", dict(tlast_at=int(sc.rng.integers(0, beats - 1)))),
+        ("early at first beat", dict(tlast_at=0)),
+        ("late", dict(beats=beats + 3, tlast_at=beats + 2)),
+        ("late without tlast", dict(beats=beats + 2, tlast_at=0xFFFF)),
+        ("one beat late", dict(beats=beats + 1, tlast_at=beats)),
+    ]
+    for _, shape in cases:
+        good_jobs(sc, tags, 1)
+        image = sc.decode_image(2, 0, [2])
+        job = sc.command(tags(), 0, image=image, passes=False, send=False)
+        sc.item(job, 0, **shape)
+        sc.send()
+        good_jobs(sc, tags, 2)
+        sc.wait_idle()
+        sc.read(k.REG_DROP_COUNT)
+    # A short pass on a one-beat word
+    good_jobs(sc, tags, 1, slot=2, code=1, shortening=17)
+    sc.wait_idle()
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def framing_passes(sc):
+    framing_setup(sc)
+    tags = Tags(40)
+    def three_read(weights=(1, 4, 4)):
+        image = sc.decode_image(0, 0, weights)
+        return sc.command(tags(), 1, reads=3, image=image, passes=False, send=False)
+
+    # First beat while a pass is open: pass cut without TLAST, then the next job's first beat
+    job = sc.command(tags(), 0, image=sc.decode_image(2, 0, [1]), passes=False, send=False)
+    sc.item(job, 0, beats=11, tlast_at=0xFFFF)
+    sc.send()
+    good_jobs(sc, tags, 2)
+    sc.wait_idle()
+
+    # Pass 1 missing: pass 2 named right after pass 0
+    job = three_read()
+    sc.item(job, 0)
+    sc.item(job, 2)
+    sc.send()
+    good_jobs(sc, tags, 1, slot=1, code=0)
+    sc.wait_idle()
+
+    # Pass 2 missing: the next job's pass 0 closes it
+    job = three_read()
+    sc.item(job, 0)
+    sc.item(job, 1)
+    sc.send()
+    good_jobs(sc, tags, 2, slot=1, code=0)
+    sc.wait_idle()
+
+    # HARD succeeds on read 0, then pass 2 is short
+    job = three_read((2, 0, 0))
+    sc.item(job, 0)
+    sc.item(job, 1)
+    sc.item(job, 2, tlast_at=0)
+    sc.send()
+    good_jobs(sc, tags, 1)
+    sc.wait_idle()
+
+    # HARD succeeds on read 0, then pass 2 never comes
+    job = three_read((1, 0, 0))
+    sc.item(job, 0)
+    sc.item(job, 1)
+    sc.send()
+    good_jobs(sc, tags, 1, slot=1, code=0)
+    sc.wait_idle()
+
+    # HARD succeeds, pass 2 cut short by a first beat of pass 2 again
+    job = three_read((3, 0, 0))
+    sc.item(job, 0)
+    sc.item(job, 1)
+    sc.item(job, 2, beats=1, tlast_at=0xFFFF)
+    sc.item(job, 2)
+    sc.send()
+    good_jobs(sc, tags, 1)
+    sc.wait_idle()
+
+    # A 3-read job whose passes are all fine, for contrast
+    job = three_read((2, 9, 9))
+    sc.passes(job)
+    sc.send()
+    sc.wait_idle()
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def framing_stray(sc):
+    framing_setup(sc)
+    tags = Tags(80)
+    first = good_jobs(sc, tags, 2)
+    sc.wait_idle()
+    # A whole pass naming a finished job, then one naming a tag never used
+    stray_image = sc.decode_image(2, 0, [0])
+    nxt = sc.command(tags(), 0, image=sc.decode_image(2, 0, [4]), passes=False, send=False)
+    sc.item(None, tag=first[0].tag, pass_index=0, beats=32, image=stray_image, gate=nxt.index)
+    sc.item(None, tag=200, pass_index=1, beats=5, image=stray_image, gate=nxt.index)
+    sc.passes(nxt)
+    sc.send()
+    good_jobs(sc, tags, 1)
+    sc.wait_idle()
+    sc.read(k.REG_DROP_COUNT)
+    # Beats with no first beat before them, and a repeated pass 0 after a good pass
+    nxt = sc.command(tags(), 0, image=sc.decode_image(2, 0, [1]), passes=False, send=False)
+    sc.item(None, tag=nxt.tag, pass_index=0, beats=3, first=False, image=stray_image, gate=nxt.index)
+    sc.passes(nxt)
+    sc.item(nxt, 0)
+    sc.command(tags(), 0, image=sc.decode_image(2, 0, [2]), send=False)
+    sc.send()
+    # A later pass of a one-read job is stray too
+    nxt = sc.command(tags(), 0, image=sc.decode_image(2, 0, [1]), passes=False, send=False)
+    sc.item(nxt, 0, pass_index=1, beats=2)
+    sc.item(nxt, 0)
+    sc.send()
+    good_jobs(sc, tags, 1)
+    sc.wait_idle()
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+    # Clearing the drop count
+    sc.write(k.REG_DROP_COUNT, 0x1234)
+    sc.read(k.REG_DROP_COUNT)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_DROP)
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def framing_tag_reuse(sc):
+    """Job A with a false TLAST at beat 20 of 32, then C and D reusing its tag."""
+    framing_setup(sc)
+    tags = Tags(120)
+    for wait in (True, False, False, True):
+        good_jobs(sc, tags, 1)
+        job_a = sc.command(5, 0, image=sc.decode_image(2, 0, [2]), passes=False, send=False)
+        sc.item(job_a, 0, tlast_at=19)
+        sc.send()
+        if wait:
+            sc.wait_cpl(job_a)
+        job_c = sc.decode(5, 0, 2, 0, [3])
+        if wait:
+            sc.wait_cpl(job_c)
+        sc.decode(5, 0, 2, 0, [1])
+        good_jobs(sc, tags, 2)
+        sc.wait_idle()
+        sc.read(k.REG_DROP_COUNT)
+
+
+# Commands and tags
+@test
+def invalid_commands(sc):
+    sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+    sc.profile(0, 1, 0, HARD)
+    sc.profile(3, 1, 0, 0)
+    sc.profile(4, 0, 5, HARD)
+    tags = Tags(30)
+    image = sc.decode_image(1, 0, [1])
+    for opcode, reads in ((2, 1), (3, 1), (0, 0), (0, 2), (1, 3), (1, 0), (1, 2), (3, 3)):
+        sc.command(tags(), 5, reads=reads, opcode=opcode, image=image)
+        good_jobs(sc, tags, 1, slot=0, code=1)
+    sc.wait_idle()
+    # An INVALID command whose beats are sent anyway: every beat is stray
+    bad = sc.command(tags(), 2, reads=1, opcode=2, image=image)
+    nxt = sc.command(tags(), 0, image=sc.decode_image(1, 0, [2]), passes=False, send=False)
+    sc.item(bad, 0, tag=bad.tag, image=image, gate=nxt.index)
+    sc.passes(nxt)
+    sc.send()
+    sc.wait_idle()
+    sc.read(k.REG_DROP_COUNT)
+    # No applicable stage: INVALID at dispatch, passes still consumed; ENCODE ignores the policy
+    sc.decode(tags(), 3, 1, 0, [1])
+    sc.decode(tags(), 3, 1, 0, [0, 1, 1], reads=3)
+    sc.encode(tags(), 3, 1, 0)
+    good_jobs(sc, tags, 1, slot=0, code=1)
+    sc.wait_idle()
+    # Three reads with SOFT1 alone: SOFT1 still applies, so the command is not INVALID
+    sc.profile(6, 1, 0, SOFT1)
+    sc.decode(tags(), 6, 1, 0, [0, 1, 1], reads=3)
+    sc.profile(7, 1, 0, HARD | SOFT1)
+    sc.decode(tags(), 7, 1, 0, [9, 0, 0], reads=3)
+    good_jobs(sc, tags, 1, slot=0, code=1)
+    sc.wait_idle()
+    # Duplicate of a live tag, with the owner held back by its passes
+    owner = sc.decode(77, 0, 1, 0, [2], send=False)
+    sc.wait_cmd(owner)
+    dup = sc.decode(77, 4, 0, 5, [1], send=False)
+    sc.wait_cmd(dup)
+    sc.send()
+    sc.wait_idle()
+    # An abort of that tag reaches only the owner
+    owner = sc.decode(78, 0, 1, 0, [2], send=False)
+    sc.wait_cmd(owner)
+    dup = sc.decode(78, 4, 0, 5, [1], send=False)
+    sc.wait_cmd(dup)
+    sc.abort(78)
+    sc.send()
+    good_jobs(sc, tags, 1, slot=0, code=1)
+    sc.wait_idle()
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def tag_reuse_cycle(sc):
+    """A tag reused in the cycle of its completion handshake, and around it."""
+    sc.profile(0, 0, 0, HARD)
+    tags = Tags(1)
+    for delta in (0, 1, -1, 2, 0, 1, 0, 0):
+        sc.wait_idle()
+        sc.hold_completions(True)
+        sc.decode(9, 0, 0, 0, [1])
+        sc.command_at_completion(9, 0, image=sc.decode_image(0, 0, [2]), delta=delta)
+        sc.hold_completions(False)
+        good_jobs(sc, tags, 1, slot=0, code=0)
+        sc.wait_idle()
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def abort_sweep(sc):
+    """Sweep the abort cycle over the life of a job."""
+    sc.profile(0, 1, 0, HARD)
+    sc.profile(1, 1, 0, 0)
+    sc.profile(2, 1, 0, HARD | SOFT3)
+    tags = Tags(50)
+    # Aborts that land before anything of the job could be presented
+    job = sc.decode(tags(), 0, 1, 0, [1], send=False)
+    sc.wait_cmd(job)
+    sc.abort(job.tag)
+    sc.send()
+    sc.wait_idle()
+    # Pending behind four jobs that wait for their passes
+    held = [sc.decode(tags(), 0, 1, 0, [1], send=False) for _ in range(4)]
+    job = sc.decode(tags(), 0, 1, 0, [2], send=False)
+    sc.wait_cmd(job)
+    sc.abort(job.tag)
+    sc.send()
+    sc.wait_idle()
+    # Tag not live, and a refused write
+    sc.abort(held[0].tag)
+    sc.abort(0xEE)
+    sc.abort(tags(), strb=0x3)
+    # Aborts timed around the admission of the command they name
+    for delta in (-2, -1, 0, 1, 2, 0, 1, 0):
+        sc.abort_in_admission_cycle(0, tags(), sc.decode_image(1, 0, [1]), delta=delta)
+        sc.wait_idle()
+    # The sweep, over every cycle of the life of each kind of job: OK, INVALID at dispatch,
+    # UNCORRECTABLE, and FRAMING_ERROR from a short pass
+    kinds = ((0, [1], False), (1, [1], False), (2, [20], False), (0, [1], True))
+    for slot, weights, short in kinds:
+        for offset in list(range(0, 250)) + list(range(250, 600, 9)):
+            image = sc.decode_image(1, 0, weights)
+            job = sc.command(tags(), slot, image=image, passes=False, send=False)
+            sc.item(job, 0, tlast_at=2 if short else None)
+            sc.send()
+            sc.wait_cmd(job)
+            sc.delay(offset)
+            sc.abort(job.tag)
+            # The tail of a short pass is stray and is taken only once the next job is dispatched
+            if short:
+                sc.decode(tags(), 0, 1, 0, [1])
+            sc.wait_idle()
+    sc.read(k.REG_IRQ_STATUS)
+
+
+# Profiles
+@test
+def profile_same_cycle(sc):
+    """Commits timed against an admission naming the slot, and one on another slot."""
+    tags = Tags(3)
+    policies = (HARD, SOFT1)
+    sc.profile(4, 0, 9, SOFT1)
+    sc.profile(5, 0, 9, SOFT1)
+    for round_index, delta in enumerate((0, -1, 1, 0, 2, 0, -2, 0, 0, 1, 0, 0)):
+        slot = 4 if round_index % 6 != 5 else 5
+        sc.wait_idle()
+        sc.profile(slot, 0, 9, policies[round_index % 2], commit=False)
+        sc.commit_in_admission_cycle(slot, tags(), sc.decode_image(0, 9, [2]), delta=delta)
+        good_jobs(sc, tags, 1, slot=0, code=2)
+        sc.wait_idle()
+        sc.read(k.REG_COMMIT_STATUS)
+        sc.read(k.live_addr(slot))
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def profile_second_commit(sc):
+    sc.knobs(in_gap=5, out_stall=5, cpl_stall=5)
+    tags = Tags(60)
+    sc.profile(1, 1, 3, HARD)
+    sc.profile(2, 0, 0, HARD)
+    sc.wait_idle()
+    first = [sc.decode(tags(), 1, 1, 3, [2], send=False) for _ in range(2)]
+    sc.wait_cmd(first[-1])
+    sc.read(k.live_addr(1))
+    sc.profile(1, 1, 40, HARD)
+    sc.read(k.REG_COMMIT_STATUS)
+    sc.wait_cmd(sc.decode(tags(), 1, 1, 40, [1], send=False))
+    sc.write(k.staging_addr(1, 0), cfg_word(1, 77, 5, 4, 4, HARD), expect=0)
+    sc.commit(1)
+    sc.check_pending(1, True)
+    sc.read(k.REG_COMMIT_STATUS)
+    sc.write(k.staging_addr(1, 0), cfg_word(1, 78, 5, 4, 4, HARD), expect=1)
+    sc.write(k.staging_addr(1, 1), 0x0000_0505, expect=1)
+    sc.commit(1)
+    sc.wait_cmd(sc.decode(tags(), 2, 0, 0, [1], send=False))
+    sc.check_pending(1, True)
+    sc.decode(tags(), 1, 1, 77, [3], send=False)
+    sc.delay(40)
+    sc.check_pending(1, True)
+    sc.send()
+    sc.wait_idle()
+    sc.check_pending(1, False)
+    sc.read(k.REG_COMMIT_STATUS)
+    sc.read(k.bank_addr(1, 0, 0))
+    sc.read(k.bank_addr(1, 1, 0))
+    sc.read(k.live_addr(1))
+    sc.read(k.REG_IRQ_STATUS)
+    # Same again with the traffic of other slots flowing while slot 1 waits
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0)
+    block = [sc.decode(tags(), 1, 1, 77, [1], send=False) for _ in range(2)]
+    sc.wait_cmd(block[-1])
+    sc.profile(1, 1, 12, HARD)
+    sc.profile(1, 1, 13, HARD)
+    sc.check_pending(1, True)
+    sc.decode(tags(), 2, 0, 0, [2], send=False)
+    sc.decode(tags(), 2, 0, 0, [3], send=False)
+    sc.decode(tags(), 1, 1, 13, [1], send=False)
+    sc.send()
+    sc.wait_idle()
+    sc.read(k.REG_COMMIT_STATUS)
+
+
+@test
+def profile_registers(sc):
+    sc.read(k.REG_ID)
+    for slot in range(k.NUM_SLOTS):
+        for word in range(4):
+            sc.read(k.staging_addr(slot, word))
+            sc.read(k.bank_addr(slot, 0, word))
+            sc.read(k.bank_addr(slot, 1, word))
+            sc.write(k.bank_addr(slot, int(sc.rng.integers(0, 2)), word), 0)
+    sc.read(k.REG_COMMIT_STATUS)
+    for addr in (k.REG_ABORT, k.REG_COMMIT, k.REG_PARITY_INJECT):
+        sc.read(addr)
+    for addr in (k.REG_ID, k.REG_STATUS, k.REG_COMMIT_STATUS, k.live_addr(3)):
+        sc.write(addr, 0xFFFF_FFFF)
+    for addr in (0x01C, 0x03C, 0x060, 0x0FC, 0x130, 0x13C, 0x2F0, 0x300, 0x3FC, 0x408, 0x4FC, 0x52C,
+                 0x53C, 0x700, 0xFFC, 0x102, 0x501):
+        sc.read(addr)
+        sc.write(addr, 0)
+    # Field ranges
+    slot = 6
+    cfg = cfg_word(1, 100, 5, 4, 4, HARD)
+    sc.write(k.staging_addr(slot, 0), cfg, expect=0)
+    bad_cfgs = [
+        cfg_word(3, 0, 5, 4, 4, HARD),
+        cfg_word(0, 45, 5, 4, 4, HARD),
+        cfg_word(1, 191, 5, 4, 4, HARD),
+        cfg_word(2, 813, 5, 4, 4, HARD),
+        cfg_word(2, 1023, 5, 4, 4, HARD),
+        cfg_word(1, 0, 0, 4, 4, HARD),
+        cfg_word(1, 0, 9, 4, 4, HARD),
+        cfg_word(1, 0, 5, 0, 4, HARD),
+        cfg_word(1, 0, 5, 9, 4, HARD),
+        cfg_word(1, 0, 5, 4, 0, HARD),
+        cfg_word(1, 0, 5, 4, 15, HARD),
+        cfg | 1 << 2,
+        cfg | 1 << 3,
+        cfg | 1 << 14,
+        cfg | 1 << 15,
+        cfg | 1 << 31,
+    ]
+    good_cfgs = [
+        cfg_word(0, 44, 1, 1, 1, 0),
+        cfg_word(1, 190, 8, 8, 8, 7),
+        cfg_word(2, 812, 8, 1, 8, 5),
+        cfg_word(2, 0, 1, 8, 1, 2),
+    ]
+    for value in bad_cfgs:
+        sc.write(k.staging_addr(slot, 0), value, expect=1)
+        sc.read(k.staging_addr(slot, 0))
+    for value in good_cfgs:
+        sc.write(k.staging_addr(slot, 0), value, expect=0)
+        sc.read(k.staging_addr(slot, 0))
+    # Byte strobes merge before the check
+    sc.write(k.staging_addr(slot, 0), cfg_word(0, 44, 5, 4, 4, HARD), expect=0)
+    sc.write(k.staging_addr(slot, 0), 0xFFFF_FFC3, strb=0x1, expect=1)
+    sc.write(k.staging_addr(slot, 0), 0x0000_00C1, strb=0x1, expect=0)
+    sc.write(k.staging_addr(slot, 0), 0xFFFF_FFFF, strb=0x0, expect=0)
+    sc.write(k.staging_addr(slot, 0), 0x0090_0000, strb=0x4, expect=1)
+    sc.write(k.staging_addr(slot, 0), 0x0080_0000, strb=0x4, expect=1)
+    sc.write(k.staging_addr(slot, 0), 0x0085_0000, strb=0x4, expect=0)
+    sc.read(k.staging_addr(slot, 0))
+    # Map entries: -16 is refused, -15 and +15 are fine, and bits outside the entries are reserved
+    for word, entries in ((1, 2), (2, 4), (3, 4)):
+        for entry in range(entries):
+            sc.write(k.staging_addr(slot, word), 0x10 << (8 * entry), expect=1)
+            sc.write(k.staging_addr(slot, word), 0x20 << (8 * entry), expect=1)
+            sc.write(k.staging_addr(slot, word), 0x11 << (8 * entry), expect=0)
+            sc.write(k.staging_addr(slot, word), 0x0F << (8 * entry), expect=0)
+        sc.read(k.staging_addr(slot, word))
+    sc.write(k.staging_addr(slot, 1), 0x0001_0000, expect=1)
+    sc.write(k.staging_addr(slot, 1), 0x0000_0F0F, expect=0)
+    # Write-only controls with partial strobes, and a refused parity store
+    sc.commit(slot, strb=0x1)
+    sc.inject(slot, 3, 0)
+    sc.inject(slot, 0, 0, strb=0x7)
+    sc.abort(3, strb=0x8)
+    sc.read(k.REG_COMMIT_STATUS)
+    sc.read(k.bank_addr(slot, 0, 0))
+    sc.commit(slot)
+    sc.read(k.REG_COMMIT_STATUS)
+    for word in range(4):
+        sc.read(k.bank_addr(slot, 1, word))
+    # Enable register
+    sc.write(k.REG_IRQ_ENABLE, 0xFFFF_FFFF)
+    sc.read(k.REG_IRQ_ENABLE)
+    sc.write(k.REG_IRQ_ENABLE, 0x0000_0000, strb=0x2)
+    sc.read(k.REG_IRQ_ENABLE)
+    sc.write(k.REG_IRQ_ENABLE, 0x0000_0005, strb=0x1)
+    sc.read(k.REG_IRQ_ENABLE)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.check_irq()
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_COMMIT)
+    sc.read(k.REG_IRQ_STATUS)
+    # A job on the changed slot uses the committed profile
+    sc.decode(1, slot, 1, 44, [1])
+    sc.wait_idle()
+    sc.read(k.REG_STATUS)
+    for slot_index in range(k.NUM_SLOTS):
+        sc.read(k.live_addr(slot_index))
+        sc.read(k.corrected_addr(slot_index))
+        sc.read(k.uncorrectable_addr(slot_index))
+        for index in range(k.HISTOGRAM_BINS):
+            sc.read(k.histogram_addr(slot_index, index))
+
+
+@test
+def profile_parity(sc):
+    sc.knobs(in_gap=5, out_stall=5, cpl_stall=5)
+    tags = Tags(90)
+    sc.profile(0, 1, 0, HARD)
+    sc.profile(1, 1, 0, HARD)
+    # A flip on the admission bank before the command
+    for word in range(4):
+        sc.wait_idle()
+        bank = 1
+        sc.inject(0, bank, word)
+        sc.read(k.bank_addr(0, bank, word))
+        sc.decode(tags(), 0, 1, 0, [1])
+        sc.encode(tags(), 0, 1, 0)
+        good_jobs(sc, tags, 1, slot=1, code=1)
+        sc.wait_idle()
+        sc.inject(0, bank, word)
+        sc.read(k.bank_addr(0, bank, word))
+        sc.decode(tags(), 0, 1, 0, [2])
+    sc.wait_idle()
+    # A flip on the bank of a job that waits behind four others
+    for _ in range(4):
+        sc.decode(tags(), 1, 1, 0, [1], send=False)
+    victim = sc.decode(tags(), 0, 1, 0, [1], send=False)
+    sc.wait_cmd(victim)
+    sc.delay(20)
+    sc.inject(0, 1, 0)
+    sc.send()
+    sc.wait_idle()
+    sc.inject(0, 1, 0)
+    # A corrupted staging word is carried into the bank by a commit
+    sc.write(k.staging_addr(0, 0), cfg_word(1, 20, 5, 4, 4, HARD), expect=0)
+    sc.inject(0, 2, 2)
+    sc.read(k.staging_addr(0, 2))
+    sc.commit(0)
+    sc.read(k.bank_addr(0, 0, 2))
+    sc.decode(tags(), 0, 1, 20, [1])
+    sc.wait_idle()
+    # Writing the staging word again restores its parity
+    sc.write(k.staging_addr(0, 2), k.RESET_PROFILE[2], expect=0)
+    sc.read(k.staging_addr(0, 2))
+    sc.commit(0)
+    sc.decode(tags(), 0, 1, 20, [1])
+    # A flip on the other bank does nothing to the jobs
+    sc.wait_idle()
+    sc.inject(0, 0, 1)
+    sc.decode(tags(), 0, 1, 20, [2])
+    sc.wait_idle()
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def profile_bank_select(sc):
+    """Each round commits a new shortening under traffic; every job must use its own bank."""
+    sc.knobs(in_gap=15, out_stall=15, cpl_stall=15)
+    tags = Tags(0)
+    slot = 3
+    rounds = []
+    sc.profile(slot, 1, 0, HARD)
+    for round_index in range(12):
+        code = 1 if round_index % 3 else 0
+        c = codes.CODES[code]
+        shortening = int(sc.rng.integers(0, c.k))
+        # The bank this commit overwrites was last used two rounds ago
+        if len(rounds) >= 2:
+            sc.wait_cpl(rounds[-2][-1])
+        sc.profile(slot, code, shortening, HARD)
+        jobs = []
+        for _ in range(int(sc.rng.integers(2, 6))):
+            weight = int(sc.rng.integers(0, t_max(code) + 1))
+            if sc.rng.random() < 0.3:
+                jobs.append(sc.encode(tags(), slot, code, shortening))
+            else:
+                jobs.append(sc.decode(tags(), slot, code, shortening, [weight]))
+            if sc.rng.random() < 0.5:
+                good_jobs(sc, tags, 1, slot=0, code=2)
+        sc.wait_cmd(jobs[-1])
+        rounds.append(jobs)
+    sc.wait_idle()
+    sc.read(k.REG_COMMIT_STATUS)
+    sc.read(k.REG_IRQ_STATUS)
+
+
+# Traffic
+def program_mixed_slots(sc):
+    layout = []
+    for slot in range(k.NUM_SLOTS):
+        code = int(sc.rng.integers(0, 3))
+        c = codes.CODES[code]
+        shortening = int(sc.rng.choice([0, int(sc.rng.integers(0, c.k)), c.k - 1]))
+        policy = int(sc.rng.choice([HARD, HARD, HARD | SOFT1, HARD | SOFT3, HARD | SOFT1 | SOFT3, SOFT1]))
+        sc.profile(slot, code, shortening, policy)
+        layout.append((code, shortening))
+    return layout
+
+
+def random_job(sc, tag, layout, slot=None, send=True):
+    slot = int(sc.rng.integers(0, k.NUM_SLOTS)) if slot is None else slot
+    code, shortening = layout[slot]
+    c = codes.CODES[code]
+    if sc.rng.random() < 0.3:
+        return sc.encode(tag, slot, code, shortening, send=send)
+    reads = 3 if sc.rng.random() < 0.25 else 1
+    roll = sc.rng.random()
+    length = c.n - shortening
+    if roll < 0.8:
+        weight = int(sc.rng.integers(0, min(t_max(code), length) + 1))
+    else:
+        weight = int(sc.rng.integers(0, max(1, length // 5) + 1))
+    return sc.decode(tag, slot, code, shortening, [weight] + [int(sc.rng.integers(0, 8))] * (reads - 1),
+                     reads=reads, send=send)
+
+
+@test
+def mixed_traffic(sc):
+    sc.knobs(in_gap=30, out_stall=40, cpl_stall=40, cmd_gap=10)
+    layout = program_mixed_slots(sc)
+    tags = Tags(0)
+    for count in range(300):
+        random_job(sc, tags(), layout)
+        if count == 150:
+            sc.knobs(in_gap=5, out_stall=70, cpl_stall=70, cmd_gap=0)
+    sc.wait_idle()
+    for slot in range(k.NUM_SLOTS):
+        sc.read(k.corrected_addr(slot))
+        sc.read(k.uncorrectable_addr(slot))
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def reset_traffic(sc):
+    sc.knobs(in_gap=10, out_stall=20, cpl_stall=20)
+    tags = Tags(0)
+    for round_index in range(5):
+        layout = program_mixed_slots(sc)
+        # With the interrupt enabled, irq is high when reset arrives
+        sc.write(k.REG_IRQ_ENABLE, k.IRQ_MASK)
+        for _ in range(int(sc.rng.integers(6, 20))):
+            random_job(sc, tags(), layout)
+        sc.delay(int(sc.rng.integers(5, 1500)))
+        image = sc.decode_image(2, 0, [3])
+        read_addr = k.REG_ID if round_index % 2 == 0 else k.staging_addr(0, 0)
+        sc.reset(cycles=int(sc.rng.integers(1, 6)), first_read=read_addr,
+                 first_job_args=dict(tag=tags(), slot=0, reads=1, opcode=k.OP_DECODE, image=image))
+        sc.wait_idle()
+        sc.read(k.staging_addr(0, 0))
+        sc.read(k.bank_addr(0, 1, 0))
+        sc.read(k.REG_COMMIT_STATUS)
+        sc.read(k.REG_DROP_COUNT)
+        sc.read(k.corrected_addr(0))
+        sc.read(k.REG_IRQ_ENABLE)
+    layout = program_mixed_slots(sc)
+    for _ in range(20):
+        random_job(sc, tags(), layout)
+    sc.wait_idle()
+
+
+@test
+def throughput(sc):
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
+    sc.profile(0, 2, 0, HARD)
+    sc.wait_idle()
+    jobs = 200
+    sc.mark_start()
+    for tag in range(jobs):
+        sc.decode(tag, 0, 2, 0, [int(sc.rng.integers(0, t_max(2) + 1))])
+    sc.wait_idle()
+    sc.mark_stop(jobs * codes.CODES[2].n, 28)
+
+
+@test
+def counters_irq(sc):
+    sc.knobs(in_gap=5, out_stall=5, cpl_stall=5)
+    tags = Tags(0)
+    sc.profile(0, 0, 0, HARD)
+    sc.profile(1, 1, 30, HARD | SOFT3)
+    sc.profile(2, 0, 0, 0)
+    sc.wait_idle()
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.check_irq()
+    for enable in (k.IRQ_DONE, k.IRQ_UNCORRECTABLE, k.IRQ_ERROR, k.IRQ_DROP, k.IRQ_COMMIT, k.IRQ_MASK, 0):
+        sc.write(k.REG_IRQ_ENABLE, enable)
+        sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+        sc.check_irq()
+        sc.decode(tags(), 0, 0, 0, [2])
+        sc.decode(tags(), 1, 1, 30, [40])
+        sc.decode(tags(), 2, 0, 0, [0])
+        nxt = sc.command(tags(), 0, image=sc.decode_image(0, 0, [1]), passes=False, send=False)
+        sc.item(None, tag=250, pass_index=0, beats=2, image=nxt.image, gate=nxt.index)
+        sc.passes(nxt)
+        sc.send()
+        sc.wait_idle()
+        sc.read(k.REG_IRQ_STATUS)
+        sc.check_irq()
+        for bit in (k.IRQ_DONE, k.IRQ_UNCORRECTABLE, k.IRQ_ERROR, k.IRQ_DROP):
+            sc.write(k.REG_IRQ_STATUS, bit)
+            sc.read(k.REG_IRQ_STATUS)
+            sc.check_irq()
+    sc.write(k.REG_IRQ_ENABLE, k.IRQ_MASK)
+    sc.profile(3, 0, 0, HARD)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.check_irq()
+    sc.write(k.REG_IRQ_STATUS, 0xFFFF_FFFF, strb=0x0)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.write(k.REG_IRQ_STATUS, 0xFFFF_FFFF)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.check_irq()
+    for slot in range(3):
+        sc.read(k.corrected_addr(slot))
+        sc.read(k.uncorrectable_addr(slot))
+        for index in range(k.HISTOGRAM_BINS):
+            sc.read(k.histogram_addr(slot, index))
+    sc.read(k.REG_DROP_COUNT)
+    # Clearing writes, one per counter
+    sc.write(k.corrected_addr(0), 0x55)
+    sc.write(k.uncorrectable_addr(1), 0x0, strb=0x0)
+    sc.write(k.histogram_addr(1, 3), 0x1)
+    sc.read(k.corrected_addr(0))
+    sc.read(k.uncorrectable_addr(1))
+    sc.read(k.corrected_addr(1))
+    sc.decode(tags(), 0, 0, 0, [3])
+    sc.wait_idle()
+    sc.read(k.corrected_addr(0))
+    # A clear in the cycle of a counter update wins over it; one a cycle earlier or later does not.
+    # Lag counts the cycles from the completion handshake to the end of the clearing access.
+    # The first held completion is the one whose counter is cleared
+    for round_index, lag in enumerate((2, 2, 1, 1, 3, 3, 0, 0, 2, 2)):
+        sc.hold_completions(True)
+        if round_index % 2 == 0:
+            sc.decode(tags(), 0, 0, 0, [2])
+            sc.decode(tags(), 1, 1, 30, [40])
+            sc.clear_at_completion(k.corrected_addr(0), lag=lag)
+        else:
+            sc.decode(tags(), 1, 1, 30, [40])
+            sc.decode(tags(), 0, 0, 0, [2])
+            sc.clear_at_completion(k.uncorrectable_addr(1), lag=lag)
+        sc.hold_completions(False)
+        sc.wait_idle()
+        sc.read(k.corrected_addr(0))
+        sc.read(k.uncorrectable_addr(1))
+        sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+    # An IRQ_STATUS clear in the cycle of a DONE event leaves the bit set
+    sc.write(k.REG_IRQ_ENABLE, k.IRQ_DONE)
+    for _ in range(3):
+        sc.hold_completions(True)
+        sc.decode(tags(), 0, 0, 0, [1])
+        sc.clear_at_completion(k.REG_IRQ_STATUS, k.IRQ_DONE)
+        sc.hold_completions(False)
+        sc.wait_idle()
+        sc.read(k.REG_IRQ_STATUS)
+        sc.check_irq()
+
+
+# Cover points each test must reach: bit 0 a tag reused in its completion handshake cycle,
+# bit 1 an abort one cycle before the first presentation, bit 2 an abort in the cycle
+# before that, bit 3 a commit in the cycle of an admission naming the slot, bit 4 a counter
+# clear in the cycle of a counter update, bit 5 an IRQ_STATUS clear in the cycle of its event,
+# bit 6 an abort in the cycle in which the command that owns its tag is admitted
+COVER = {
+    "tag_reuse_cycle": 0x01,
+    "abort_sweep": 0x46,
+    "profile_same_cycle": 0x08,
+    "counters_irq": 0x30,
+}
+
+SEEDS = {name: 1 for name in TESTS}
+
+
+def build(name, seed):
+    scenario = Builder(name, seed)
+    TESTS[name](scenario)
+    scenario.finish(COVER.get(name, 0))
+    return scenario
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", help="test name")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", help="folder for the case files")
+    parser.add_argument("--list", action="store_true", help="print the test names")
+    args = parser.parse_args()
+    if args.list:
+        print("\n".join(TESTS))
+        return 0
+    if args.test not in TESTS or not args.out:
+        parser.error(f"--test must be one of: {', '.join(TESTS)}; --out is required")
+    scenario = build(args.test, args.seed)
+    sizes = acftxn.write(scenario, args.out)
+    print(f"{args.test}: {sizes['jobs']} jobs, {sizes['items']} passes, {sizes['steps']} steps -> {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
