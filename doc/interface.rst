@@ -366,6 +366,8 @@ that order wins over the others and over the decoding result.
 A completion without data (PROFILE_ERROR, FRAMING_ERROR, INVALID and ABORTED) reports ``cpl_stage`` NONE and zero
 ``cpl_retry``, ``cpl_iterations`` and ``cpl_corrected``.
 
+``cpl_stage`` is 0 for NONE, 1 for HARD, 2 for SOFT1 and 3 for SOFT3.
+
 ``cpl_corrected`` is the number of wire positions in which the decoded word differs from the hard
 decisions of read 0, for OK DECODE completions, and zero otherwise. ``cpl_iterations`` is the number of
 iterations of the soft stage that ended the job, and zero when none ran. ``cpl_bank`` is the bank the
@@ -515,7 +517,8 @@ effect. Reading a profile word whose parity fails returns the stored data with P
    * - 0x018
      - ``DROP_COUNT``
      - RW
-     - [15:0] stray beats dropped, saturating; any write clears it
+     - [15:0] stray beats dropped, saturating; any write clears it, and a clear wins over a drop in the
+       same cycle
    * - 0x040 + 4 s
      - ``LIVE[s]``
      - RO
@@ -564,7 +567,8 @@ Interrupt
 ``IRQ_STATUS`` bits are set by events: DONE at every completion handshake, UNCORRECTABLE at an
 UNCORRECTABLE completion, ERROR at a PROFILE_ERROR, FRAMING_ERROR or INVALID completion, DROP at every
 stray beat, and COMMIT at every flip of an admission bank. Writing 1 clears a bit, and an event in the
-same cycle as its clear leaves it set. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+same cycle as its clear leaves it set. A write to ``IRQ_STATUS`` clears its bits in the first cycle of the
+write's access phase. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
 ``IRQ_ENABLE``. It is a registered output and follows a change of either register by one cycle.
 
 Where requests meet

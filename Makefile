@@ -1,0 +1,57 @@
+# Acanthus-FEC build and test entry points. Tool commands live in tools/acf_tools.mk.
+
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+SRAM_MODEL := rtl/mem/sim/RM_IHPSG13_2P_256x32_c2_bm_bist.sv
+
+include tools/acf_tools.mk
+
+.PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study throughput \
+        mutants mutants-draw clean
+
+all: lint test elab
+
+# Lint of the shipped build (design only) and of the simulation build (design with bound checkers)
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@mkdir -p build/lint
+	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_rtl.f $(SRAM_MODEL)
+	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_sim.f
+	@echo "RESULT lint-verilator PASS"
+
+lint-slang:
+	$(SLANG) --top acf_top -Wextra -Werror -F rtl/acf_rtl.f $(SRAM_MODEL)
+	$(SLANG) --top acf_top -Wextra -Werror -F rtl/acf_sim.f
+	@echo "RESULT lint-slang PASS"
+
+# Reference model: its own tests, the code checks, the constant table and the fixed-point study
+model-test:
+	$(PYTHON) -m pytest -q dv/model/tests
+
+model-check:
+	$(PYTHON) dv/model/check_codes.py
+
+tables:
+	$(PYTHON) dv/model/gen_tables.py --out rtl/pkg/acf_code_tables_pkg.sv
+
+fixed-point-study:
+	$(PYTHON) dv/model/fixed_point_study.py --out build/model/fixed_point.txt
+
+test: model-test sim-test
+
+# Hard-path throughput over 200 back-to-back (1023,813) jobs
+throughput:
+	$(MAKE) sim-test TESTS=top_throughput
+	@grep -h "THROUGHPUT" build/test/top_throughput/sim.log
+
+# Planted one-line faults (deliberate test bugs), each applied to a copy of the tree
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build build/mutants
+
+ci:
+	bash .ci/run
+
+clean:
+	rm -rf build
