@@ -8,7 +8,7 @@ SRAM_MODEL := rtl/mem/sim/RM_IHPSG13_2P_256x32_c2_bm_bist.sv
 include tools/acf_tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study throughput \
-        mutants mutants-draw clean
+        mutants verilator-build verilator-test clean
 
 all: lint test elab
 
@@ -45,6 +45,17 @@ test: model-test sim-test
 throughput:
 	$(MAKE) sim-test TESTS=top_throughput
 	@grep -h "THROUGHPUT" build/test/top_throughput/sim.log
+
+# The top-level testbench also runs on Verilator, which later gives line and branch coverage
+VERILATOR_BUILD := build/verilator
+
+verilator-build:
+	$(VERILATOR) --binary --timing --assert -j 0 --top-module acf_tb -Mdir $(VERILATOR_BUILD)/obj \
+	  -F rtl/acf_sim.f -F dv/tb/acf_tb.f dv/tb/acf_tb_lint.vlt > $(VERILATOR_BUILD).log 2>&1 || \
+	  { tail -n 30 $(VERILATOR_BUILD).log; exit 1; }
+
+verilator-test: verilator-build
+	$(PYTHON) dv/tests/run_verilated.py --binary $(VERILATOR_BUILD)/obj/Vacf_tb --build $(VERILATOR_BUILD)/test
 
 # Planted one-line faults (deliberate test bugs), each applied to a copy of the tree
 mutants:

@@ -646,8 +646,9 @@ module acf_tb;
     if (total_errors == 0 && total_checks > 0) begin
       $display("TEST PASSED %s checks=%0d", test_name, total_checks);
       $finish;
+    end else begin
+      $fatal(1, "TEST FAILED %s: %0d errors in %0d checks", test_name, total_errors, total_checks);
     end
-    $fatal(1, "TEST FAILED %s: %0d errors in %0d checks", test_name, total_errors, total_checks);
   end
 
   always @(posedge clk) begin
