@@ -1,4 +1,4 @@
-// Ingress and read combiner
+// Read path front end: today the ingress alone
 module acf_soft
   import acf_pkg::*;
 (
