@@ -1,4 +1,4 @@
-// Read path front end: today the ingress alone
+// Read path front end, holding the ingress
 module acf_soft
   import acf_pkg::*;
 (
