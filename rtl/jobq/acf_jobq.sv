@@ -3,8 +3,8 @@
 // Commands are checked and queued at admission, leave the pending queue in order into one of
 // four job indices, and are tracked against their pass close events and verdicts. Finished jobs
 // hand their completion records to the output unit in admission order, and each completion
-// handshake frees the job index, the tag and the bank count. The iterative path is not built yet.
-// Nothing completes in the soft path, but its completion events are honoured.
+// handshake frees the job index, the tag and the bank count.
+// Completion events of the soft path are handled like those of the hard path.
 module acf_jobq
   import acf_pkg::*;
   import acf_jobq_pkg::*;

@@ -66,7 +66,7 @@ module acf_mem
   logic [PASS_COUNT-1:0]                 read_buffer_bank_valid;
   logic [PASS_COUNT-1:0][WORD_WIDTH-1:0] read_buffer_bank_data;
 
-  // Banks 1 and 2 hold later reads for the iterative path, which has no read port yet
+  // Banks 1 and 2 hold reads 1 and 2 for the iterative path and have no reader in this unit
   assign read_buffer_bank_read = PASS_COUNT'(read0_read);
 
   for (genvar bank = 0; bank < PASS_COUNT; bank++) begin : g_read_buffer_bank
