@@ -517,8 +517,7 @@ effect. Reading a profile word whose parity fails returns the stored data with P
    * - 0x018
      - ``DROP_COUNT``
      - RW
-     - [15:0] stray beats dropped, saturating; any write clears it, and a clear wins over a drop in the
-       same cycle
+     - [15:0] stray beats dropped, saturating; any write clears it
    * - 0x040 + 4 s
      - ``LIVE[s]``
      - RO
@@ -555,6 +554,9 @@ effect. Reading a profile word whose parity fails returns the stored data with P
      - ``HISTOGRAM[s][i]``
      - RW
      - Jobs of slot s that ended in a soft stage after i iterations, i = 0 to 8; any write clears it
+
+A stray beat is counted in ``DROP_COUNT``, and raises ``IRQ_STATUS.DROP``, in the cycle after the beat is
+accepted. A write to ``DROP_COUNT`` clears it in its access cycle, and a clear wins over a count in the same cycle.
 
 A live count counts the jobs bound to a bank from admission to completion handshake, pending and in
 flight alike. The counters are 32 bits and saturate. A counter is updated in the cycle after the completion

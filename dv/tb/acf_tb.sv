@@ -28,7 +28,16 @@ module acf_tb;
   localparam int STEP_COMMIT_SYNC = 'h13;
   localparam int STEP_CHECK_PENDING = 'h14;
   localparam int STEP_ABORT_SYNC = 'h15;
+  localparam int STEP_LOST_WINDOW = 'h16;
+  localparam int STEP_LOST_CHECK = 'h17;
+  localparam int STEP_STRAY_SYNC = 'h18;
+  localparam int STEP_CHECK_ADMITTED = 'h19;
   localparam int STEP_END = 'hFF;
+
+  // Input windows of the commit measurement
+  localparam int WINDOW_BASELINE = 0;
+  localparam int WINDOW_IMMEDIATE = 1;
+  localparam int WINDOW_PENDING = 2;
 
   // Expected PSLVERR and read checks
   localparam int ERR_TRACKED = 2;
@@ -309,6 +318,9 @@ module acf_tb;
   longint max_cycles = 20_000_000;
   int errors = 0;
   int checks = 0;
+  int window_kind[$];
+  int window_first[$];
+  int window_last[$];
 
   function automatic void fail(input string message);
     errors++;
@@ -430,9 +442,27 @@ module acf_tb;
       if (known) begin
         check(data == tracked, $sformatf(
               "read of %03h: %08h, the testbench's view is %08h", addr, data, tracked));
+      end else if (((flags >> 4) & 'hF) == TRACK_STATUS) begin
+        check_status_bounds(data);
       end
     end
   endtask
+
+  // STATUS under traffic. The pending queue holds 16 and there are four job indices, and
+  // together they hold no more jobs than are admitted and not yet completed. We allow the
+  // register to lag completions by up to four cycles.
+  function automatic void check_status_bounds(input logic [31:0] data);
+    int pending = int'(data[4:0]);
+    int holding = int'(data[10:8]);
+    int live = u_sb.order.size() + u_sb.completions_since(longint'(cycle) - 4);
+    check(pending <= 16 && holding <= 4 && pending + holding <= live, $sformatf(
+          "STATUS %08h: %0d pending and %0d holding an index with %0d jobs live",
+          data,
+          pending,
+          holding,
+          live
+          ));
+  endfunction
 
   task automatic do_reset(input int cycles, input int job, input int read_addr,
                           input int read_value);
@@ -545,6 +575,103 @@ module acf_tb;
           ));
   endtask
 
+  // Input cycles lost between the close of the job before first and the close of last
+  function automatic longint lost_cycles(input int first, input int last);
+    return (u_sb.s_close_cycle[last] - u_sb.s_close_cycle[first-1]) -
+        (u_sb.s_close_beats[last] - u_sb.s_close_beats[first-1]);
+  endfunction
+
+  // The least and the most that any run of length jobs in a baseline window loses
+  function automatic longint baseline_loss(input int length, output longint least);
+    longint worst = -1;
+    least = -1;
+    foreach (window_kind[w]) begin
+      if (window_kind[w] != WINDOW_BASELINE) continue;
+      for (int first = window_first[w]; first + length - 1 <= window_last[w]; first++) begin
+        longint lost = lost_cycles(first, first + length - 1);
+        if (lost > worst) worst = lost;
+        if (least < 0 || lost < least) least = lost;
+      end
+    end
+    return worst;
+  endfunction
+
+  function automatic void lost_check();
+    longint immediate = 0;
+    longint pending = 0;
+    int measured = 0;
+    foreach (window_kind[w]) begin
+      int first = window_first[w];
+      int last = window_last[w];
+      longint lost;
+      longint allowed;
+      longint least;
+      longint excess;
+      if (!(u_sb.s_closed[first-1] && u_sb.s_closed[last])) begin
+        fail($sformatf("input window of jobs %0d to %0d never closed", first, last));
+        continue;
+      end
+      lost = lost_cycles(first, last);
+      if (window_kind[w] == WINDOW_BASELINE) begin
+        $display("input window %0d, jobs %0d to %0d without commits: %0d cycles lost", w, first,
+                 last, lost);
+        continue;
+      end
+      allowed = baseline_loss(last - first + 1, least);
+      if (allowed < 0) begin
+        fail($sformatf("no baseline window is %0d jobs long", last - first + 1));
+        continue;
+      end
+      excess = lost > allowed ? lost - allowed : 0;
+      measured++;
+      $display("input window %0d, jobs %0d to %0d (cycles %0d to %0d), %s commit: %0d lost", w,
+               first, last, u_sb.s_close_cycle[first-1], u_sb.s_close_cycle[last],
+               window_kind[w] == WINDOW_IMMEDIATE ? "immediate" : "pending", lost);
+      $display("  runs of as many jobs without commits lose %0d to %0d", least, allowed);
+      if (window_kind[w] == WINDOW_IMMEDIATE) begin
+        immediate += excess;
+        check(excess == 0, $sformatf(
+              "a commit that flips at once cost %0d input cycles in jobs %0d to %0d",
+              excess,
+              first,
+              last
+              ));
+      end else if (window_kind[w] == WINDOW_PENDING) begin
+        pending += excess;
+      end else begin
+        fail($sformatf("input window %0d has an unknown kind %0d", w, window_kind[w]));
+      end
+    end
+    check(measured > 0, "no commit window was measured");
+    $display("COMMIT_IDLE_CYCLES immediate=%0d pending=%0d", immediate, pending);
+  endfunction
+
+  // A write whose access phase starts offset cycles before the stray beat of item is taken;
+  // the flash model presents a released beat one edge after the release
+  task automatic do_stray_sync(input int addr, input int data, input int item, input int offset,
+                               input int wait_states);
+    logic error;
+    int   write_at = offset < 0 ? -offset : 0;
+    int   release_at = offset > 0 ? offset : 0;
+    while (!u_flash.idle()) wait_for_progress("the input stream");
+    fork
+      begin
+        repeat (write_at) @(posedge clk);
+        u_apb.write(12'(addr), 32'(data), 4'hF, wait_states, error);
+      end
+      begin
+        repeat (release_at) @(posedge clk);
+        #1;
+        u_flash.release_items(item);
+      end
+    join
+    check(!error, $sformatf("timed write of %03h was refused", addr));
+    while (!u_flash.idle()) wait_for_progress("the timed stray beat");
+    settle();
+    $display("[%0d] stray beat taken %0d cycles after the first access cycle of the write to %03h",
+             cycle, u_sb.last_stray_cycle - u_sb.last_access_cycle, addr);
+  endtask
+
   task automatic run_step(input int index, output logic done);
     logic error;
     int   a = step_arg[index][0];
@@ -608,6 +735,18 @@ module acf_tb;
         settle();
         check(u_sb.commit_pending[a] == (b != 0), $sformatf(
               "slot %0d: commit pending %0d, the test expects %0d", a, u_sb.commit_pending[a], b));
+      end
+      STEP_LOST_WINDOW: begin
+        window_kind.push_back(a);
+        window_first.push_back(b);
+        window_last.push_back(c);
+      end
+      STEP_LOST_CHECK: lost_check();
+      STEP_STRAY_SYNC: do_stray_sync(a, b, c, d - DELTA_BIAS, e);
+      STEP_CHECK_ADMITTED: begin
+        settle();
+        check(u_sb.job_admitted(a) == (b != 0), $sformatf(
+              "command %0d: admitted %0d, the test expects %0d", a, u_sb.job_admitted(a), b));
       end
       STEP_END: begin
         wait_idle();

@@ -4,8 +4,8 @@
 // meet in one cycle are resolved the way the interface rules them: presentations and aborts
 // first, then IRQ_STATUS clears, admission, commit, abort and parity writes, input beats,
 // output beats, completions, the counter updates of the previous cycle's completion, and
-// counter clears last. A per-slot counter is cleared in the first cycle of the write's access
-// phase, one cycle before the access completes.
+// counter clears last. IRQ_STATUS and the per-slot counters are cleared in the first cycle of
+// the write's access phase, one cycle before the access completes.
 module acf_tb_scoreboard #(
     parameter int MAX_JOBS = 4096,
     parameter int MAX_ALTS = 8192,
@@ -105,6 +105,7 @@ module acf_tb_scoreboard #(
   localparam int COVER_CLEAR_UPDATE = 4;
   localparam int COVER_IRQ_CLEAR_EVENT = 5;
   localparam int COVER_ABORT_ADMISSION = 6;
+  localparam int COVER_DROP_CLEAR = 7;
 
   // Jobs from the case
   int j_tag[MAX_JOBS];
@@ -147,6 +148,7 @@ module acf_tb_scoreboard #(
   logic s_out_done[MAX_JOBS];
   longint s_admit_cycle[MAX_JOBS];
   longint s_close_cycle[MAX_JOBS];
+  longint s_close_beats[MAX_JOBS];
   longint s_present_cycle[MAX_JOBS];
   int s_bank[MAX_JOBS];
   int s_gen[MAX_JOBS];
@@ -161,6 +163,7 @@ module acf_tb_scoreboard #(
   longint corrected_count[SLOTS];
   longint uncorrectable_count[SLOTS];
   int drop_count;
+  bit drop_due;
   logic [4:0] irq_status;
   logic [4:0] irq_enable;
   int order[$];
@@ -174,6 +177,10 @@ module acf_tb_scoreboard #(
   int update_corrected;
   int abort_job[$];
   longint abort_cycle[$];
+  longint beats_accepted;
+  longint last_stray_cycle;
+  longint last_access_cycle;
+  longint recent_completions[$];
 
   // APB access phase in progress
   logic in_access;
@@ -372,6 +379,13 @@ module acf_tb_scoreboard #(
     meta_rebind = rebind;
   endfunction
 
+  // Completions in the cycles from since to now, for registers that may lag a little
+  function automatic int completions_since(input longint since);
+    int count = 0;
+    foreach (recent_completions[i]) if (recent_completions[i] >= since) count++;
+    return count;
+  endfunction
+
   function automatic void mark_start();
     marking = 1'b1;
     first_cmd_after_mark = -1;
@@ -395,6 +409,7 @@ module acf_tb_scoreboard #(
       uncorrectable_count[slot] = 0;
     end
     drop_count  = 0;
+    drop_due    = 1'b0;
     update_next = 1'b0;
     update_now  = 1'b0;
     irq_status  = '0;
@@ -430,6 +445,9 @@ module acf_tb_scoreboard #(
     cover_hits = 0;
     last_progress = 0;
     last_completion = 0;
+    beats_accepted = 0;
+    last_stray_cycle = -1;
+    last_access_cycle = -1;
     wait_start = 0;
     first_cmd_after_mark = -1;
     marking = 1'b0;
@@ -484,6 +502,7 @@ module acf_tb_scoreboard #(
     cpl_fire = cpl_valid && cpl_ready;
     cleared_now = '0;
     admitted_slot = -1;
+    if (access_first) last_access_cycle = longint'(cycle);
 
     if (!rst_n) begin
       reset_view();
@@ -550,13 +569,13 @@ module acf_tb_scoreboard #(
         end
       end
 
-      // IRQ_STATUS and IRQ_ENABLE writes act before this cycle's events
-      if (apb_done && pwrite && !pslverr) begin
-        if (paddr == REG_IRQ_STATUS) begin
-          cleared_now = 5'(strobe_merge('0, pwdata, pstrb));
-          irq_status &= ~cleared_now;
-        end
-        if (paddr == REG_IRQ_ENABLE) irq_enable = 5'(strobe_merge(32'(irq_enable), pwdata, pstrb));
+      // IRQ_STATUS clears and IRQ_ENABLE writes act before this cycle's events
+      if (access_first && pwrite && paddr == REG_IRQ_STATUS) begin
+        cleared_now = 5'(strobe_merge('0, pwdata, pstrb));
+        irq_status &= ~cleared_now;
+      end
+      if (apb_done && pwrite && !pslverr && paddr == REG_IRQ_ENABLE) begin
+        irq_enable = 5'(strobe_merge(32'(irq_enable), pwdata, pstrb));
       end
 
       // Admission
@@ -565,20 +584,29 @@ module acf_tb_scoreboard #(
       // Commit, abort and parity injection
       if (apb_done && pwrite) control_write();
 
+      // A stray beat counts, and raises DROP, in the cycle after it was accepted
+      if (drop_due) begin
+        if (drop_count < 'hFFFF) drop_count++;
+        raise_irq(IRQ_DROP, cleared_now);
+      end
+      drop_due = 1'b0;
+
       // Input beats
       if (in_fire) begin
         if (beat_item < 0) begin
           fail("input beat accepted with no beat presented");
         end else begin
+          beats_accepted++;
           if (beat_stray) begin
-            if (drop_count < 'hFFFF) drop_count++;
-            raise_irq(IRQ_DROP, cleared_now);
+            last_stray_cycle = longint'(cycle);
+            drop_due = 1'b1;
           end
           for (int slot = 0; slot < 2; slot++) begin
             automatic int job = close_job[beat_item][slot];
             if (job >= 0 && close_beat[beat_item][slot] == beat_index && !s_closed[job]) begin
               s_closed[job] = 1'b1;
               s_close_cycle[job] = longint'(cycle);
+              s_close_beats[job] = beats_accepted;
             end
           end
         end
@@ -602,7 +630,10 @@ module acf_tb_scoreboard #(
           if (uncorrectable_count[update_slot] < 64'hFFFF_FFFF) uncorrectable_count[update_slot]++;
         end
       end
-      if (apb_done && pwrite && !pslverr && paddr == REG_DROP_COUNT) drop_count = 0;
+      if (apb_done && pwrite && !pslverr && paddr == REG_DROP_COUNT) begin
+        if (last_stray_cycle == longint'(cycle) - 1) cover_hits |= 1 << COVER_DROP_CLEAR;
+        drop_count = 0;
+      end
 
       // A per-slot counter is cleared in the first cycle of the write's access phase
       if (access_first && pwrite && paddr >= REG_COUNTERS && paddr < REG_COUNTERS_END) begin
@@ -785,6 +816,8 @@ module acf_tb_scoreboard #(
     expected_t e;
     cpl_shown = 1'b0;
     last_completion = longint'(cycle);
+    recent_completions.push_back(longint'(cycle));
+    if (recent_completions.size() > 4) void'(recent_completions.pop_front());
     if (order.size() == 0) begin
       fail($sformatf("completion for tag %0d with no job outstanding", cpl_tag));
       return;

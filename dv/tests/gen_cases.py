@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 import acftxn  # noqa: E402
 from acfmodel import codes, encoder  # noqa: E402
 from acftxn import constants as k  # noqa: E402
+from acftxn import script as op  # noqa: E402
 from acftxn.profile import cfg_word  # noqa: E402
 
 HARD = k.POLICY_HARD
@@ -927,16 +928,239 @@ def counters_irq(sc):
         sc.check_irq()
 
 
+@test
+def commit_traffic(sc):
+    """Commits on the slot of a gap-free (1023,813) HARD stream, first ones that flip at once,
+    then a second commit before the drain. One job in eight carries a heavy pattern, and the
+    profiles alternate between HARD and HARD with SOFT3, so the retry bit of those jobs shows
+    which bank they decoded with."""
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
+    slot, code = 0, 2
+    c = codes.CODES[code]
+    policies = (HARD | SOFT3, HARD)
+    sc.profile(slot, code, 0, HARD)
+    sc.wait_idle()
+    tags = Tags()
+    jobs = []
+
+    def stream(count, hold_last=False):
+        for index in range(count):
+            if sc.rng.random() < 0.125:
+                weight = int(sc.rng.integers(c.j1 + 2, 3 * c.j1))
+            else:
+                weight = int(sc.rng.integers(0, t_max(code) + 1))
+            hold = hold_last and index == count - 1
+            jobs.append(sc.decode(tags(), slot, code, 0, [weight], send=not hold))
+        return jobs[-1]
+
+    def stage(round_index):
+        sc.profile(slot, code, 0, policies[round_index % 2], commit=False)
+
+    # The first jobs fill the block; the rest of the first stretch is the baseline
+    warm_up, baseline, window, chunk = 30, 100, 40, 75
+    stream(warm_up + baseline + chunk)
+    sc.lost_window(op.WINDOW_BASELINE, jobs[warm_up], jobs[warm_up + baseline - 1])
+    anchor = jobs[warm_up + baseline - 1]
+
+    # Commits that flip at once. Each waits for the last job that may hold the bank it
+    # overwrites, so the anchor is the last job queued before the previous commit.
+    for round_index in range(4):
+        stage(round_index)
+        sc.wait_cpl(anchor)
+        flips = sc.events.count(("flip", slot))
+        sc.commit(slot)
+        if sc.events.count(("flip", slot)) != flips + 1:
+            raise acftxn.ScenarioError("an immediate commit did not flip at once")
+        sc.lost_window(op.WINDOW_IMMEDIATE, jobs[anchor.index + 1], jobs[anchor.index + window])
+        anchor = jobs[-1]
+        stream(chunk)
+
+    # A second commit before the drain: the last job of this stretch holds its pass back until
+    # both commits are in, so the bank it is bound to is certainly still live
+    held = stream(60, hold_last=True)
+    sc.wait_cpl(anchor)
+    sc.wait_cmd(held)
+    stage(0)
+    sc.commit(slot)
+    stage(1)
+    sc.commit(slot)
+    if sc.pending[slot] is None:
+        raise acftxn.ScenarioError("the second commit did not wait for the drain")
+    sc.check_pending(slot, True)
+    stream(60)
+    sc.lost_window(op.WINDOW_PENDING, jobs[held.index - window // 2], jobs[held.index + window // 2])
+    sc.wait_idle()
+    sc.lost_check()
+    if any(job.tag_uncertain for job in jobs):
+        raise acftxn.ScenarioError("a tag came back while its owner may be live")
+    sc.read(k.REG_COMMIT_STATUS)
+    sc.read(k.live_addr(slot))
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def status_register(sc):
+    """STATUS exact while every job in the block waits for a pass we hold back, from one job up
+    to a full pending queue with a command refused at the port and back down, then within its
+    bounds under stalled and under light traffic."""
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
+    sc.profile(0, 1, 0, HARD)
+    sc.profile(1, 0, 0, HARD | SOFT3)
+    sc.wait_idle()
+    tags = Tags(0)
+    held = []
+    for _ in range(k.IN_FLIGHT + k.PENDING_DEPTH):
+        slot = int(sc.rng.integers(0, 2))
+        code = 1 - slot
+        held.append(sc.decode(tags(), slot, code, 0, [int(sc.rng.integers(0, t_max(code) + 1))], send=False))
+        sc.wait_cmd(held[-1])
+        sc.read_status_settled()
+    extra = sc.decode(tags(), 0, 1, 0, [2], send=False)
+    sc.delay(100)
+    sc.check_admitted(extra, False)
+    sc.read_status_settled(refused=(extra,))
+    sc.check_admitted(extra, False)
+    sc.read(k.live_addr(0))
+    sc.read(k.live_addr(1))
+    # Release one job at a time; the first completion lets the refused command in
+    for job in held + [extra]:
+        sc.send(through=job.items[-1])
+        sc.wait_cpl(job)
+        if job is held[0]:
+            sc.wait_cmd(extra)
+        if job is not extra:
+            sc.read_status_settled()
+    sc.wait_idle()
+    sc.read(k.REG_STATUS)
+    # Bounds under traffic: stalled output and completion ports fill the queues, and light
+    # traffic with gaps leaves them partly empty
+    for in_gap, stall, cmd_gap in ((5, 70, 0), (20, 10, 95)):
+        sc.knobs(in_gap=in_gap, out_stall=stall, cpl_stall=stall, cmd_gap=cmd_gap)
+        for _ in range(80):
+            slot = int(sc.rng.integers(0, 2))
+            code = 1 - slot
+            sc.decode(tags(), slot, code, 0, [int(sc.rng.integers(0, t_max(code) + 1))])
+        for _ in range(40):
+            sc.read(k.REG_STATUS)
+            sc.delay(int(sc.rng.integers(0, 40)))
+        sc.wait_idle()
+        sc.read(k.REG_STATUS)
+
+
+@test
+def drop_count(sc):
+    """Stray beats counted, saturation at 0xFFFF, the clear by any write and against a drop in
+    the same cycle, and IRQ_STATUS.DROP with its enable and clear."""
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
+    sc.profile(0, 0, 0, HARD)
+    sc.wait_idle()
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+    tags = Tags(0)
+
+    def strays(runs):
+        """Runs of stray beats ahead of a job, so that the ingress is waiting while they pass.
+        A run is (beats, first): with first set it opens with a first beat naming a tag that
+        no job owns."""
+        job = sc.command(tags(), 0, image=sc.decode_image(0, 0, [1]), passes=False, send=False)
+        for beats, first in runs:
+            sc.item(None, tag=250, pass_index=int(sc.rng.integers(0, 3)), beats=beats, first=first,
+                    tlast_at=beats - 1 if first else 0xFFFF, image=job.image, gate=job.index)
+        sc.passes(job)
+        sc.send()
+        sc.wait_idle()
+
+    def held_job():
+        job = sc.command(tags(), 0, image=sc.decode_image(0, 0, [1]), passes=False, send=False)
+        sc.wait_cmd(job)
+        sc.delay(16)
+        return job
+
+    def timed(addr, data, offset):
+        job = held_job()
+        stray = sc.item(None, tag=251, beats=1, first=False, tlast_at=0xFFFF, image=job.image, gate=job.index)
+        sc.stray_at_write(addr, data, stray, offset)
+        return job
+
+    def finish(job):
+        sc.passes(job)
+        sc.send()
+        sc.wait_idle()
+
+    # Counting, and the clear by writes of any data and strobes
+    sc.read(k.REG_DROP_COUNT)
+    strays([(1, False), (5, True), (37, False)])
+    sc.read(k.REG_DROP_COUNT)
+    for data, strb in ((0xFFFF_FFFF, 0xF), (0, 0x0), (0x1234, 0x2)):
+        strays([(int(sc.rng.integers(1, 20)), bool(sc.rng.integers(0, 2)))])
+        sc.read(k.REG_DROP_COUNT)
+        sc.write(k.REG_DROP_COUNT, data, strb=strb, expect=0)
+        sc.read(k.REG_DROP_COUNT)
+    # Up to saturation and past it
+    strays([(k.DROP_COUNT_MAX - 1, False)])
+    sc.read(k.REG_DROP_COUNT)
+    strays([(1, False)])
+    sc.read(k.REG_DROP_COUNT)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_DROP)
+    sc.read(k.REG_IRQ_STATUS)
+    strays([(2, False)])
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+    strays([(100, True)])
+    sc.read(k.REG_DROP_COUNT)
+    sc.write(k.REG_DROP_COUNT, 0)
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+    strays([(3, False)])
+    sc.read(k.REG_DROP_COUNT)
+    # A stray beat one cycle before the clear, in its cycle and one cycle after
+    for offset in (-1, 0, 1, 0):
+        strays([(int(sc.rng.integers(1, 9)), False)])
+        job = timed(k.REG_DROP_COUNT, 0, offset)
+        sc.read(k.REG_DROP_COUNT)
+        finish(job)
+        sc.read(k.REG_DROP_COUNT)
+    # IRQ_STATUS.DROP, its enable and clear; clearing one of the two leaves the other
+    sc.write(k.REG_IRQ_ENABLE, k.IRQ_DROP)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.check_irq()
+    strays([(4, False)])
+    sc.read(k.REG_IRQ_STATUS)
+    sc.check_irq()
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK & ~k.IRQ_DROP)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.check_irq()
+    sc.write(k.REG_DROP_COUNT, 0)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_DROP)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.read(k.REG_DROP_COUNT)
+    sc.check_irq()
+    # A stray beat one cycle before the first cycle of the clearing access, in it, in the
+    # second access cycle and one cycle after the access
+    for offset in (-1, 0, 1, 2, 0):
+        job = timed(k.REG_IRQ_STATUS, k.IRQ_DROP, offset)
+        sc.read(k.REG_IRQ_STATUS)
+        sc.check_irq()
+        finish(job)
+        sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+        sc.read(k.REG_IRQ_STATUS)
+        sc.check_irq()
+    sc.read(k.REG_DROP_COUNT)
+
+
 # Cover points each test must reach: bit 0 a tag reused in its completion handshake cycle,
 # bit 1 an abort one cycle before the first presentation, bit 2 an abort in the cycle
 # before that, bit 3 a commit in the cycle of an admission naming the slot, bit 4 a counter
 # clear in the cycle of a counter update, bit 5 an IRQ_STATUS clear in the cycle of its event,
-# bit 6 an abort in the cycle in which the command that owns its tag is admitted
+# bit 6 an abort in the cycle in which the command that owns its tag is admitted, bit 7 a
+# DROP_COUNT clear in the cycle of a stray beat
 COVER = {
     "tag_reuse_cycle": 0x01,
     "abort_sweep": 0x46,
     "profile_same_cycle": 0x08,
     "counters_irq": 0x30,
+    "drop_count": 0xA0,
 }
 
 SEEDS = {name: 1 for name in TESTS}

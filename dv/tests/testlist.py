@@ -58,6 +58,9 @@ TOP_TESTS = [
     "reset_traffic",
     "throughput",
     "counters_irq",
+    "commit_traffic",
+    "status_register",
+    "drop_count",
 ]
 
 # Runs that start the design from a random two-state value in every register

@@ -166,14 +166,19 @@ class Scenario:
     def _pass_beats(self, job):
         return (job.image.codeword.size + 31) // 32
 
-    def send(self):
-        if self.released == len(self.items):
+    def send(self, through=None):
+        """Release the passes written so far, or those up to and including item through."""
+        last = len(self.items) - 1 if through is None else through.index
+        if last < self.released:
             return
-        self.steps.append([op.SEND, self.released, len(self.items) - 1, 0, 0, 0])
-        self.events.append(("items", self.released, len(self.items) - 1))
-        for entry in self.items[self.released:]:
+        self.steps.append([op.SEND, self.released, last, 0, 0, 0])
+        self._release(last)
+
+    def _release(self, last):
+        self.events.append(("items", self.released, last))
+        for entry in self.items[self.released: last + 1]:
             entry.sent = True
-        self.released = len(self.items)
+        self.released = last + 1
         self.quiescent = False
 
     # Commands
@@ -494,7 +499,8 @@ class Scenario:
             self.bank_gen[slot][other] = gen
             self.admission[slot] = other
             self.events.append(("flip", slot))
-        elif all(self._known_live(job) and set(job.candidates.values()) == {other} for job in holders):
+        elif any(self._known_live(job) and set(job.candidates.values()) == {other} for job in holders):
+            # One job known to be live on the other bank is enough to hold the commit
             for job in waiting:
                 job.candidates[gen] = other
             self.pending[slot] = (gen, other)
@@ -615,11 +621,11 @@ class Scenario:
         if decoded is None or decoded[0] not in ("corrected", "uncorrectable", "irq_status"):
             raise ScenarioError("timed clears are for the per-slot counters and IRQ_STATUS")
         name, slot, _ = decoded
-        # A counter takes a completion in the cycle after its handshake and is cleared in the
-        # first cycle of the access phase, one before the access completes; IRQ_STATUS takes
-        # DONE in the handshake cycle
+        # Both are cleared in the first cycle of the access phase, one before the access
+        # completes. A counter takes a completion in the cycle after its handshake, and
+        # IRQ_STATUS takes DONE in the handshake cycle.
         if lag is None:
-            lag = 0 if name == "irq_status" else 2
+            lag = 1 if name == "irq_status" else 2
         if not 0 <= lag <= 4:
             raise ScenarioError("a timed clear lags its completion by 0 to 4 cycles")
         self.steps.append([op.CLEAR_SYNC, addr, data, lag, 0, 0])
@@ -631,6 +637,58 @@ class Scenario:
 
     def check_pending(self, slot, expected):
         self.steps.append([op.CHECK_PENDING, slot, int(expected), 0, 0, 0])
+
+    def check_admitted(self, job, expected):
+        self.steps.append([op.CHECK_ADMITTED, job.index, int(expected), 0, 0, 0])
+
+    def read_status_settled(self, settle=64, refused=()):
+        """Read STATUS where it is exact: every job in the block is waiting for a pass that has
+        not been released, so none can have completed. After the settle delay the first four
+        hold the job indices and the rest are pending. Commands in refused are held at the
+        command port, which the test checks with check_admitted."""
+        outside = {job.index for job in refused}
+        live = [job for job in self._epoch_jobs() if not job.done_known and job.index not in outside]
+        if any(job.admitted_known for job in refused):
+            raise ScenarioError("a command known to be admitted cannot be held at the port")
+        for job in live:
+            if not self._known_live(job):
+                raise ScenarioError(f"job {job.index} may have moved on, so STATUS is not exact")
+        holding = min(len(live), k.IN_FLIGHT)
+        pending = len(live) - holding
+        if pending > k.PENDING_DEPTH:
+            raise ScenarioError("more jobs than the pending queue and the job indices can hold")
+        self.delay(settle)
+        step = [op.READ, k.REG_STATUS, 0, 0, 0, self.wait_states(k.REG_STATUS)]
+        self._fixed(step, pending | holding << 8, k.STATUS_FIELDS)
+        step[4] |= op.TRACK_STATUS << 4
+        self.steps.append(step)
+        return pending, holding
+
+    def lost_window(self, kind, first, last):
+        """Measure the input cycles lost from the close of the job before first to the close of
+        last, against one beat per cycle."""
+        if first.index < 1 or last.index < first.index:
+            raise ScenarioError("a window needs a job before it and at least one job")
+        self.steps.append([op.LOST_WINDOW, kind, first.index, last.index, 0, 0])
+
+    def lost_check(self):
+        self.steps.append([op.LOST_CHECK, 0, 0, 0, 0, 0])
+
+    def stray_at_write(self, addr, data, item, offset):
+        """Write addr so that the single stray beat of item is accepted offset cycles after the
+        first cycle of the write's access phase. The testbench judges the outcome from what it
+        sees, since the beat may be taken later than aimed."""
+        if item.beats != 1 or item.first or item.job != -1:
+            raise ScenarioError("a timed stray is one beat of no job, without a first-beat flag")
+        if item.index != self.released:
+            raise ScenarioError("the timed stray must be the next item to release")
+        decoded = self.decode_addr(addr)
+        if decoded is None or decoded[0] not in ("drop_count", "irq_status"):
+            raise ScenarioError("timed strays meet writes to DROP_COUNT or IRQ_STATUS")
+        self.steps.append([op.STRAY_SYNC, addr, data, item.index, offset + 8, self.wait_states(addr)])
+        self._release(item.index)
+        detail = 0 if decoded[0] == "drop_count" else data & k.IRQ_MASK
+        self.events.append(("clear", decoded[0], detail, False))
 
     def mark_start(self):
         self.steps.append([op.MARK, 0, 0, 0, 0, 0])
@@ -755,16 +813,19 @@ class Scenario:
             self._fixed(check.step, 0)
             return
         if kind == op.TRACK_DROP_COUNT:
+            # A clear timed against traffic leaves the count to the testbench until a clear
+            # at a quiet point
             count = 0
+            known = True
             for event in window:
                 if event[0] == "clear" and event[1] == "drop_count":
-                    if not event[3]:
-                        return
+                    known = event[3]
                     count = 0
                 elif event[0] == "items":
                     for entry in self.items[event[1]: event[2] + 1]:
                         count += entry.beats - entry.stray_from
-            self._fixed(check.step, min(count, k.DROP_COUNT_MAX))
+            if known:
+                self._fixed(check.step, min(count, k.DROP_COUNT_MAX))
             return
         if kind in (op.TRACK_CORRECTED, op.TRACK_UNCORRECTABLE):
             name = "corrected" if kind == op.TRACK_CORRECTED else "uncorrectable"
@@ -789,11 +850,14 @@ class Scenario:
             return
         if kind == op.TRACK_IRQ_STATUS:
             value = 0
+            unknown = 0
             for event in window:
                 if event[0] == "clear" and event[1] == "irq_status":
-                    if not event[3]:
-                        return
                     value &= ~event[2]
+                    if event[3]:
+                        unknown &= ~event[2]
+                    else:
+                        unknown |= event[2]
                 elif event[0] == "flip":
                     value |= k.IRQ_COMMIT
                 elif event[0] == "items":
@@ -810,4 +874,5 @@ class Scenario:
                         value |= k.IRQ_UNCORRECTABLE
                     if status in (k.PROFILE_ERROR, k.FRAMING_ERROR, k.INVALID):
                         value |= k.IRQ_ERROR
-            self._fixed(check.step, value)
+            if unknown != k.IRQ_MASK:
+                self._fixed(check.step, value, ~unknown & 0xFFFF_FFFF)
