@@ -80,7 +80,7 @@ The tools are listed in `tools/README.rst`. The reference model needs Python 3 w
 | Fixed-point loss at FER 1e-2, (1023,813), 5 iterations | at most 0.15 dB | 0.058 dB | `make fixed-point-study` |
 | Setup slack at the slow corner, 12.5 ns, synthesis estimate | no negative slack | see below | `make synth` |
 | Iterative path, cycles per codeword and lone latency | at most 400 and 1,000 | not measured, not built | |
-| Commit under full traffic | no idle input cycle | not measured | |
+| Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 
 Synthesis (`make synth`, slow corner 1.08 V, 125 C, tech and cell LEFs, five 256 x 32 two-port SRAM macros):
 
