@@ -103,6 +103,64 @@ Step 2
 acf_syn divides the corrected word by g(X) and returns a verdict with the flip count. acf_jobq then decides the
 status, and acf_out streams either the hard staging region (OK) or read 0 from the read buffer (UNCORRECTABLE).
 
+Iterative path
+==============
+
+The iterative decoder runs the min-sum two-step algorithm of the paper's Table II on 16 lanes, with two codewords in
+flight. Its units (the read combiner and soft loader in acf_soft, acf_line, acf_bund, acf_vnu and the soft scheduler
+in acf_jobq) are not in the RTL yet and are listed among the README's known issues. The boundaries they plug into are
+already defined in ``rtl/if``, and the fixed-point widths are in the package.
+
+Rings and contexts
+  Working state lives in flop rings in acf_mem, one position per point or line. While a phase runs a ring rotates 16
+  positions a cycle, so the 16 lanes always see 16 consecutive lines (or bits) at its head, and every operand sits at
+  a fixed offset from the head: t + b_k for the points of a line and t - b_k for the lines of a bit. Taps are fixed
+  wires through a code mux and a context mux, and no read port searches or addresses a ring. Each of the two contexts
+  owns a working LLR ring (7 bits a position), a line message ring (sign product, tau times min1, tau times min2 and
+  the min index) and its own channel ring (5 bits a position). Bundle totals per context sit in acf_bund.
+Phases
+  A phase is ceil(n / 16) steps plus the pipeline drain. Groups are visited in descending index order, the partial
+  group first with its spare lanes masked, so hard decisions reach the 16-bit remainder engine highest degree first
+  and soft staging is written in transfer order. In the line phase acf_line forms, for 16 lines a cycle, the sign
+  product, the two smallest magnitudes and the index of the smallest over the q points, scaled by tau. In the bit
+  phase acf_bund forms each super-variable value as the bundle total minus the line's own message, saturated, and
+  acf_vnu adds the q contributions and the channel LLR, applies lambda, saturates, forces shortened positions to full
+  confidence and sends the hard decisions to the remainder unit and to soft staging.
+Two codewords in flight
+  The line unit and the bit unit work on different contexts and swap at every phase boundary, so context A's line
+  phase runs beside context B's bit phase and then the other way round. The syndrome of a bit phase is known a few
+  cycles after it ends, so the next line phase starts speculatively and is dropped when the word is done. A lone job
+  alternates the two units with the other idle.
+Loading
+  A soft job waits for a context whose channel ring is free. The loader maps one or three reads from the read buffer
+  to 5-bit channel LLRs through the profile's map, writes them to the channel SRAM and the context's channel ring 16
+  a cycle, writes their hard decisions to the job's soft staging region, and checks them in the loader's 16-bit
+  remainder engine. A zero syndrome ends the job at iteration 0 with the staged data. A channel ring is free again
+  when its job's first line phase ends, so the next job loads while the current one iterates.
+Fixed point
+  Channel LLRs are 5 bits, clip(round(8y), 15) on the BI-AWGN channel. The working LLR is 7 bits with two fractional
+  bits below the channel LLR's unit (``LLR_FRAC_BITS``), because without them the loss against floating point is over
+  0.4 dB. Products by tau and lambda are taken on magnitudes as (m f + 4) >> 3 with the sign restored. The model's
+  study (``make fixed-point-study``) measures a loss of 0.029 dB on (255,191) and 0.058 dB on (1023,813) at a frame
+  error rate of 1e-2 with 5 iterations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory of the iterative path
+     - Writer
+     - Reader
+   * - Channel LLRs, 80-bit words over two macros
+     - Soft loader, 16 LLRs a cycle
+     - acf_vnu, 16 LLRs a cycle
+   * - Soft staging
+     - Soft loader and acf_vnu, alternating 32-bit writes on one port
+     - acf_out
+   * - Read buffer banks 1 and 2
+     - Ingress
+     - Soft loader
+
+
 Memories
 ========
 
@@ -148,6 +206,12 @@ Budgets
      - Stages of about 32 cycles each. With four jobs in flight a job may hold its index for 146 cycles, and the
        path needs about 140 (fill 33, step 1 34, step 2 35, verdict 3, output 26 beats, completion 2). Dispatch reads
        the next profile before an index frees.
+   * - At most 400 cycles per (1023,813) codeword with two interleaved, Kmax 5
+     - 64 steps and at most 8 of drain make a phase of 72 cycles. The two contexts overlap, so five iterations cost
+       five phase times, about 360 cycles, and loading is hidden behind the per-context channel rings.
+   * - At most 1,000 cycles from the last input beat of a lone codeword to completion
+     - One soft stage takes about 64 cycles of loading, ten phases of 72 cycles, 26 output beats and the completion,
+       about 815 cycles. HARD then SOFT1 adds the HARD verdict, about 890 in all. No job runs two soft stages.
    * - 80 MHz at the slow corner
      - SRAM outputs registered, the step-2 count registered, tap wires and division networks kept to one XOR tree per
        cycle.
