@@ -50,6 +50,7 @@ throughput:
 VERILATOR_BUILD := build/verilator
 
 verilator-build:
+	@mkdir -p $(VERILATOR_BUILD)/obj
 	$(VERILATOR) --binary --timing --assert -j 0 --top-module acf_tb -Mdir $(VERILATOR_BUILD)/obj \
 	  -F rtl/acf_sim.f -F dv/tb/acf_tb.f dv/tb/acf_tb_lint.vlt > $(VERILATOR_BUILD).log 2>&1 || \
 	  { tail -n 30 $(VERILATOR_BUILD).log; exit 1; }
