@@ -8,7 +8,7 @@ SRAM_MODEL := rtl/mem/sim/RM_IHPSG13_2P_256x32_c2_bm_bist.sv
 include tools/acf_tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study throughput \
-        mutants verilator-build verilator-test clean
+        mutants verilator-build verilator-test formal clean
 
 all: lint test elab
 
@@ -57,6 +57,10 @@ verilator-build:
 
 verilator-test: verilator-build
 	$(PYTHON) dv/tests/run_verilated.py --binary $(VERILATOR_BUILD)/obj/Vacf_tb --build $(VERILATOR_BUILD)/test
+
+# SymbiYosys proofs of job tracking and bank drain on the (63,45) code
+formal:
+	$(PYTHON) formal/run_formal.py --build build/formal
 
 # Planted one-line faults (deliberate test bugs), each applied to a copy of the tree
 mutants:

@@ -68,7 +68,14 @@ module acf_jobq_chk
     input logic  hard_complete_valid,
     input done_t hard_complete_rec,
     input logic  soft_complete_valid,
-    input done_t soft_complete_rec
+    input done_t soft_complete_rec,
+
+    // Pending head and pass and verdict details
+    // verilator lint_off UNUSEDSIGNAL
+    input pending_t                       head_entry,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                           close_framing_error,
+    input logic     [BIT_COUNT_WIDTH-1:0] hard_verdict_corrected
 );
 
   // Failures, counted for the testbench summary
@@ -300,6 +307,72 @@ module acf_jobq_chk
         (!release_valid || (release_slot == complete_rec.slot &&
         release_bank == bank_of_tag[complete_rec.tag])))
   else failed("a_release");
+
+  // Hard-path order, verdict details and stage progress
+  int unsigned                                         admitted;
+  int unsigned                                         handed_last;
+  int unsigned                                         admit_rank        [TAG_COUNT];
+  logic        [FLIGHT_COUNT-1:0]                      framing_seen;
+  logic        [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] verdict_corrected;
+  logic                                                dispatch_due;
+  logic                                                dispatch_unique;
+
+  assign dispatch_due = head_valid && !head_entry.invalid && busy != '1 && !order_full;
+
+  always_comb begin
+    dispatch_unique = 1'b1;
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      if (busy[job] && job_tag[job] == dispatch_tag) begin
+        dispatch_unique = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admitted <= 0;
+      handed_last <= 0;
+    end else begin
+      if (push_valid) begin
+        admitted <= admitted + 1;
+      end
+      if (admit_valid) begin
+        admit_rank[cmd_tag] <= admitted + 1;
+      end
+      if (done_valid && done_ready && done_rec.owner) begin
+        handed_last <= admit_rank[done_rec.tag];
+      end
+    end
+    if (close_valid && close_framing_error) begin
+      framing_seen[close_job] <= 1'b1;
+    end
+    if (hard_verdict_valid) begin
+      verdict_corrected[hard_verdict_job] <= hard_verdict_corrected;
+    end
+    if (dispatch_valid && dispatch_ready) begin
+      framing_seen[dispatch_job] <= 1'b0;
+    end
+  end
+
+  a_dispatch_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> dispatch_unique)
+  else failed("a_dispatch_unique");
+  a_hard_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_ready && done_rec.owner |-> admit_rank[done_rec.tag] > handed_last)
+  else failed("a_hard_order");
+  a_done_ok_detail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_rec.status == STATUS_OK |-> !framing_seen[done_rec.job] &&
+        (done_rec.stage != STAGE_HARD || done_rec.corrected == verdict_corrected[done_rec.job]))
+  else failed("a_done_ok_detail");
+  a_skip_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid && head_entry.invalid && !order_full |-> pop)
+  else failed("a_skip_invalid");
+  a_dispatch_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_due |-> ##[0:2] dispatch_valid)
+  else failed("a_dispatch_offer");
 
 endmodule
 

@@ -244,6 +244,54 @@ module acf_regs_chk
     end
   end
 
+  // Live counts against admissions and releases, the hold against the commits seen on the bus,
+  // and the bank bound by a job admitted in the cycle of a commit
+  live_counts_t shadow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
+        for (int unsigned bank = 0; bank < BANK_COUNT; bank++) begin
+          shadow[slot][bank] <= shadow[slot][bank] +
+              LIVE_COUNT_WIDTH'(admit_valid && admit_slot == SLOT_WIDTH'(slot) &&
+                                admission_bank[slot] == bank[0]) -
+              LIVE_COUNT_WIDTH'(release_valid && release_slot == SLOT_WIDTH'(slot) &&
+                                release_bank == bank[0]);
+        end
+      end
+    end
+  end
+
+  live_shadow_a :
+  assert property (@(posedge clk) disable iff (!settled) live == shadow)
+  else fail("live_shadow_a");
+
+  for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_hold
+    localparam logic [SLOT_WIDTH-1:0] SLOT_ID = SLOT_WIDTH'(slot);
+    logic other_drained;
+    logic flipped;
+    assign other_drained = live[slot][!admission_bank[slot]] == '0;
+    assign flipped = admission_bank[slot] != admission_bank_q[slot];
+
+    hold_while_requested_a :
+    assert property (@(posedge clk) disable iff (!settled)
+      commit_requested[slot] && !flipped |-> commit_pending[slot])
+    else fail($sformatf("hold_while_requested_a slot %0d", slot));
+
+    hold_released_a :
+    assert property (@(posedge clk) disable iff (!settled)
+      commit_pending[slot] && other_drained |=> !commit_pending[slot])
+    else fail($sformatf("hold_released_a slot %0d", slot));
+
+    commit_binds_old_a :
+    assert property (@(posedge clk) disable iff (!settled)
+      commit_accepted && commit_slot == SLOT_ID && other_drained && admit_valid &&
+          admit_slot == SLOT_ID |=> flipped && live[slot][admission_bank_q[slot]] != '0)
+    else fail($sformatf("commit_binds_old_a slot %0d", slot));
+  end
+
 endmodule
 
 bind acf_regs acf_regs_chk u_chk (.*);

@@ -1,0 +1,62 @@
+[tasks]
+safety
+progress
+cover
+
+[options]
+safety: mode prove
+progress: mode prove
+cover: mode cover
+cover: depth 24
+safety: depth 2
+progress: depth 17
+
+[engines]
+safety: smtbmc bitwuzla
+progress: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+safety: read_slang --top acf_jobq_formal -F jobq.f
+progress: read_slang --top acf_jobq_formal -G PROGRESS=1 -F jobq.f
+cover: read_slang --top acf_jobq_formal -F jobq.f
+prep -top acf_jobq_formal
+progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* %d
+
+[file jobq.f]
+acf_pkg.sv
+acf_admit_if.sv
+acf_profile_if.sv
+acf_abort_if.sv
+acf_dispatch_if.sv
+acf_pass_if.sv
+acf_verdict_if.sv
+acf_done_if.sv
+acf_jobq_pkg.sv
+acf_jobq_admit.sv
+acf_jobq_pending.sv
+acf_jobq_dispatch.sv
+acf_jobq_table.sv
+acf_jobq_order.sv
+acf_jobq.sv
+acf_formal_fifo.sv
+acf_jobq_formal.sv
+
+[files]
+../rtl/pkg/acf_pkg.sv
+../rtl/if/acf_admit_if.sv
+../rtl/if/acf_profile_if.sv
+../rtl/if/acf_abort_if.sv
+../rtl/if/acf_dispatch_if.sv
+../rtl/if/acf_pass_if.sv
+../rtl/if/acf_verdict_if.sv
+../rtl/if/acf_done_if.sv
+../rtl/jobq/acf_jobq_pkg.sv
+../rtl/jobq/acf_jobq_admit.sv
+../rtl/jobq/acf_jobq_pending.sv
+../rtl/jobq/acf_jobq_dispatch.sv
+../rtl/jobq/acf_jobq_table.sv
+../rtl/jobq/acf_jobq_order.sv
+../rtl/jobq/acf_jobq.sv
+acf_formal_fifo.sv
+acf_jobq_formal.sv
