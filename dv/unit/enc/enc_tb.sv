@@ -155,6 +155,14 @@ module enc_tb;
     pause(1);
   endtask
 
+  // Writes are only allowed into the region of a job the encoder has started and not completed
+  function automatic bit region_busy(logic [JOB_INDEX_WIDTH-1:0] region);
+    foreach (pending_jobs[index]) begin
+      if (JOB_INDEX_WIDTH'(pending_jobs[index] % FLIGHT_COUNT) === region) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Watch the handshake, the staging port and the completions
   always @(posedge clk) begin
     logic [ JOB_INDEX_WIDTH-1:0] write_region;
@@ -170,9 +178,17 @@ module enc_tb;
         pending_jobs.push_back(started_jobs);
         started_jobs++;
       end
+      if ($isunknown(staging_wr.valid)) fail("staging write enable unknown");
       if (staging_wr.valid) begin
         write_region = staging_wr.addr[REGION_ADDR_WIDTH-1-:JOB_INDEX_WIDTH];
-        write_word = staging_wr.addr[WORD_INDEX_WIDTH-1:0];
+        write_word   = staging_wr.addr[WORD_INDEX_WIDTH-1:0];
+        if (!region_busy(write_region)) begin
+          fail($sformatf(
+               "cycle %0d: staging write to region %0h with no job of it in the encoder",
+               cycle,
+               write_region
+               ));
+        end
         region_data[write_region][write_word] = staging_wr.data;
         region_writes[write_region]++;
         region_written[write_region][write_word] = 1'b1;

@@ -77,6 +77,9 @@ module soft_tb;
   int closed_jobs;
   int hold_job;
   bit hold_release;
+  int hold_beat;
+  bit hold_beat_release;
+  longint held_beat_cycle;
   bit beats_done;
   bit dispatch_done;
   string phase_name;
@@ -252,6 +255,11 @@ module soft_tb;
         s_axis_tlast  = 1'($urandom);
         @(negedge clk);
       end
+      while (i == hold_beat && !hold_beat_release) begin
+        s_axis_tvalid = 1'b0;
+        @(negedge clk);
+      end
+      if (i == hold_beat) held_beat_cycle = cycle;
       s_axis_tvalid = 1'b1;
       s_axis_tdata  = phase_beats[i].data;
       s_axis_tlast  = phase_beats[i].last;
@@ -949,6 +957,56 @@ module soft_tb;
     hold_job = -1;
   endtask
 
+  // The next job's first beat arrives in the cycle that job is dispatched, with passes of the
+  // current job still open: it must wait for them to close and never be taken as stray
+  task automatic test_first_beat_at_dispatch();
+    tb_event_t wanted[$];
+    tb_job_t job_a = make_job(0, 'hB1, OP_DECODE, ROUTE_HARD, CODE_255_191, 0, 3);
+    tb_job_t job_b = make_job(1, 'hB2, OP_DECODE, ROUTE_HARD, CODE_63_45, 0, 1);
+    phase_jobs = '{job_a, job_b};
+    phase_beats.delete();
+    add_good_pass(job_a, 0);
+    add_good_pass(job_b, 0);
+    wanted = '{
+        close_event(0, 0, 0, 0),
+        close_event(0, 1, 0, 1),
+        close_event(0, 2, 1, 1),
+        close_event(1, 0, 1, 0)
+    };
+    expect_by_hand("first beat in the dispatch cycle", wanted);
+    cfg = '{
+        gap_pct: 0,
+        hard_ready_pct: 100,
+        enc_ready_pct: 100,
+        dispatch_delay_max: 0,
+        release_delay_max: 0,
+        no_bubble: 0
+    };
+    hold_job = 1;
+    hold_release = 1'b0;
+    hold_beat = job_beats(job_a);
+    hold_beat_release = 1'b0;
+    start_phase("first beat in the dispatch cycle");
+    fork
+      drive_beats();
+      drive_dispatch();
+    join_none
+    wait (accept_cycle.size() == job_beats(job_a));
+    repeat (8) @(negedge clk);
+    // Both drivers see the release at the same falling edge
+    @(posedge clk);
+    hold_release = 1'b1;
+    hold_beat_release = 1'b1;
+    finish_phase();
+    wait fork;
+    check(held_beat_cycle == dispatch_cycle[1],
+          "first beat and dispatch not presented in the same cycle");
+    check(accept_cycle[job_beats(job_a)] > dispatch_cycle[1],
+          "next job's first beat taken in its dispatch cycle");
+    hold_job  = -1;
+    hold_beat = -1;
+  endtask
+
   // Back-to-back passes with ready sinks: one beat per cycle in and out
   task automatic test_back_to_back(string name, int code_choice, bit mixed);
     phase_jobs.delete();
@@ -1073,6 +1131,8 @@ module soft_tb;
     monitoring = 1'b0;
     hold_job = -1;
     hold_release = 1'b0;
+    hold_beat = -1;
+    hold_beat_release = 1'b0;
     phase_name = "reset";
     model = new();
     cfg = '{
@@ -1103,6 +1163,7 @@ module soft_tb;
     test_strays();
     test_strays_without_job();
     test_stall_on_next_job();
+    test_first_beat_at_dispatch();
     test_back_to_back("back-to-back (1023,813)", 2, 1'b0);
     test_back_to_back("back-to-back mixed", 2, 1'b1);
     test_reset_mid_traffic();
