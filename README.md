@@ -69,6 +69,8 @@ The tools are listed in `tools/README.rst`. The reference model needs Python 3 w
 | `make fixed-point-study` | Fixed-point loss of the min-sum decoder against floating point |
 | `make throughput` | Hard-path code bits per cycle over 200 back-to-back (1023,813) jobs |
 | `make mutants` | Planted one-line faults, each run against its catching test |
+| `make formal` | SymbiYosys proofs of job tracking and bank drain |
+| `make verilator-test` | The top-level tests on the Verilator build of the testbench |
 | `bash .ci/run` | What CI runs: lint, the model checks and tests, elaboration and the planted faults |
 
 ## Measured results
@@ -80,6 +82,7 @@ The tools are listed in `tools/README.rst`. The reference model needs Python 3 w
 | Fixed-point loss at FER 1e-2, (1023,813), 5 iterations | at most 0.15 dB | 0.058 dB | `make fixed-point-study` |
 | Setup slack at the slow corner, 12.5 ns, synthesis estimate | no negative slack | see below | `make synth` |
 | Iterative path, cycles per codeword and lone latency | at most 400 and 1,000 | not measured, not built | |
+| Formal properties of job tracking and bank drain, (63,45) | proved | 133 assertions proved by k-induction, 10 covers reached | `make formal` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 
 Synthesis (`make synth`, slow corner 1.08 V, 125 C, tech and cell LEFs, five 256 x 32 two-port SRAM macros):
@@ -103,4 +106,15 @@ without which the loss exceeds 0.4 dB.
 
 ## Known issues
 
-KNOWN_ISSUES
+| Issue | Reason |
+|---|---|
+| The iterative path is not built: read combiner and soft loader in acf_soft, acf_line, acf_bund, acf_vnu, the soft scheduler in acf_jobq, the channel LLR and soft staging memories and the working rings in acf_mem. | The hard path was built first. Jobs whose next stage would be SOFT1 or SOFT3 complete UNCORRECTABLE with read 0 data, as the interface specification's note says, so no stage-start parity check follows HARD and the iteration histogram stays at zero. |
+| Iterative throughput (at most 400 cycles per codeword) and lone latency (at most 1,000 cycles) are not measured. | They need the iterative path. |
+| The RTL is not yet compared bit for bit with the fixed-point model on 300 AWGN codewords per code. | It needs the iterative path. The model and its study are in place. |
+| Layout (`make pnr`), equivalence of routed netlists, the gate-level test and the start-from-X check were not run. | They belong to a release and were left out of this work. Synthesis finds hold needs of up to 1 ns on the SRAM macro data pins, which layout must buffer. |
+| Line and branch coverage is not measured, and the formal proofs (`make formal`) run outside CI. | Both join CI once every unit runs at the top level. The testbench already builds and runs in Verilator (`make verilator-test`, part of CI). The proofs cover job tracking and bank drain on the (63,45) code only, with host tags limited to 32 values, and their progress bounds assume neighbours that answer within a cycle. |
+| The worst synthesis estimate of setup slack is +0.001 ns, and the estimate with ideal clocks before repair is -0.257 ns on the output unit's per-slot counter adders. | The synthesis tool trades spare time for area. Layout may need the counters' adders split over two cycles. |
+| Output data fields (`m_axis_tdata`, `m_axis_tuser` and the `cpl_*` fields other than `cpl_valid`) come from registers without reset. | They are X after reset until the first job, while their valid signals are low. |
+| The (63,45) generator is compared with galois's BCH generator built over the same field as the code (`galois.BCH(63, 45, extension_field=GF)`). | `galois.BCH(63, 45)` on its own picks the primitive polynomial x^6 + x + 1, whose code differs from the one built on galois's default GF(2^6). |
+| Six of the 30 planted faults (M02, M17, M25, M28, M29, M30) are neither killed by a test nor proved equivalent. | They appear equivalent (an extra generate iteration past the end of a range, a literal of the same value, a mux between two taps that are the same position), but their equivalence proofs did not finish. `dv/mutants/open_rows.tsv` lists them and `make mutants` reports them apart from its count. |
+| The two division units share their per-code step and mux logic in two copies (acf_enc and acf_syn_engine). | Joining them moves lines that the planted-fault table points at, so it waits for a new draw. |
