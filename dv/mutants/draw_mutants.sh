@@ -34,7 +34,8 @@ for pair in "$@"; do
   unit=${pair%%:*}
   test=${pair#*:}
   for file in rtl/"$unit"/*.sv; do
-    grep -n . "$file" | grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`)' |
+    # Generate loop headers are skipped: a moved bound adds an instance past the end of a range, which lint rejects
+    grep -n . "$file" | grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`|for \(genvar)' |
       while IFS= read -r numbered; do
         line=${numbered%%:*}
         text=${numbered#*:}

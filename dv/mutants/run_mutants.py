@@ -10,6 +10,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -34,17 +35,6 @@ def read_table(path):
         if len(fields) != len(COLUMNS):
             raise SystemExit(f"malformed table row: {text!r}")
         rows.append(dict(zip(COLUMNS, fields)))
-    return rows
-
-
-def read_open_rows(path):
-    """Rows that are neither killed nor proved yet, listed as known issues with a reason each."""
-    rows = {}
-    if Path(path).exists():
-        for text in Path(path).read_text().splitlines():
-            if text and not text.startswith("#"):
-                ident, reason = text.split("\t", 1)
-                rows[ident] = reason
     return rows
 
 
@@ -111,28 +101,42 @@ def proof_files(source, ident):
     return [path for path in files if path.exists()]
 
 
-def run_proof(source, path, work, timeout):
-    name = path.name.replace(".", "_")
+def proof_status(path, workdir):
+    # eqy leaves a file named after its verdict, sby a status file that starts with it
     if path.suffix == ".eqy":
-        command = ["eqy", "-f", "-d", name, str(path)]
-        status_file = work / name / "status"
-    else:
-        command = ["sby", "-f", "-d", name, str(path)]
-        status_file = work / name / "status"
+        for status in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT"):
+            if (workdir / status).exists():
+                return status
+        return "none"
+    status_file = workdir / "status"
+    return status_file.read_text().split()[0] if status_file.exists() else "none"
+
+
+def run_proof(path, work, jobs, timeout):
+    name = path.name.replace(".", "_")
+    tool = "eqy" if path.suffix == ".eqy" else "sby"
+    command = [tool, "-f", "-d", name, str(path)]
+    if tool == "eqy":
+        command[1:1] = ["-j", str(jobs)]
     try:
-        done = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=timeout)
+        process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                   start_new_session=True)
     except FileNotFoundError:
-        return False, f"{command[0]} not found"
+        return False, f"{tool} not found"
+    try:
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return False, f"{path.name} timed out"
-    (work / f"{name}.log").write_text(done.stdout + done.stderr)
-    status = status_file.read_text().split()[0] if status_file.exists() else "none"
-    if done.returncode != 0 or status != "PASS":
-        return False, f"{path.name}: status {status}, exit {done.returncode}"
+    (work / f"{name}.log").write_text(output)
+    status = proof_status(path, work / name)
+    if process.returncode != 0 or status != "PASS":
+        return False, f"{path.name}: status {status}, exit {process.returncode}"
     return True, ""
 
 
-def run_equivalence(source, row, tree, build_root, timeout):
+def run_equivalence(source, row, tree, build_root, jobs, timeout):
     files = proof_files(source, row["id"])
     if not files:
         return "no proof", f"nothing in {PROOF_DIR} for {row['id']}"
@@ -143,20 +147,20 @@ def run_equivalence(source, row, tree, build_root, timeout):
     (work / "gold").symlink_to(source)
     (work / "gate").symlink_to(tree)
     for path in files:
-        proved, detail = run_proof(source, path, work, timeout)
+        proved, detail = run_proof(path, work, jobs, timeout)
         if not proved:
             return "not proved", detail
     return "proved", " ".join(path.name for path in files)
 
 
-def run_mutant(source, row, build_root, timeout):
+def run_mutant(source, row, build_root, proof_jobs, timeout):
     if row["test"] == WAIVED:
         return row["id"], "waived", ""
     tree = make_tree(source, row, build_root)
     if tree is None:
         return row["id"], "line gone", ""
     if row["test"] == EQUIVALENT:
-        outcome, detail = run_equivalence(source, row, tree, build_root, timeout)
+        outcome, detail = run_equivalence(source, row, tree, build_root, proof_jobs, timeout)
     else:
         outcome, detail = run_test(row, tree, build_root, timeout)
     return row["id"], outcome, detail
@@ -167,9 +171,9 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--proof-jobs", type=int, default=2, help="partitions each proof runs at once")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test or proof file")
     parser.add_argument("--only", nargs="*")
-    parser.add_argument("--open", default="dv/mutants/open_rows.tsv", help="rows listed as known issues")
     args = parser.parse_args()
 
     source = Path(".").resolve()
@@ -179,10 +183,6 @@ def main():
     rows = all_rows
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
-    open_rows = read_open_rows(args.open)
-    for ident, reason in sorted(open_rows.items()):
-        print(f"OPEN {ident}: {reason}")
-    rows = [row for row in rows if row["id"] not in open_rows]
 
     # A test row takes part only when its test passes on the clean tree
     tests = sorted({row["test"] for row in rows if is_test(row)})
@@ -201,7 +201,7 @@ def main():
             active.append(row)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, source, row, build_root, args.timeout) for row in active]
+        futures = [pool.submit(run_mutant, source, row, build_root, args.proof_jobs, args.timeout) for row in active]
         for future in concurrent.futures.as_completed(futures):
             ident, outcome, detail = future.result()
             results[ident] = outcome
@@ -216,8 +216,6 @@ def main():
         passed += ok
         failed += not ok
         print(f"RESULT mutant-{row['id']} {'PASS' if ok else 'FAIL'} {outcome}")
-    if open_rows:
-        print(f"{len(open_rows)} rows are open and listed as known issues in the README")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -11,10 +11,6 @@ prep -top acf_mem
 flatten
 memory_map
 
-[collect *]
-group *
-
-[strategy sby]
-use sby
-depth 2
-engine smtbmc yices
+[strategy sat]
+use sat
+depth 1

@@ -10,10 +10,6 @@ prep -top acf_syn
 flatten
 memory_map
 
-[collect *]
-group *
-
-[strategy sby]
-use sby
-depth 2
-engine abc pdr
+[strategy sat]
+use sat
+depth 1

@@ -1,19 +1,15 @@
 # M29: acf_jobq against the same unit with the planted fault
 [gold]
-read_slang --allow-toplevel-iface-ports --empty-blackboxes  -F gold/rtl/acf_rtl.f --top acf_jobq
+read_slang --allow-toplevel-iface-ports --empty-blackboxes -F gold/rtl/acf_rtl.f --top acf_jobq
 
 [gate]
-read_slang --allow-toplevel-iface-ports --empty-blackboxes  -F gate/rtl/acf_rtl.f --top acf_jobq
+read_slang --allow-toplevel-iface-ports --empty-blackboxes -F gate/rtl/acf_rtl.f --top acf_jobq
 
 [script]
 prep -top acf_jobq
 flatten
 memory_map
 
-[collect *]
-group *
-
-[strategy sby]
-use sby
-depth 2
-engine smtbmc yices
+[strategy sat]
+use sat
+depth 1

@@ -116,5 +116,5 @@ without which the loss exceeds 0.4 dB.
 | The worst synthesis estimate of setup slack is +0.001 ns, and the estimate with ideal clocks before repair is -0.257 ns on the output unit's per-slot counter adders. | The synthesis tool trades spare time for area. Layout may need the counters' adders split over two cycles. |
 | Output data fields (`m_axis_tdata`, `m_axis_tuser` and the `cpl_*` fields other than `cpl_valid`) come from registers without reset. | They are X after reset until the first job, while their valid signals are low. |
 | The (63,45) generator is compared with galois's BCH generator built over the same field as the code (`galois.BCH(63, 45, extension_field=GF)`). | `galois.BCH(63, 45)` on its own picks the primitive polynomial x^6 + x + 1, whose code differs from the one built on galois's default GF(2^6). |
-| Six of the 30 planted faults (M02, M17, M25, M28, M29, M30) are neither killed by a test nor proved equivalent. | They appear equivalent (an extra generate iteration past the end of a range, a literal of the same value, a mux between two taps that are the same position), but their equivalence proofs did not finish. `dv/mutants/open_rows.tsv` lists them and `make mutants` reports them apart from its count. |
+| One planted fault (M17) is waived rather than killed or proved. | It appears equivalent: bundle slot 17 takes an unused sum during (255,191) words and is never read before the next restart, but neither the equivalence check nor a miter proof finished. The reason is in `dv/mutants/README.rst`. M23's equivalence is proved by a SymbiYosys miter from the reset state rather than by eqy. |
 | The two division units share their per-code step and mux logic in two copies (acf_enc and acf_syn_engine). | Joining them moves lines that the planted-fault table points at, so it waits for a new draw. |
