@@ -106,43 +106,96 @@ status, and acf_out streams either the hard staging region (OK) or read 0 from t
 Iterative path
 ==============
 
-The iterative decoder runs the min-sum two-step algorithm of the paper's Table II on 16 lanes, with two codewords in
-flight. Its units (the read combiner and soft loader in acf_soft, acf_line, acf_bund, acf_vnu and the soft scheduler
-in acf_jobq) are not in the RTL yet and are listed among the README's known issues. The boundaries they plug into are
-already defined in ``rtl/if``, and the fixed-point widths are in the package.
+The iterative decoder runs the min-sum two-step algorithm on 16 lanes with two codewords in flight, one per
+context. The soft scheduler in acf_jobq owns the contexts, the soft loader in acf_soft fills them, and each
+iteration is a line phase (acf_line, with acf_bund accumulating) followed by a bit phase (acf_bund and
+acf_vnu) over working state that acf_mem keeps in flop rings. The arithmetic is the one the interface
+specification defines, with the widths of the package.
 
-Rings and contexts
-  Working state lives in flop rings in acf_mem, one position per point or line. While a phase runs a ring rotates 16
-  positions a cycle, so the 16 lanes always see 16 consecutive lines (or bits) at its head, and every operand sits at
-  a fixed offset from the head: t + b_k for the points of a line and t - b_k for the lines of a bit. Taps are fixed
-  wires through a code mux and a context mux, and no read port searches or addresses a ring. Each of the two contexts
-  owns a working LLR ring (7 bits a position), a line message ring (sign product, tau times min1, tau times min2 and
-  the min index) and its own channel ring (5 bits a position). Bundle totals per context sit in acf_bund.
-Phases
-  A phase is ceil(n / 16) steps plus the pipeline drain. Groups are visited in descending index order, the partial
-  group first with its spare lanes masked, so hard decisions reach the 16-bit remainder engine highest degree first
-  and soft staging is written in transfer order. In the line phase acf_line forms, for 16 lines a cycle, the sign
-  product, the two smallest magnitudes and the index of the smallest over the q points, scaled by tau. In the bit
-  phase acf_bund forms each super-variable value as the bundle total minus the line's own message, saturated, and
-  acf_vnu adds the q contributions and the channel LLR, applies lambda, saturates, forces shortened positions to full
-  confidence and sends the hard decisions to the remainder unit and to soft staging.
-Two codewords in flight
-  The line unit and the bit unit work on different contexts and swap at every phase boundary, so context A's line
-  phase runs beside context B's bit phase and then the other way round. The syndrome of a bit phase is known a few
-  cycles after it ends, so the next line phase starts speculatively and is dropped when the word is done. A lone job
-  alternates the two units with the other idle.
+Groups and steps
+  A phase visits the n positions (or lines) in S = (n + 1) / 16 groups of 16, which is 4, 16 and 64 for the
+  three codes. Step i covers positions g_i to g_i + 15 with g_i = n - 15 - 16 i, so the first step is the
+  partial group n - 15 to n - 1 with lane 15 masked, and the last step is 0 to 15. Lane l of a group is
+  position g_i + l. Within a phase the groups come in descending order, so the hard decisions leave highest
+  degree first, which is what the remainder engine and the transfer order need.
+Rings
+  A ring has one slot per position, slots 0 to n - 1 of a 1023-slot array. While it serves step i, logical
+  position x sits in slot (x - g_i) mod n, so the group being served is always in slots 0 to 15 (the head).
+  Moving to the next step moves every entry up by 16 slots, and the move after step S - 1 moves them by 15,
+  so after S moves (15 + 16 (S - 1) = n) the ring is home again. The wrap point depends on the code, so the
+  slots next to it have a code mux.
+Who moves a ring
+  A ring moves once for every group it serves and for nothing else. A ring that is read moves with the groups
+  that the ring controller issues. A ring that is written moves with the groups that come back from the unit
+  that writes it, and the returning group is written into the head in the cycle it moves. A result that
+  leaves a pipeline several cycles after its taps were read therefore lands at the head of a ring that has
+  moved exactly as many times as groups have come back, whatever the latency, and each ring is home at the
+  end of every phase. This only works because no ring is read and written in the same phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring, per context
+     - Entry
+     - Written by
+     - Read by
+   * - Channel ring
+     - 5-bit channel LLR
+     - Soft loader, 16 a cycle
+     - First line phase of the job, taps at l + b_k, widened to the working LLR format
+   * - Working LLR ring
+     - 7-bit working LLR
+     - acf_vnu in every bit phase
+     - Every later line phase, taps at l + b_k
+   * - Line message ring
+     - ``line_msg_t``: own sign, sign product, tau M1, tau M2, index of the minimum (19 bits)
+     - acf_line in every line phase
+     - The bit phase, taps at l - b_k
+   * - Bundle ring (in acf_bund)
+     - q + 1 bundle totals of 12 bits
+     - Accumulated from the line messages in the line phase
+     - The bit phase, taps at (l - b_k) mod (q + 1)
+
+Taps
+  Lane l of a line group reads its q points at slots (l + b_k) mod n, and lane l of a bit group reads its q
+  lines at slots (l - b_k) mod n. These are fixed wires per code, selected by a code mux and then a context
+  mux. Taps k >= q of the smaller codes carry zero and are masked by the units. Since b_0 = 0, tap 0 of a bit
+  is the line with the bit's own index, and acf_line stores the sign of point u's working LLR in line u's
+  message (``own_sign``). The bit phase then needs no working LLR read at all, which is what lets the working
+  LLR ring be written in the bit phase while nothing reads it.
+Bundle ring
+  Since n is a multiple of q + 1, slot p of the bundle ring holds bundle (p - 15 - 16 i) mod (q + 1) at step
+  i, and it moves by 16 (15 after the last step) modulo q + 1 exactly like the position rings. Lane l of a
+  returning line group adds its value into slot l mod (q + 1) (for (63,45) two lanes can meet in one slot),
+  and lane l of a bit group reads its q totals at slots (l - b_k) mod (q + 1). The totals of 31 lines never
+  exceed 31 x 63 = 1953, so the saturation of the specification never acts.
+Phase slots
+  The scheduler starts a slot with a line phase on one context, a bit phase on the other, or either alone. The
+  ring controller in acf_mem issues the S groups of each active phase in S consecutive cycles, reads the
+  channel LLR memory for the bit groups in the same cycles, and counts the groups that come back. The slot is
+  done when every issued group has been written back, and the next slot starts the cycle after that, so each
+  context has a full barrier between its phases. The channel LLR word of a bit group arrives at acf_vnu in the
+  cycle its super values do, because acf_bund's latency (``BUND_LATENCY``) equals the memory's.
+Two contexts
+  The line unit and the bit unit run on different contexts and swap at every slot: A line with B bit, then A
+  bit with B line. A lone job alternates the two units with the other idle. After a bit phase the context's
+  next line phase starts in the next slot before the syndrome is known, and when the verdict arrives with a
+  zero syndrome the scheduler completes the job and lets the line phase run out unused. A job whose next
+  iteration would pass Kmax gets no line phase, and its context takes the next job.
 Loading
-  A soft job waits for a context whose channel ring is free. The loader maps one or three reads from the read buffer
-  to 5-bit channel LLRs through the profile's map, writes them to the channel SRAM and the context's channel ring 16
-  a cycle, writes their hard decisions to the job's soft staging region, and checks them in the loader's 16-bit
-  remainder engine. A zero syndrome ends the job at iteration 0 with the staged data. A channel ring is free again
-  when its job's first line phase ends, so the next job loads while the current one iterates.
-Fixed point
-  Channel LLRs are 5 bits, clip(round(8y), 15) on the BI-AWGN channel. The working LLR is 7 bits with two fractional
-  bits below the channel LLR's unit (``LLR_FRAC_BITS``), because without them the loss against floating point is over
-  0.4 dB. Products by tau and lambda are taken on magnitudes as (m f + 4) >> 3 with the sign restored. The model's
-  study (``make fixed-point-study``) measures a loss of 0.029 dB on (255,191) and 0.058 dB on (1023,813) at a frame
-  error rate of 1e-2 with 5 iterations.
+  The scheduler gives a soft job a context once its last pass has closed, its bank has passed the stage-start
+  parity check, and the context's channel ring is free. The loader reads one or three passes from the read
+  buffer in wire order, turns them into groups of 16 channel LLRs (+15 at shortened positions) and writes them
+  into the channel ring and the channel LLR memory. It sends their hard decisions, with the count of positions
+  that differ from read 0, to the load engine of acf_syn, and to soft staging. A zero syndrome ends the job
+  after 0 iterations with the staged data. A channel ring is free again when its job's first line phase ends,
+  so the next job of a context loads while the current one iterates.
+Hard decisions
+  acf_vnu sends each group's decisions to the iterative remainder engine with lane 15 in bit 0 (highest degree
+  first, the masked lane as a leading zero), and puts the count of positions that differ from read 0 on the
+  phase's last word, where the verdict picks it up as the corrected count. In transfer order, lane l of step i
+  is wire bit 16 i + 14 - l - s, so a packer with a fixed shift per job turns the groups into 32-bit staging
+  words. The loader and acf_vnu each have one, and the two share the staging write port on alternate cycles.
 
 .. list-table::
    :header-rows: 1
@@ -150,16 +203,22 @@ Fixed point
    * - Memory of the iterative path
      - Writer
      - Reader
-   * - Channel LLRs, 80-bit words over two macros
-     - Soft loader, 16 LLRs a cycle
-     - acf_vnu, 16 LLRs a cycle
-   * - Soft staging
+   * - Channel LLRs, 96-bit words (16 LLRs and 16 read 0 bits) over three macros, 64 words per job
+     - Soft loader, one word a cycle
+     - Ring controller for acf_vnu, one word a cycle
+   * - Soft staging, 32 words per job
      - Soft loader and acf_vnu, alternating 32-bit writes on one port
      - acf_out
-   * - Read buffer banks 1 and 2
+   * - Read buffer banks 0 to 2
      - Ingress
-     - Soft loader
+     - Soft loader; bank 0 is shared with acf_out's read 0 reads
 
+Fixed point
+  Channel LLRs are 5 bits, clip(round(8y), 15) on the BI-AWGN channel. The working LLR is 7 bits with two
+  fractional bits below the channel LLR's unit (``LLR_FRAC_BITS``), because without them the loss against
+  floating point is over 0.4 dB. Products by tau and lambda are taken on magnitudes as (m f + 4) >> 3 with
+  the sign restored. The model's study (``make fixed-point-study``) measures a loss of 0.029 dB on (255,191)
+  and 0.058 dB on (1023,813) at a frame error rate of 1e-2 with 5 iterations.
 
 Memories
 ========

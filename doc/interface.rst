@@ -322,12 +322,40 @@ three-read command. A DECODE job with no applicable stage is INVALID. No job run
 The majority-logic decoder corrects every error pattern of weight up to floor(J1 / 2). The iterative
 stages stop at the first zero syndrome, checked before every iteration, or after Kmax iterations.
 
-.. note::
+A soft stage starts no earlier than the cycle after the job's last pass has closed. It reads the bound
+bank again and checks its parity, so a parity flip that lands after dispatch and before the last beat of
+the job's last pass is always seen there, and the job completes as PROFILE_ERROR without decoding. The
+stage then maps the reads to channel LLRs, and the hard decisions of those LLRs are checked first: a zero
+syndrome ends the job as OK after 0 iterations. Otherwise the stage runs iterations of the arithmetic
+below and checks the hard decisions after each one. The first zero syndrome ends the job as OK after that
+many iterations, and a nonzero syndrome after ``kmax`` iterations ends the stage as failed.
 
-   The iterative path is not yet present. Until it is, a job whose next stage would be SOFT1 or SOFT3
-   completes in the hard path as UNCORRECTABLE with the read 0 data, ``cpl_stage`` naming the last
-   stage actually run (HARD, or NONE when no stage ran) and ``cpl_retry`` as above. No soft stage
-   starts, so there is no stage-start parity check after HARD either.
+Soft decoding arithmetic
+========================
+
+The iterative stages follow the min-sum form of the two-step algorithm (the reference paper's Table II)
+in the fixed point below, and their results are exact to it. Positions j and lines u run over 0 to n - 1
+by degree. Line u holds the q points u + b_k (mod n), k = 0 to q - 1, where b_0 < b_1 < ... are the base
+line's points (b_0 = 0), and lines belong to bundle u mod (q + 1). Bit j lies on the lines j - b_k, and
+is point k of line j - b_k. sat(x, m) clips x to -m..m, and scale(x, f) = (x f + 4) >> 3 for x >= 0 and
+f in eighths.
+
+1. Channel LLR c_j from the map, +15 at shortened positions. The working LLR w_j starts at 4 c_j and
+   holds 7 bits, -63 to +63.
+2. Line phase, for every line u: the sign s_u is the parity of the points with w < 0, m1 and m2 are the
+   smallest and second smallest |w| over its points (m2 = m1 when the smallest occurs twice), and i_u is
+   the smallest k with |w| = m1. M1 = min(63, scale(m1, tau)), M2 = min(63, scale(m2, tau)), and the
+   line value is v_u = -M1 when s_u is set and M1 otherwise. The bundle total T of each bundle is the sum
+   of its lines' values, sat(., 2047).
+3. Bit phase, for every bit j and each of its lines u = j - b_k: the super value
+   sigma = sat(T(u mod (q + 1)) - v_u, 511), the magnitude a = M2 of line u when i_u = k and M1 otherwise,
+   and the term min(a, scale(|sigma|, tau)), negative when s_u, (w_j < 0) and (sigma < 0) have odd parity.
+   U = sat(4 c_j + the sum of the q terms, 4095), and the new w_j is min(63, scale(|U|, lambda)) with the
+   sign of U. Shortened positions take w = +63.
+4. The hard decision of position j is 1 when w_j < 0 (0 for w_j = 0), and the word is checked with
+   the positions in transfer order.
+
+The initial hard decisions are those of the channel LLRs. ``tau`` and ``lambda`` are the profile's.
 
 Completion
 ==========
@@ -370,7 +398,9 @@ A completion without data (PROFILE_ERROR, FRAMING_ERROR, INVALID and ABORTED) re
 
 ``cpl_corrected`` is the number of wire positions in which the decoded word differs from the hard
 decisions of read 0, for OK DECODE completions, and zero otherwise. ``cpl_iterations`` is the number of
-iterations of the soft stage that ended the job, and zero when none ran. ``cpl_bank`` is the bank the
+iterations of the soft stage that ended the job (0 when its initial hard decisions were a codeword, and
+``kmax`` when it failed), and zero when no soft stage ran. An OK soft completion returns the information
+bits of its final hard decisions. ``cpl_bank`` is the bank the
 job was bound to at admission. Success is reported only with a zero syndrome.
 
 A job's output beats are contiguous, carry its tag in ``m_axis_tuser`` and end with ``m_axis_tlast``.

@@ -14,8 +14,11 @@ if/acf_stat_if.sv
 if/acf_phase_if.sv
 if/acf_tap_if.sv
 if/acf_msg_if.sv
+if/acf_msg_tap_if.sv
 if/acf_svar_if.sv
 if/acf_llr_if.sv
+if/acf_chan_if.sv
+if/acf_load_if.sv
 -F regs/acf_regs.f
 -F jobq/acf_jobq.f
 -F soft/acf_soft.f

@@ -1,54 +1,73 @@
-// Phase control of the iterative path, from the soft scheduler
+// Phase slots of the iterative path, from the soft scheduler to the ring controller and the lanes
 interface acf_phase_if;
   import acf_pkg::*;
 
-  // Line phase on one context, bit phase on the other
-  logic                      start;
-  logic                      line_active;
-  logic  [CONTEXT_WIDTH-1:0] line_context;
-  logic                      line_first;
-  logic                      bit_active;
-  logic  [CONTEXT_WIDTH-1:0] bit_context;
-  logic                      bit_first;
-  code_e                     line_code;
-  code_e                     bit_code;
-  logic  [    POS_WIDTH-1:0] bit_shortening;
-  logic  [  SCALE_WIDTH-1:0] tau8;
-  logic  [  SCALE_WIDTH-1:0] lambda8;
-  logic                      line_done;
-  logic                      bit_done;
+  // Slot start, and the fields that hold from start until done
+  logic                        start;
+  logic                        line_active;
+  logic  [  CONTEXT_WIDTH-1:0] line_context;
+  logic                        line_first;
+  code_e                       line_code;
+  logic  [    SCALE_WIDTH-1:0] line_tau8;
+  logic                        bit_active;
+  logic  [  CONTEXT_WIDTH-1:0] bit_context;
+  logic  [JOB_INDEX_WIDTH-1:0] bit_job;
+  code_e                       bit_code;
+  logic  [      POS_WIDTH-1:0] bit_shortening;
+  logic  [    SCALE_WIDTH-1:0] bit_tau8;
+  logic  [    SCALE_WIDTH-1:0] bit_lambda8;
+
+  // Every group of the slot issued and written back
+  logic                        done;
 
   modport scheduler(
       output start,
       output line_active,
       output line_context,
       output line_first,
+      output line_code,
+      output line_tau8,
       output bit_active,
       output bit_context,
-      output bit_first,
-      output line_code,
+      output bit_job,
       output bit_code,
       output bit_shortening,
-      output tau8,
-      output lambda8,
-      input line_done,
-      input bit_done
+      output bit_tau8,
+      output bit_lambda8,
+      input done
   );
 
-  modport datapath(
+  modport ring(
       input start,
       input line_active,
       input line_context,
       input line_first,
+      input line_code,
+      input line_tau8,
       input bit_active,
       input bit_context,
-      input bit_first,
-      input line_code,
+      input bit_job,
       input bit_code,
       input bit_shortening,
-      input tau8,
-      input lambda8,
-      output line_done,
-      output bit_done
+      input bit_tau8,
+      input bit_lambda8,
+      output done
+  );
+
+  modport lanes(
+      input start,
+      input line_active,
+      input line_context,
+      input line_first,
+      input line_code,
+      input line_tau8,
+      input bit_active,
+      input bit_context,
+      input bit_job,
+      input bit_code,
+      input bit_shortening,
+      input bit_tau8,
+      input bit_lambda8,
+      input done
   );
 endinterface

@@ -1,29 +1,12 @@
-// Super-variable values and line values for one group of bits, q lines per bit
+// Super-variable values and line messages of one group of 16 bits, q lines per bit
 interface acf_svar_if;
   import acf_pkg::*;
 
-  logic                                                      valid;
-  logic [CONTEXT_WIDTH-1:0]                                  context_id;
-  logic [    POS_WIDTH-1:0]                                  group_base;
-  logic [   LANE_COUNT-1:0]                                  lane_valid;
-  logic [   LANE_COUNT-1:0][MAX_Q-1:0][BUNDLE_SUM_WIDTH-1:0] super_value;
-  logic [   LANE_COUNT-1:0][MAX_Q-1:0][       LLR_WIDTH-1:0] line_value;
+  logic                               valid;
+  group_t                             group;
+  logic   [LANE_COUNT-1:0]            own_sign;
+  svar_t  [LANE_COUNT-1:0][MAX_Q-1:0] svar;
 
-  modport source(
-      output valid,
-      output context_id,
-      output group_base,
-      output lane_valid,
-      output super_value,
-      output line_value
-  );
-
-  modport sink(
-      input valid,
-      input context_id,
-      input group_base,
-      input lane_valid,
-      input super_value,
-      input line_value
-  );
+  modport source(output valid, output group, output own_sign, output svar);
+  modport sink(input valid, input group, input own_sign, input svar);
 endinterface

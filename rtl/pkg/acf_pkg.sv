@@ -89,6 +89,54 @@ package acf_pkg;
   localparam int unsigned CONTEXT_COUNT = 2;
   localparam int unsigned CONTEXT_WIDTH = 1;
   localparam logic signed [CHAN_LLR_WIDTH-1:0] CHAN_LLR_MAX = 5'sd15;
+  localparam logic signed [LLR_WIDTH-1:0] LLR_MAX = 7'sd63;
+  localparam logic [MSG_MAG_WIDTH-1:0] MSG_MAG_MAX = '1;
+
+  // Iterative path groups: a phase visits ceil(n / 16) groups of 16 positions in descending order,
+  // the partial group first with its top lane masked
+  localparam int unsigned MAX_STEPS = (MAX_N + 1) / LANE_COUNT;
+  localparam int unsigned STEP_INDEX_WIDTH = 6;
+  localparam int unsigned STEP_COUNT_WIDTH = STEP_INDEX_WIDTH + 1;
+  localparam int unsigned LANE_INDEX_WIDTH = 4;
+  localparam int unsigned PARTIAL_LANES = LANE_COUNT - 1;
+  localparam int unsigned BUND_LATENCY = 2;
+  localparam int unsigned MAX_LINE_LATENCY = 8;
+  localparam int unsigned MAX_VNU_LATENCY = 6;
+
+  // Channel LLR memory: one word per group, 16 LLRs and the 16 read 0 bits
+  localparam int unsigned CHAN_WORD_WIDTH = LANE_COUNT * (CHAN_LLR_WIDTH + 1);
+  localparam int unsigned CHAN_ADDR_WIDTH = JOB_INDEX_WIDTH + STEP_INDEX_WIDTH;
+
+  // Message of one line, as kept in the line message ring. own_sign is the sign of the
+  // working LLR of the point that shares the line's index (tap 0, since b_0 = 0).
+  typedef struct packed {
+    logic                       own_sign;
+    logic                       sign;
+    logic [MSG_MAG_WIDTH-1:0]   min1;
+    logic [MSG_MAG_WIDTH-1:0]   min2;
+    logic [BIT_INDEX_WIDTH-1:0] min_index;
+  } line_msg_t;
+
+  localparam int unsigned LINE_MSG_WIDTH = $bits(line_msg_t);
+
+  // One of a bit's q lines in the bit phase, as acf_bund hands it to acf_vnu
+  typedef struct packed {
+    logic                        sign;
+    logic [MSG_MAG_WIDTH-1:0]    min1;
+    logic [MSG_MAG_WIDTH-1:0]    min2;
+    logic                        at_minimum;
+    logic signed [SVN_WIDTH-1:0] super_value;
+  } svar_t;
+
+  // Position of a group in its phase
+  typedef struct packed {
+    logic [CONTEXT_WIDTH-1:0]    context_id;
+    logic [STEP_INDEX_WIDTH-1:0] step;
+    logic                        first;
+    logic                        last;
+    logic [POS_WIDTH-1:0]        group_base;
+    logic [LANE_COUNT-1:0]       lane_valid;
+  } group_t;
 
   // Profile layout: four 32-bit words per bank, each stored with a parity bit
   localparam int unsigned PROFILE_WORDS = 4;
@@ -253,6 +301,20 @@ package acf_pkg;
 
   function automatic int unsigned code_bundles(code_e code);
     return code_q(code) + 1;
+  endfunction
+
+  // Groups of 16 positions in one phase, and the lowest position of group step
+  function automatic logic [STEP_COUNT_WIDTH-1:0] code_steps(code_e code);
+    return STEP_COUNT_WIDTH'((code_n(code) + 1) / LANE_COUNT);
+  endfunction
+
+  function automatic logic [POS_WIDTH-1:0] step_base(code_e code,
+                                                     logic [STEP_INDEX_WIDTH-1:0] step);
+    return POS_WIDTH'(code_n(code) - PARTIAL_LANES) - {step, LANE_INDEX_WIDTH'(0)};
+  endfunction
+
+  function automatic logic [LANE_COUNT-1:0] step_lanes(logic [STEP_INDEX_WIDTH-1:0] step);
+    return step == '0 ? {1'b0, {PARTIAL_LANES{1'b1}}} : '1;
   endfunction
 
   // Bits on the wire for one pass

@@ -1,0 +1,38 @@
+// Load requests from the soft scheduler to the soft loader
+interface acf_load_if;
+  import acf_pkg::*;
+
+  logic                                            valid;
+  logic                                            ready;
+  logic  [JOB_INDEX_WIDTH-1:0]                     job;
+  logic  [  CONTEXT_WIDTH-1:0]                     context_id;
+  code_e                                           code;
+  logic  [      POS_WIDTH-1:0]                     shortening;
+  logic                                            three_reads;
+  logic  [   MAP1_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] map1;
+  logic  [   MAP3_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] map3;
+
+  modport scheduler(
+      output valid,
+      input ready,
+      output job,
+      output context_id,
+      output code,
+      output shortening,
+      output three_reads,
+      output map1,
+      output map3
+  );
+
+  modport loader(
+      input valid,
+      output ready,
+      input job,
+      input context_id,
+      input code,
+      input shortening,
+      input three_reads,
+      input map1,
+      input map3
+  );
+endinterface
