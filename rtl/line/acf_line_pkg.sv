@@ -1,0 +1,64 @@
+// Types and arithmetic of the line unit
+package acf_line_pkg;
+  import acf_pkg::*;
+
+  // Tap register, quads, line minimum, message
+  localparam int unsigned LINE_LATENCY = 4;
+
+  localparam int unsigned QUAD_TAPS = 4;
+  localparam int unsigned QUAD_COUNT = MAX_Q / QUAD_TAPS;
+  localparam int unsigned QUAD_INDEX_WIDTH = $clog2(QUAD_TAPS);
+
+  localparam int unsigned TAU_SHIFT = $clog2(SCALE_ONE);
+  localparam int unsigned TAU_ROUND = SCALE_ONE / 2;
+  localparam int unsigned TAU_PRODUCT_WIDTH = MSG_MAG_WIDTH + SCALE_WIDTH;
+
+  // Two smallest magnitudes of a set of taps, and the index of the smallest within the set
+  typedef struct packed {
+    logic [MSG_MAG_WIDTH-1:0]   min1;
+    logic [MSG_MAG_WIDTH-1:0]   min2;
+    logic [BIT_INDEX_WIDTH-1:0] index;
+  } partial_t;
+
+  function automatic partial_t tap_partial(logic [MSG_MAG_WIDTH-1:0] magnitude);
+    partial_t leaf;
+    leaf.min1  = magnitude;
+    leaf.min2  = MSG_MAG_MAX;
+    leaf.index = '0;
+    return leaf;
+  endfunction
+
+  // Join the partials of two adjacent sets of 2^level taps. The low set wins a tie, so the
+  // smallest index of the minimum survives, and a tie leaves min2 equal to min1.
+  function automatic partial_t merge_partials(partial_t low, partial_t high, int unsigned level);
+    partial_t merged;
+    if (high.min1 < low.min1) begin
+      merged.min1  = high.min1;
+      merged.min2  = high.min2 < low.min1 ? high.min2 : low.min1;
+      merged.index = high.index | BIT_INDEX_WIDTH'(1 << level);
+    end else begin
+      merged.min1  = low.min1;
+      merged.min2  = low.min2 < high.min1 ? low.min2 : high.min1;
+      merged.index = low.index;
+    end
+    return merged;
+  endfunction
+
+  // min(63, (m tau + 4) >> 3)
+  localparam int unsigned SCALED_WIDTH = TAU_PRODUCT_WIDTH - TAU_SHIFT;
+
+  function automatic logic [MSG_MAG_WIDTH-1:0] scale_by_tau(logic [MSG_MAG_WIDTH-1:0] magnitude,
+                                                            logic [SCALE_WIDTH-1:0] factor8);
+    logic [TAU_PRODUCT_WIDTH-1:0] product;
+    logic [     SCALED_WIDTH-1:0] scaled;
+    product = TAU_PRODUCT_WIDTH'(magnitude) * TAU_PRODUCT_WIDTH'(factor8);
+    scaled  = SCALED_WIDTH'((product + TAU_PRODUCT_WIDTH'(TAU_ROUND)) >> TAU_SHIFT);
+    return scaled > SCALED_WIDTH'(MSG_MAG_MAX) ? MSG_MAG_MAX : MSG_MAG_WIDTH'(scaled);
+  endfunction
+
+  // Taps 0 to q - 1 of the code
+  function automatic logic [MAX_Q-1:0] code_tap_mask(code_e code);
+    return MAX_Q'((64'(1) << code_q(code)) - 1);
+  endfunction
+
+endpackage
