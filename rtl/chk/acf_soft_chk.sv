@@ -13,7 +13,13 @@ module acf_soft_chk
     acf_pass_if.ingress     pass,
     acf_word_if.source      hard_words,
     acf_word_if.source      enc_words,
-    acf_sram_wr_if.writer   read_buffer_wr
+    acf_sram_wr_if.writer   read_buffer_wr,
+    acf_load_if.loader      load,
+    acf_sram_rd_if.reader   load0_rd,
+    acf_sram_rd_if.reader   load1_rd,
+    acf_sram_rd_if.reader   load2_rd,
+    acf_chan_if.source      load_chan,
+    acf_word_if.source      load_words
 );
 
   localparam int unsigned COUNT_WIDTH = JOB_INDEX_WIDTH + 1;
@@ -221,6 +227,134 @@ module acf_soft_chk
       && (job_route[read_buffer_job] == ROUTE_HARD || job_route[read_buffer_job] == ROUTE_SOFT)
       && read_buffer_pass <= job_last_pass[read_buffer_job]
       && (WORD_INDEX_WIDTH + 1)'(read_buffer_word) < job_words[read_buffer_job]);
+
+  // Loader: shadow of the request being loaded
+  logic                                                loading;
+  logic  [ JOB_INDEX_WIDTH-1:0]                        load_job;
+  logic  [   CONTEXT_WIDTH-1:0]                        load_context;
+  code_e                                               load_code;
+  logic  [       POS_WIDTH-1:0]                        load_shortening;
+  logic                                                load_three;
+  logic  [STEP_INDEX_WIDTH-1:0]                        load_step;
+  logic  [  WORD_INDEX_WIDTH:0]                        load_reads_owed;
+  logic  [      PASS_COUNT-1:0][   WORD_INDEX_WIDTH:0] load_reads;
+  logic                                                load_take;
+  logic  [      PASS_COUNT-1:0]                        load_granted;
+  logic  [      PASS_COUNT-1:0]                        load_requested;
+  logic  [      PASS_COUNT-1:0][REGION_ADDR_WIDTH-1:0] load_addr;
+  logic  [      LANE_COUNT-1:0]                        load_hard;
+  logic  [      LANE_COUNT-1:0]                        load_hard_wire;
+
+  assign load_take = load.valid && load.ready;
+  assign load_granted = {
+    load2_rd.req && load2_rd.gnt, load1_rd.req && load1_rd.gnt, load0_rd.req && load0_rd.gnt
+  };
+  assign load_requested = {load2_rd.req, load1_rd.req, load0_rd.req};
+  assign load_addr = {load2_rd.addr, load1_rd.addr, load0_rd.addr};
+  assign load_reads_owed = (WORD_INDEX_WIDTH + 1)'(code_steps(
+      load_code
+  ) >> 1) - (WORD_INDEX_WIDTH + 1)'((load_shortening + 1'b1) >> BIT_INDEX_WIDTH);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      load_hard[lane] = load_chan.llr[lane][CHAN_LLR_WIDTH-1] && load_chan.group.lane_valid[lane];
+    end
+  end
+
+  assign load_hard_wire = {<<{load_hard}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loading <= 1'b0;
+    end else if (load_take) begin
+      loading <= 1'b1;
+    end else if (load_chan.valid && load_chan.group.last) begin
+      loading <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_take) begin
+      load_job        <= load.job;
+      load_context    <= load.context_id;
+      load_code       <= load.code;
+      load_shortening <= load.shortening;
+      load_three      <= load.three_reads;
+      load_step       <= '0;
+      load_reads      <= '0;
+    end else begin
+      if (load_chan.valid) load_step <= load_step + 1'b1;
+      for (int unsigned bank = 0; bank < PASS_COUNT; bank++) begin
+        if (load_granted[bank]) load_reads[bank] <= load_reads[bank] + 1'b1;
+      end
+    end
+  end
+
+  a_load_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load.valid && !load.ready |=> load.valid && $stable(
+      {load.job, load.context_id, load.code, load.shortening, load.three_reads, load.map1, load.map3}
+  ));
+
+  // The next request may be taken in the cycle the last group leaves
+  a_load_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load.ready |-> !loading || (load_chan.valid && load_chan.group.last));
+
+  a_load_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !load.ready);
+
+  // The load engine of the remainder unit never stalls, and the loader relies on it
+  a_load_engine_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) load_words.valid |-> load_words.ready);
+
+  a_load_streams_together :
+  assert property (@(posedge clk) disable iff (!rst_n) load_words.valid == load_chan.valid);
+
+  // Groups: all S steps of the request in order, nothing outside a load
+  a_load_group_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load_chan.valid |-> loading);
+
+  a_load_group_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_chan.valid |-> load_chan.group.step == load_step
+      && load_chan.group.context_id == load_context
+      && load_chan.group.first == (load_step == '0)
+      && load_chan.group.last == (STEP_COUNT_WIDTH'(load_step) == code_steps(
+      load_code
+  ) - 1'b1) && load_chan.group.group_base == step_base(
+      load_code, load_step
+  ) && load_chan.group.lane_valid == step_lanes(
+      load_step
+  ) && load_chan.meta == word_meta_t
+'{job: load_job, code: load_code, shortening: load_shortening}
+  );
+
+  a_load_masked_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_chan.valid && load_chan.group.first |-> load_chan.llr[LANE_COUNT-1] == CHAN_LLR_MAX
+      && !load_chan.read0[LANE_COUNT-1]);
+
+  a_load_words_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_words.valid |-> load_words.data == load_hard_wire && load_words.raw == load_words.data
+      && load_words.first == load_chan.group.first && load_words.last == load_chan.group.last
+      && load_words.meta == load_chan.meta && (load_words.last || load_words.count == '0));
+
+  // Reads: only for the job being loaded, inside its pass, every word once
+  for (genvar bank = 0; bank < PASS_COUNT; bank++) begin : g_load_reads
+    a_load_read_in_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load_requested[bank] |-> loading && (bank == 0 || load_three)
+        && load_addr[bank][REGION_ADDR_WIDTH-1:WORD_INDEX_WIDTH] == load_job
+        && (WORD_INDEX_WIDTH + 1)'(load_addr[bank][WORD_INDEX_WIDTH-1:0]) == load_reads[bank]
+        && load_reads[bank] < load_reads_owed);
+
+    a_load_reads_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load_chan.valid && load_chan.group.last |->
+        load_reads[bank] == ((bank == 0 || load_three) ? load_reads_owed : '0));
+  end
 
 endmodule
 

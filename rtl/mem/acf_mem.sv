@@ -1,6 +1,8 @@
-// Hard-path storage: the read buffer (one bank per pass index), hard staging and encoder
-// staging. Every bank is one two-port SRAM with a region of 32 words per in-flight job, and
-// each port has exactly one user, so read grants only wait for reset.
+// Storage: the read buffer (one bank per pass index), hard, encoder and soft staging, the channel
+// LLR memory and the iterative path's rings. Every SRAM has a region per in-flight job. Bank 0 of
+// the read buffer has two readers, acf_out and the soft loader, which take turns when both ask.
+// Soft staging has two writers, the packers of the loader's and acf_vnu's groups, which own
+// alternate cycles of the write port and may use the other's cycle when it is idle.
 module acf_mem
   import acf_pkg::*;
 (
@@ -12,10 +14,23 @@ module acf_mem
     acf_sram_wr_if.memory hard_wr,
     acf_sram_rd_if.memory hard_rd,
     acf_sram_wr_if.memory enc_wr,
-    acf_sram_rd_if.memory enc_rd
+    acf_sram_rd_if.memory enc_rd,
+    acf_sram_rd_if.memory soft_rd,
+    acf_sram_rd_if.memory load0_rd,
+    acf_sram_rd_if.memory load1_rd,
+    acf_sram_rd_if.memory load2_rd,
+
+    acf_chan_if.sink    load_chan,
+    acf_phase_if.ring   phase,
+    acf_tap_if.ring     line_taps,
+    acf_msg_if.sink     line_msg,
+    acf_msg_tap_if.ring bit_taps,
+    acf_chan_if.source  vnu_chan,
+    acf_llr_if.sink     vnu_llr
 );
 
   localparam int unsigned REGION_DEPTH = FLIGHT_COUNT * MAX_WORDS;
+  localparam int unsigned CHAN_DEPTH = FLIGHT_COUNT * MAX_STEPS;
 
   // Read buffer write decode
   logic                         read_buffer_write;
@@ -32,9 +47,30 @@ module acf_mem
     assign read_buffer_bank_write[bank] = read_buffer_write && read_buffer_write_pass == bank[PASS_WIDTH-1:0];
   end
 
-  // Read grants
-  logic                         read0_read;
-  logic [REGION_ADDR_WIDTH-1:0] read0_read_addr;
+  // Bank 0 readers take turns: when both ask, the one not served last goes first
+  logic read0_read;
+  logic load0_read;
+  logic load0_served_last;
+  logic [SRAM_READ_LATENCY-1:0] load0_owner;
+
+  assign read0_rd.gnt = rst_n && read0_rd.req && (!load0_rd.req || load0_served_last);
+  assign load0_rd.gnt = rst_n && load0_rd.req && (!read0_rd.req || !load0_served_last);
+  assign read0_read   = read0_rd.req && read0_rd.gnt;
+  assign load0_read   = load0_rd.req && load0_rd.gnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load0_served_last <= 1'b0;
+      load0_owner <= '0;
+    end else begin
+      if (read0_read || load0_read) load0_served_last <= load0_read;
+      load0_owner <= {load0_owner[SRAM_READ_LATENCY-2:0], load0_read};
+    end
+  end
+
+  // Other read grants, each port with one user
+  logic                         load1_read;
+  logic                         load2_read;
   logic                         hard_write;
   logic [REGION_ADDR_WIDTH-1:0] hard_write_addr;
   logic                         hard_read;
@@ -45,13 +81,18 @@ module acf_mem
   logic                         enc_read;
   logic [REGION_ADDR_WIDTH-1:0] enc_read_addr;
   logic                         enc_read_valid;
+  logic                         soft_read;
+  logic [REGION_ADDR_WIDTH-1:0] soft_read_addr;
+  logic                         soft_read_valid;
 
-  assign read0_rd.gnt = rst_n;
+  assign load1_rd.gnt = rst_n;
+  assign load2_rd.gnt = rst_n;
   assign hard_rd.gnt = rst_n;
   assign enc_rd.gnt = rst_n;
+  assign soft_rd.gnt = rst_n;
 
-  assign read0_read = read0_rd.req && read0_rd.gnt;
-  assign read0_read_addr = read0_rd.addr;
+  assign load1_read = load1_rd.req && load1_rd.gnt;
+  assign load2_read = load2_rd.req && load2_rd.gnt;
   assign hard_write = hard_wr.valid;
   assign hard_write_addr = hard_wr.addr;
   assign hard_read = hard_rd.req && hard_rd.gnt;
@@ -60,14 +101,19 @@ module acf_mem
   assign enc_write_addr = enc_wr.addr;
   assign enc_read = enc_rd.req && enc_rd.gnt;
   assign enc_read_addr = enc_rd.addr;
+  assign soft_read = soft_rd.req && soft_rd.gnt;
+  assign soft_read_addr = soft_rd.addr;
 
   // Read buffer banks
-  logic [PASS_COUNT-1:0]                 read_buffer_bank_read;
-  logic [PASS_COUNT-1:0]                 read_buffer_bank_valid;
-  logic [PASS_COUNT-1:0][WORD_WIDTH-1:0] read_buffer_bank_data;
+  logic [PASS_COUNT-1:0]                        read_buffer_bank_read;
+  logic [PASS_COUNT-1:0][REGION_ADDR_WIDTH-1:0] read_buffer_bank_addr;
+  logic [PASS_COUNT-1:0]                        read_buffer_bank_valid;
+  logic [PASS_COUNT-1:0][       WORD_WIDTH-1:0] read_buffer_bank_data;
 
-  // Banks 1 and 2 hold reads 1 and 2 for the iterative path and have no reader in this unit
-  assign read_buffer_bank_read = PASS_COUNT'(read0_read);
+  assign read_buffer_bank_read = {load2_read, load1_read, read0_read || load0_read};
+  assign read_buffer_bank_addr = {
+    load2_rd.addr, load1_rd.addr, load0_read ? load0_rd.addr : read0_rd.addr
+  };
 
   for (genvar bank = 0; bank < PASS_COUNT; bank++) begin : g_read_buffer_bank
     acf_sram_2p #(
@@ -80,21 +126,25 @@ module acf_mem
         .wr_addr (read_buffer_write_addr),
         .wr_data (read_buffer_write_data),
         .rd_en   (read_buffer_bank_read[bank]),
-        .rd_addr (read0_read_addr),
+        .rd_addr (read_buffer_bank_addr[bank]),
         .rd_valid(read_buffer_bank_valid[bank]),
         .rd_data (read_buffer_bank_data[bank])
     );
   end
 
-  logic unused_read_buffer_banks;
-  assign unused_read_buffer_banks = ^{read_buffer_bank_valid[PASS_COUNT-1:1], read_buffer_bank_data[PASS_COUNT-1:1]};
+  assign read0_rd.rvalid = read_buffer_bank_valid[0] && !load0_owner[SRAM_READ_LATENCY-1];
+  assign read0_rd.rdata  = read_buffer_bank_data[0];
+  assign load0_rd.rvalid = read_buffer_bank_valid[0] && load0_owner[SRAM_READ_LATENCY-1];
+  assign load0_rd.rdata  = read_buffer_bank_data[0];
+  assign load1_rd.rvalid = read_buffer_bank_valid[1];
+  assign load1_rd.rdata  = read_buffer_bank_data[1];
+  assign load2_rd.rvalid = read_buffer_bank_valid[2];
+  assign load2_rd.rdata  = read_buffer_bank_data[2];
+  assign hard_rd.rvalid  = hard_read_valid;
+  assign enc_rd.rvalid   = enc_read_valid;
+  assign soft_rd.rvalid  = soft_read_valid;
 
-  assign read0_rd.rvalid = read_buffer_bank_valid[0];
-  assign read0_rd.rdata = read_buffer_bank_data[0];
-  assign hard_rd.rvalid = hard_read_valid;
-  assign enc_rd.rvalid = enc_read_valid;
-
-  // Staging banks
+  // Hard and encoder staging
   acf_sram_2p #(
       .DEPTH(REGION_DEPTH),
       .WIDTH(WORD_WIDTH)
@@ -124,5 +174,159 @@ module acf_mem
       .rd_valid(enc_read_valid),
       .rd_data (enc_rd.rdata)
   );
+
+  // Soft staging packers
+  logic [LANE_COUNT-1:0] load_hard;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      load_hard[lane] = load_chan.llr[lane][CHAN_LLR_WIDTH-1] && load_chan.group.lane_valid[lane];
+    end
+  end
+
+  logic                         load_pack_valid;
+  logic [REGION_ADDR_WIDTH-1:0] load_pack_addr;
+  logic [       WORD_WIDTH-1:0] load_pack_data;
+  logic                         load_pack_last;
+  logic                         load_pack_take;
+  logic                         load_pack_overflow;
+  logic                         vnu_pack_valid;
+  logic [REGION_ADDR_WIDTH-1:0] vnu_pack_addr;
+  logic [       WORD_WIDTH-1:0] vnu_pack_data;
+  logic                         vnu_pack_last;
+  logic                         vnu_pack_take;
+  logic                         vnu_pack_overflow;
+
+  acf_mem_pack u_load_pack (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .group_valid   (load_chan.valid),
+      .group         (load_chan.group),
+      .meta          (load_chan.meta),
+      .hard          (load_hard),
+      .word_valid    (load_pack_valid),
+      .word_addr     (load_pack_addr),
+      .word_data     (load_pack_data),
+      .word_last     (load_pack_last),
+      .word_take     (load_pack_take),
+      .queue_overflow(load_pack_overflow)
+  );
+
+  acf_mem_pack u_vnu_pack (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .group_valid   (vnu_llr.valid),
+      .group         (vnu_llr.group),
+      .meta          (vnu_llr.meta),
+      .hard          (vnu_llr.hard),
+      .word_valid    (vnu_pack_valid),
+      .word_addr     (vnu_pack_addr),
+      .word_data     (vnu_pack_data),
+      .word_last     (vnu_pack_last),
+      .word_take     (vnu_pack_take),
+      .queue_overflow(vnu_pack_overflow)
+  );
+
+  // Word flags and overflow go to the checker only
+  logic unused_pack_flags;
+  assign unused_pack_flags = ^{load_pack_last, load_pack_overflow, vnu_pack_last, vnu_pack_overflow};
+
+  // Soft staging write port
+  logic                         load_slot;
+  logic                         soft_write;
+  logic [REGION_ADDR_WIDTH-1:0] soft_write_addr;
+  logic [       WORD_WIDTH-1:0] soft_write_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) load_slot <= 1'b0;
+    else load_slot <= !load_slot;
+  end
+
+  // Writes and channel reads wait for reset, since the macro model flags a collision on the unknown
+  // enables of the first clock edge
+  assign load_pack_take = rst_n && load_pack_valid && (load_slot || !vnu_pack_valid);
+  assign vnu_pack_take = rst_n && vnu_pack_valid && !load_pack_take;
+  assign soft_write = load_pack_take || vnu_pack_take;
+  assign soft_write_addr = load_pack_take ? load_pack_addr : vnu_pack_addr;
+  assign soft_write_data = load_pack_take ? load_pack_data : vnu_pack_data;
+
+  acf_sram_2p #(
+      .DEPTH(REGION_DEPTH),
+      .WIDTH(WORD_WIDTH)
+  ) u_soft_staging (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (soft_write),
+      .wr_addr (soft_write_addr),
+      .wr_data (soft_write_data),
+      .rd_en   (soft_read),
+      .rd_addr (soft_read_addr),
+      .rd_valid(soft_read_valid),
+      .rd_data (soft_rd.rdata)
+  );
+
+  // Rings and their controller
+  logic                         chan_rd_en;
+  logic   [CHAN_ADDR_WIDTH-1:0] chan_rd_addr;
+  group_t                       chan_rd_group;
+
+  acf_mem_rings u_rings (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phase        (phase),
+      .load_chan    (load_chan),
+      .line_taps    (line_taps),
+      .line_msg     (line_msg),
+      .bit_taps     (bit_taps),
+      .vnu_llr      (vnu_llr),
+      .chan_rd_en   (chan_rd_en),
+      .chan_rd_addr (chan_rd_addr),
+      .chan_rd_group(chan_rd_group)
+  );
+
+  // Channel LLR memory, written by the loader at {job, step}
+  logic                       chan_write;
+  logic [CHAN_ADDR_WIDTH-1:0] chan_write_addr;
+  logic [CHAN_WORD_WIDTH-1:0] chan_write_data;
+  logic                       chan_read_valid;
+  logic [CHAN_WORD_WIDTH-1:0] chan_read_data;
+
+  logic                       chan_read;
+
+  assign chan_write = rst_n && load_chan.valid;
+  assign chan_read = rst_n && chan_rd_en;
+  assign chan_write_addr = {load_chan.meta.job, load_chan.group.step};
+  assign chan_write_data = {load_chan.read0, load_chan.llr};
+
+  acf_sram_2p #(
+      .DEPTH(CHAN_DEPTH),
+      .WIDTH(CHAN_WORD_WIDTH)
+  ) u_chan (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (chan_write),
+      .wr_addr (chan_write_addr),
+      .wr_data (chan_write_data),
+      .rd_en   (chan_read),
+      .rd_addr (chan_rd_addr),
+      .rd_valid(chan_read_valid),
+      .rd_data (chan_read_data)
+  );
+
+  // The group rides beside the read for exactly the memory's latency, which is also acf_bund's
+  group_t [SRAM_READ_LATENCY-1:0] chan_group_pipe;
+
+  always_ff @(posedge clk) begin
+    chan_group_pipe <= {chan_group_pipe[SRAM_READ_LATENCY-2:0], chan_rd_group};
+  end
+
+  assign vnu_chan.valid = chan_read_valid;
+  assign vnu_chan.group = chan_group_pipe[SRAM_READ_LATENCY-1];
+  assign vnu_chan.meta = '{
+          job: phase.bit_job,
+          code: phase.bit_code,
+          shortening: phase.bit_shortening
+      };
+  assign {vnu_chan.read0, vnu_chan.llr} = chan_read_data;
 
 endmodule

@@ -35,9 +35,11 @@ module acf_sram_2p #(
   logic [    PADDED_WIDTH-1:0] macro_wr_data;
   logic [    PADDED_WIDTH-1:0] macro_rd_data;
 
-  assign macro_wr_addr = MACRO_ADDR_WIDTH'(wr_addr);
-  assign macro_rd_addr = MACRO_ADDR_WIDTH'(rd_addr);
   always_comb begin
+    macro_wr_addr = '0;
+    macro_rd_addr = '0;
+    macro_wr_addr[ADDR_WIDTH-1:0] = wr_addr;
+    macro_rd_addr[ADDR_WIDTH-1:0] = rd_addr;
     macro_wr_data = '0;
     macro_wr_data[WIDTH-1:0] = wr_data;
   end

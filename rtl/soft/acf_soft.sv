@@ -1,4 +1,4 @@
-// Read path front end, holding the ingress
+// Read path front end: the ingress and the soft loader
 module acf_soft
   import acf_pkg::*;
 (
@@ -15,7 +15,14 @@ module acf_soft
     acf_pass_if.ingress     pass,
     acf_word_if.source      hard_words,
     acf_word_if.source      enc_words,
-    acf_sram_wr_if.writer   read_buffer_wr
+    acf_sram_wr_if.writer   read_buffer_wr,
+
+    acf_load_if.loader    load,
+    acf_sram_rd_if.reader load0_rd,
+    acf_sram_rd_if.reader load1_rd,
+    acf_sram_rd_if.reader load2_rd,
+    acf_chan_if.source    load_chan,
+    acf_word_if.source    load_words
 );
 
   acf_soft_ingress u_ingress (
@@ -31,6 +38,17 @@ module acf_soft
       .hard_words    (hard_words),
       .enc_words     (enc_words),
       .read_buffer_wr(read_buffer_wr)
+  );
+
+  acf_soft_load u_load (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (load),
+      .load0_rd  (load0_rd),
+      .load1_rd  (load1_rd),
+      .load2_rd  (load2_rd),
+      .load_chan (load_chan),
+      .load_words(load_words)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Unit testbench of acf_soft: input framing, alignment, routing and read buffer writes
+// Unit testbench of acf_soft: input framing, alignment, routing, read buffer writes and the loader
 
 module soft_tb;
   import acf_pkg::*;
@@ -34,6 +34,12 @@ module soft_tb;
   acf_word_if hard_words ();
   acf_word_if enc_words ();
   acf_sram_wr_if #(.ADDR_WIDTH(PASS_WIDTH + REGION_ADDR_WIDTH)) read_buffer_wr ();
+  acf_load_if load ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) load0_rd ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) load1_rd ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) load2_rd ();
+  acf_chan_if load_chan ();
+  acf_word_if #(.WIDTH(LANE_COUNT)) load_words ();
 
   acf_soft u_dut (
       .clk           (clk),
@@ -47,7 +53,24 @@ module soft_tb;
       .pass          (pass.ingress),
       .hard_words    (hard_words.source),
       .enc_words     (enc_words.source),
-      .read_buffer_wr(read_buffer_wr.writer)
+      .read_buffer_wr(read_buffer_wr.writer),
+      .load          (load.loader),
+      .load0_rd      (load0_rd.reader),
+      .load1_rd      (load1_rd.reader),
+      .load2_rd      (load2_rd.reader),
+      .load_chan     (load_chan.source),
+      .load_words    (load_words.source)
+  );
+
+  soft_tb_load u_load_tb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (load.scheduler),
+      .load0_rd  (load0_rd.memory),
+      .load1_rd  (load1_rd.memory),
+      .load2_rd  (load2_rd.memory),
+      .load_chan (load_chan.sink),
+      .load_words(load_words.sink)
   );
 
   // Scoreboard state
@@ -363,8 +386,13 @@ module soft_tb;
              total_framing, total_drops);
     $display("%0d stream words, %0d of them filled, %0d buffer writes", total_words, total_fill,
              total_writes);
-    if (errors == 0 && checks > 0) $display("TEST PASSED soft_tb");
-    else $display("TEST FAILED soft_tb: %0d errors in %0d checks", errors, checks);
+    $display("%0d loader checks, %0d groups", u_load_tb.checks, u_load_tb.groups_seen);
+    if (errors == 0 && checks > 0 && u_load_tb.errors == 0 && u_load_tb.checks > 0) begin
+      $display("TEST PASSED soft_tb");
+    end else begin
+      $display("TEST FAILED soft_tb: %0d errors in %0d checks, %0d loader errors in %0d checks",
+               errors, checks, u_load_tb.errors, u_load_tb.checks);
+    end
     $finish;
   endtask
 
@@ -1118,6 +1146,64 @@ module soft_tb;
     check(dispatch_cycle[0] == accept_cycle[0] - 1, "dispatch or first beat delayed after reset");
   endtask
 
+  // Loader: every vector case, then a reset in the middle of a load and a request in the first
+  // cycle after it
+  task automatic test_loader();
+    string path;
+    if (!$value$plusargs("load_vectors=%s", path)) $fatal(1, "+load_vectors=FILE is required");
+    u_load_tb.read_cases(path);
+    @(negedge clk);
+    u_load_tb.run_cases("loader");
+  endtask
+
+  task automatic test_load_reset();
+    int last = 0;
+    int groups_before;
+    int group_count_before = u_load_tb.groups_seen;
+    int stray = 0;
+    // A (1023,813) load, cut somewhere between its first and last group
+    foreach (u_load_tb.cases[index]) if (u_load_tb.cases[index].code == 2) last = index;
+    u_load_tb.phase_name = "reset in mid-load";
+    u_load_tb.preload(last);
+    fork
+      u_load_tb.request(last);
+    join_none
+    repeat (10 + $urandom_range(50)) @(negedge clk);
+    disable fork;
+    groups_before = u_load_tb.groups_seen;
+    check(u_load_tb.expect_groups.size() != 0, "load finished before the reset");
+    rst_n = 1'b0;
+    u_load_tb.idle();
+    u_load_tb.flush();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    // A request in the first cycle after reset is taken at once
+    u_load_tb.preload(0);
+    fork
+      u_load_tb.request(0);
+    join_none
+    #SETTLE;
+    check(load.ready, "loader not ready in the first cycle after reset");
+    wait fork;
+    u_load_tb.wait_drained();
+    check(u_load_tb.take_cycle.size() == 1 && u_load_tb.last_cycle.size() == 1,
+          "load after reset did not finish");
+    if (u_load_tb.take_cycle.size() == 1 && u_load_tb.last_cycle.size() == 1) begin
+      check(
+          u_load_tb.last_cycle[0] - u_load_tb.take_cycle[0] + 1
+            <= u_load_tb.cases[0].steps + u_load_tb.LOAD_OVERHEAD + 2,
+          "load after reset slow");
+    end
+    repeat (QUIET_CYCLES) begin
+      @(negedge clk);
+      #SETTLE;
+      if (load_chan.valid || load0_rd.req || load1_rd.req || load2_rd.req) stray++;
+    end
+    check(stray == 0, "loader active after its load finished");
+    $display("[%0d] phase reset in mid-load: %0d groups of the cut load before the reset", cycle,
+             groups_before - group_count_before);
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1179,6 +1265,9 @@ module soft_tb;
       build_and_run_random($sformatf("random %0d", phase), 4 + $urandom_range(16), -1,
                            $urandom_range(3) * 15, $urandom_range(2) * 10);
     end
+
+    test_loader();
+    test_load_reset();
 
     finish_test();
   end

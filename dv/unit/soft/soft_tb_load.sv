@@ -1,0 +1,383 @@
+// Loader side of the acf_soft testbench: the read buffer banks with a competing acf_out reader on
+// bank 0, the load request driver and the group checker
+
+// The bench keeps its bookkeeping in integers, so width warnings are off in this file
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+module soft_tb_load
+  import acf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    acf_load_if.scheduler load,
+    acf_sram_rd_if.memory load0_rd,
+    acf_sram_rd_if.memory load1_rd,
+    acf_sram_rd_if.memory load2_rd,
+    acf_chan_if.sink      load_chan,
+    acf_word_if.sink      load_words
+);
+
+  localparam int REGION_WORDS = FLIGHT_COUNT * MAX_WORDS;
+  localparam int LOAD_TIMEOUT = 2_000;
+  // A (1023,813) load takes S + 6 cycles from the request handshake to the last group
+  localparam int LOAD_OVERHEAD = 6;
+
+  typedef struct {
+    int          code;
+    int          shortening;
+    bit          three;
+    int          job;
+    int          context_id;
+    int          contention;
+    int          words;
+    int          steps;
+    int          count;
+    int          map[10];
+    logic [31:0] bank[3][$];
+    logic [31:0] staging[$];
+    int          llr[$][16];
+    logic [15:0] read0[$];
+    logic [15:0] data[$];
+  } load_case_t;
+
+  typedef struct {
+    int          llr[16];
+    logic [15:0] read0;
+    logic [15:0] data;
+    int          step;
+    int          job;
+    int          context_id;
+    int          code;
+    int          shortening;
+    bit          last;
+    int          count;
+    int          case_index;
+  } load_group_t;
+
+  load_case_t cases[$];
+  load_group_t expect_groups[$];
+
+  int errors = 0;
+  int checks = 0;
+  int groups_seen = 0;
+  int out_reads = 0;
+  int out_refused = 0;
+  int contention = 0;
+  longint cycle = 0;
+  longint take_cycle[$];
+  longint last_cycle[$];
+  int load_cycles[$];
+  string phase_name = "load";
+
+  logic [WORD_WIDTH-1:0] banks[PASS_COUNT][REGION_WORDS];
+
+  function automatic void fail(string what);
+    errors++;
+    $error("[%0d] %s: %s", cycle, phase_name, what);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Vector file
+  task automatic read_cases(string path);
+    int file = $fopen(path, "r");
+    int total;
+    if (file == 0) $fatal(1, "cannot open load vectors %s", path);
+    void'($fscanf(file, "%d", total));
+    for (int index = 0; index < total; index++) begin
+      load_case_t item;
+      int three;
+      void'($fscanf(
+          file,
+          "%d %d %d %d %d %d %d %d %d",
+          item.code,
+          item.shortening,
+          three,
+          item.job,
+          item.context_id,
+          item.contention,
+          item.words,
+          item.steps,
+          item.count
+      ));
+      item.three = three != 0;
+      for (int entry = 0; entry < 10; entry++) void'($fscanf(file, "%d", item.map[entry]));
+      for (int bank = 0; bank < PASS_COUNT; bank++) begin
+        for (int word = 0; word < item.words; word++) begin
+          logic [31:0] value;
+          void'($fscanf(file, "%h", value));
+          item.bank[bank].push_back(value);
+        end
+      end
+      for (int word = 0; word < item.words; word++) begin
+        logic [31:0] value;
+        void'($fscanf(file, "%h", value));
+        item.staging.push_back(value);
+      end
+      for (int step = 0; step < item.steps; step++) begin
+        int llrs[16];
+        logic [15:0] read0;
+        logic [15:0] data;
+        for (int lane = 0; lane < LANE_COUNT; lane++) void'($fscanf(file, "%d", llrs[lane]));
+        void'($fscanf(file, "%h %h", read0, data));
+        item.llr.push_back(llrs);
+        item.read0.push_back(read0);
+        item.data.push_back(data);
+      end
+      cases.push_back(item);
+    end
+    $fclose(file);
+    if (cases.size() == 0) $fatal(1, "no load vectors in %s", path);
+  endtask
+
+  // Read buffer banks 1 and 2: always granted, data two cycles later
+  logic [1:0][SRAM_READ_LATENCY-1:0] upper_valid;
+  logic [1:0][SRAM_READ_LATENCY-1:0][WORD_WIDTH-1:0] upper_data;
+
+  assign load1_rd.gnt = rst_n;
+  assign load2_rd.gnt = rst_n;
+  assign load1_rd.rvalid = upper_valid[0][SRAM_READ_LATENCY-1];
+  assign load1_rd.rdata = upper_data[0][SRAM_READ_LATENCY-1];
+  assign load2_rd.rvalid = upper_valid[1][SRAM_READ_LATENCY-1];
+  assign load2_rd.rdata = upper_data[1][SRAM_READ_LATENCY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      upper_valid <= '0;
+    end else begin
+      upper_valid[0] <= {upper_valid[0][0], load1_rd.req && load1_rd.gnt};
+      upper_valid[1] <= {upper_valid[1][0], load2_rd.req && load2_rd.gnt};
+      upper_data[0]  <= {upper_data[0][0], banks[1][load1_rd.addr]};
+      upper_data[1]  <= {upper_data[1][0], banks[2][load2_rd.addr]};
+    end
+  end
+
+  // Bank 0 with the output unit's reader: the reader asks on a share of cycles, keeps asking until
+  // granted, and the two take turns when both ask
+  logic                                         out_req;
+  logic [REGION_ADDR_WIDTH-1:0]                 out_addr;
+  logic                                         out_gnt;
+  logic                                         load_served_last;
+  logic [SRAM_READ_LATENCY-1:0]                 bank0_valid;
+  logic [SRAM_READ_LATENCY-1:0]                 bank0_loader;
+  logic [SRAM_READ_LATENCY-1:0][WORD_WIDTH-1:0] bank0_data;
+
+  assign out_gnt = rst_n && out_req && (!load0_rd.req || load_served_last);
+  assign load0_rd.gnt = rst_n && load0_rd.req && (!out_req || !load_served_last);
+  assign load0_rd.rvalid = bank0_valid[SRAM_READ_LATENCY-1] && bank0_loader[SRAM_READ_LATENCY-1];
+  assign load0_rd.rdata = bank0_data[SRAM_READ_LATENCY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_req <= 1'b0;
+      load_served_last <= 1'b0;
+      bank0_valid <= '0;
+    end else begin
+      if (out_gnt || load0_rd.gnt) load_served_last <= load0_rd.gnt;
+      bank0_valid  <= {bank0_valid[0], out_gnt || load0_rd.gnt};
+      bank0_loader <= {bank0_loader[0], load0_rd.gnt};
+      bank0_data   <= {bank0_data[0], banks[0][load0_rd.gnt?load0_rd.addr : out_addr]};
+      if (out_gnt) out_reads++;
+      if (out_req && !out_gnt) out_refused++;
+      if (!out_req || out_gnt) begin
+        out_req  <= $urandom_range(99) < contention;
+        out_addr <= $urandom_range(REGION_WORDS - 1);
+      end
+    end
+  end
+
+  // The remainder unit's load engine is always ready
+  assign load_words.ready = 1'b1;
+
+  // Group checker
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(load_chan.valid == load_words.valid, "load_chan and load_words valid differ");
+      if (load_chan.valid) begin
+        load_group_t want;
+        groups_seen++;
+        if (expect_groups.size() == 0) begin
+          fail($sformatf("unexpected group, step %0d", load_chan.group.step));
+        end else begin
+          want = expect_groups.pop_front();
+          check(
+              load_chan.group.step == want.step && load_chan.meta.job == want.job
+                && load_chan.group.context_id == want.context_id
+                && load_chan.meta.code == want.code && load_chan.meta.shortening == want.shortening
+                && load_chan.group.first == (want.step == 0) && load_chan.group.last == want.last
+                && load_words.first == (want.step == 0) && load_words.last == want.last
+                && load_words.meta == load_chan.meta,
+              $sformatf(
+              "case %0d step %0d: group fields job %0d step %0d last %0b",
+              want.case_index,
+              want.step,
+              load_chan.meta.job,
+              load_chan.group.step,
+              load_chan.group.last
+              ));
+          check(load_chan.group.group_base == step_base(code_e'(want.code), want.step
+                ) && load_chan.group.lane_valid == step_lanes(want.step), $sformatf(
+                "case %0d step %0d: base or lanes wrong", want.case_index, want.step));
+          for (int lane = 0; lane < LANE_COUNT; lane++) begin
+            check($signed(load_chan.llr[lane]) == want.llr[lane], $sformatf(
+                  "case %0d step %0d lane %0d: LLR %0d, expected %0d",
+                  want.case_index,
+                  want.step,
+                  lane,
+                  $signed(
+                      load_chan.llr[lane]
+                  ),
+                  want.llr[lane]
+                  ));
+          end
+          check(load_chan.read0 == want.read0, $sformatf(
+                "case %0d step %0d: read 0 %04h, expected %04h",
+                want.case_index,
+                want.step,
+                load_chan.read0,
+                want.read0
+                ));
+          check(load_words.data == want.data && load_words.raw == want.data, $sformatf(
+                "case %0d step %0d: hard word %04h, expected %04h",
+                want.case_index,
+                want.step,
+                load_words.data,
+                want.data
+                ));
+          check(load_words.count == (want.last ? want.count : 0), $sformatf(
+                "case %0d step %0d: count %0d, expected %0d",
+                want.case_index,
+                want.step,
+                load_words.count,
+                want.last ? want.count : 0
+                ));
+          if (want.last) last_cycle.push_back(cycle);
+        end
+      end
+    end
+  end
+
+  // Put a case's passes into its region and queue its groups
+  function automatic void preload(int index);
+    load_case_t item = cases[index];
+    for (int bank = 0; bank < PASS_COUNT; bank++) begin
+      for (int word = 0; word < MAX_WORDS; word++) begin
+        banks[bank][item.job*MAX_WORDS+word] = word < item.words ? item.bank[bank][word] : $urandom;
+      end
+    end
+  endfunction
+
+  function automatic void expect_case(int index);
+    load_case_t item = cases[index];
+    for (int step = 0; step < item.steps; step++) begin
+      load_group_t group;
+      group.llr = item.llr[step];
+      group.read0 = item.read0[step];
+      group.data = item.data[step];
+      group.step = step;
+      group.job = item.job;
+      group.context_id = item.context_id;
+      group.code = item.code;
+      group.shortening = item.shortening;
+      group.last = step == item.steps - 1;
+      group.count = item.count;
+      group.case_index = index;
+      expect_groups.push_back(group);
+    end
+  endfunction
+
+  task automatic idle();
+    load.valid = 1'b0;
+    load.job = '0;
+    load.context_id = '0;
+    load.code = CODE_63_45;
+    load.shortening = '0;
+    load.three_reads = 1'b0;
+    load.map1 = '0;
+    load.map3 = '0;
+  endtask
+
+  // Present one request at a falling edge and hold it until the handshake
+  task automatic request(int index);
+    load_case_t item = cases[index];
+    load.valid = 1'b1;
+    load.job = item.job;
+    load.context_id = item.context_id;
+    load.code = code_e'(item.code);
+    load.shortening = item.shortening;
+    load.three_reads = item.three;
+    for (int entry = 0; entry < MAP1_ENTRIES; entry++) load.map1[entry] = item.map[entry];
+    for (int entry = 0; entry < MAP3_ENTRIES; entry++) load.map3[entry] = item.map[2+entry];
+    @(posedge clk);
+    while (!load.ready) @(posedge clk);
+    take_cycle.push_back(cycle);
+    expect_case(index);
+    @(negedge clk);
+    idle();
+  endtask
+
+  task automatic wait_drained();
+    longint start = cycle;
+    while (expect_groups.size() != 0 && cycle - start < LOAD_TIMEOUT) @(negedge clk);
+    check(expect_groups.size() == 0, $sformatf("%0d groups missing", expect_groups.size()));
+  endtask
+
+  // Every case once, with the contention its vector names, back to back or with gaps
+  task automatic run_cases(string name);
+    int worst_idle = 0;
+    int worst_busy = 0;
+    phase_name = name;
+    take_cycle.delete();
+    last_cycle.delete();
+    foreach (cases[index]) begin
+      if ($urandom_range(2) == 0) repeat ($urandom_range(12)) @(negedge clk);
+      preload(index);
+      contention = cases[index].contention;
+      request(index);
+      // Lone loads for the timing figure: wait for this one to finish
+      if (cases[index].contention == 0 || cases[index].contention == 100) wait_drained();
+    end
+    wait_drained();
+    contention = 0;
+    check(take_cycle.size() == cases.size() && last_cycle.size() == cases.size(),
+          "not every load finished");
+    foreach (cases[index]) begin
+      if (index < last_cycle.size()) begin
+        int cycles = last_cycle[index] - take_cycle[index] + 1;
+        int limit = cases[index].steps + LOAD_OVERHEAD;
+        if (cases[index].contention == 0) begin
+          check(cycles <= limit, $sformatf(
+                "case %0d: load took %0d cycles, limit %0d", index, cycles, limit));
+          if (cases[index].code == 2) worst_idle = cycles > worst_idle ? cycles : worst_idle;
+        end
+        if (cases[index].contention == 100) begin
+          check(cycles <= limit + 2, $sformatf(
+                "case %0d: load took %0d cycles under contention", index, cycles));
+          if (cases[index].code == 2) worst_busy = cycles > worst_busy ? cycles : worst_busy;
+        end
+      end
+    end
+    $display("[%0d] phase %s: %0d loads, %0d groups, %0d output-unit reads (%0d refused cycles)",
+             cycle, name, cases.size(), groups_seen, out_reads, out_refused);
+    $display("  (1023,813) load, request to last group: %0d cycles idle, %0d with bank 0 contended",
+             worst_idle, worst_busy);
+  endtask
+
+  // Loads cut by a reset leave nothing behind
+  function automatic void flush();
+    expect_groups.delete();
+    take_cycle.delete();
+    last_cycle.delete();
+  endfunction
+
+  initial idle();
+
+endmodule
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC
