@@ -1,0 +1,11 @@
+../../../rtl/pkg/acf_pkg.sv
+../../../rtl/pkg/acf_code_tables_pkg.sv
+../../../rtl/if/acf_phase_if.sv
+../../../rtl/if/acf_chan_if.sv
+../../../rtl/if/acf_tap_if.sv
+../../../rtl/if/acf_msg_if.sv
+../../../rtl/if/acf_msg_tap_if.sv
+../../../rtl/if/acf_llr_if.sv
+-F ../../../rtl/mem/acf_mem_rings.f
+../../../rtl/chk/acf_mem_rings_chk.sv
+rings_tb.sv

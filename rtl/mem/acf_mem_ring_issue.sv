@@ -1,0 +1,45 @@
+// Group issue of one phase: steps 0 to S - 1 in consecutive cycles, the first in the start cycle
+module acf_mem_ring_issue
+  import acf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      start,
+    input logic                      active,
+    input logic  [CONTEXT_WIDTH-1:0] context_id,
+    input code_e                     code,
+
+    output logic   issue,
+    output group_t group
+);
+
+  logic                        issuing_q;
+  logic [STEP_INDEX_WIDTH-1:0] step_q;
+  logic [STEP_INDEX_WIDTH-1:0] final_step;
+  logic                        last;
+
+  assign final_step = STEP_INDEX_WIDTH'(code_steps(code) - 1'b1);
+  assign last = step_q == final_step;
+  assign issue = (start && active) || issuing_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issuing_q <= 1'b0;
+      step_q    <= '0;
+    end else if (issue) begin
+      issuing_q <= !last;
+      step_q    <= last ? '0 : step_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    group.context_id = context_id;
+    group.step       = step_q;
+    group.first      = step_q == '0;
+    group.last       = last;
+    group.group_base = step_base(code, step_q);
+    group.lane_valid = step_lanes(step_q);
+  end
+
+endmodule
