@@ -636,6 +636,9 @@ Where requests meet
      - FRAMING_ERROR, no data.
    * - Parity flip on a bound bank at least two cycles before dispatch
      - PROFILE_ERROR. A flip that lands later is seen at the next stage start or not at all.
+   * - Soft stage start and a dispatch on the same cycle
+     - The stage start reads its bank first. The dispatch reads its bank again and is offered up to two cycles
+       later, and a flip at least two cycles before that dispatch still gives PROFILE_ERROR.
    * - Parity flip on a bound bank between HARD and a soft stage
      - PROFILE_ERROR at the soft stage start.
    * - Parity flip on a bound bank after the last stage start

@@ -32,12 +32,17 @@ acf_dispatch_if.sv
 acf_pass_if.sv
 acf_verdict_if.sv
 acf_done_if.sv
+acf_load_if.sv
+acf_phase_if.sv
 acf_jobq_pkg.sv
 acf_jobq_admit.sv
 acf_jobq_pending.sv
 acf_jobq_dispatch.sv
 acf_jobq_table.sv
 acf_jobq_order.sv
+acf_jobq_soft_order.sv
+acf_jobq_slots.sv
+acf_jobq_soft.sv
 acf_jobq.sv
 acf_formal_fifo.sv
 acf_jobq_formal.sv
@@ -51,12 +56,17 @@ acf_jobq_formal.sv
 ../rtl/if/acf_pass_if.sv
 ../rtl/if/acf_verdict_if.sv
 ../rtl/if/acf_done_if.sv
+../rtl/if/acf_load_if.sv
+../rtl/if/acf_phase_if.sv
 ../rtl/jobq/acf_jobq_pkg.sv
 ../rtl/jobq/acf_jobq_admit.sv
 ../rtl/jobq/acf_jobq_pending.sv
 ../rtl/jobq/acf_jobq_dispatch.sv
 ../rtl/jobq/acf_jobq_table.sv
 ../rtl/jobq/acf_jobq_order.sv
+../rtl/jobq/acf_jobq_soft_order.sv
+../rtl/jobq/acf_jobq_slots.sv
+../rtl/jobq/acf_jobq_soft.sv
 ../rtl/jobq/acf_jobq.sv
 acf_formal_fifo.sv
 acf_jobq_formal.sv

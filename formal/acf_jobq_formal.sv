@@ -6,6 +6,9 @@
 // models is a port of this module. We watch two host tags through admission, hand-over and
 // completion, and keep a shadow of each job index. With PROGRESS set, every model answers within
 // FAIR_LIMIT idle cycles, and each stage of the unit must answer within a bound.
+// The proof covers the hard path only. The profile never enables a soft stage, so no job enters
+// the soft path, and the loader, the ring controller and the soft verdict sources stay idle. The
+// soft scheduler's own rules are checked in simulation by the unit bench and the bound checker.
 module acf_jobq_formal
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -75,6 +78,10 @@ module acf_jobq_formal
   acf_pass_if pass ();
   acf_verdict_if hard_verdict ();
   acf_verdict_if enc_verdict ();
+  acf_verdict_if load_verdict ();
+  acf_verdict_if soft_verdict ();
+  acf_load_if load ();
+  acf_phase_if phase ();
   acf_done_if hard_done ();
   acf_done_if soft_done ();
 
@@ -103,6 +110,10 @@ module acf_jobq_formal
       .pass        (pass),
       .hard_verdict(hard_verdict),
       .enc_verdict (enc_verdict),
+      .load_verdict(load_verdict),
+      .soft_verdict(soft_verdict),
+      .load        (load),
+      .phase       (phase),
       .hard_done   (hard_done),
       .soft_done   (soft_done)
   );
@@ -270,10 +281,20 @@ module acf_jobq_formal
     end
   end
 
-  // Nothing enters the soft path yet
+  // Soft path idle: no soft stage is enabled, see the assumption on the policy below
   assign soft_done.ready = rst_n && accept_go;
   assign soft_done.complete_valid = 1'b0;
   assign soft_done.complete_rec = '0;
+  assign load.ready = 1'b0;
+  assign load_verdict.valid = 1'b0;
+  assign load_verdict.job = '0;
+  assign load_verdict.zero = 1'b0;
+  assign load_verdict.corrected = '0;
+  assign soft_verdict.valid = 1'b0;
+  assign soft_verdict.job = '0;
+  assign soft_verdict.zero = 1'b0;
+  assign soft_verdict.corrected = '0;
+  assign phase.done = 1'b0;
 
   // Job index shadow
   always_ff @(posedge clk) begin
@@ -440,6 +461,7 @@ module acf_jobq_formal
       assume (cmd_valid && cmd_payload == cmd_payload_previous);
     end
     assume (32'(profile_cfg[CFG_SHORTEN_LSB+:POS_WIDTH]) < code_k(CODE_63_45));
+    assume (!profile_cfg[CFG_POLICY_LSB+POLICY_SOFT1] && !profile_cfg[CFG_POLICY_LSB+POLICY_SOFT3]);
     if (abort_previous) begin
       assume (!abort_request);
     end
@@ -614,6 +636,28 @@ module acf_jobq_formal
       later_rank = 1;
     end
   end
+
+  // Soft side empty, and the hard order never drops an entry
+  logic soft_empty;
+
+  always_comb begin
+    soft_empty = u_jobq.soft_count == '0 && !u_jobq.soft_done_valid &&
+        !u_jobq.u_soft.read_pending && !u_jobq.load_valid && !u_jobq.u_soft.slot_active &&
+        !u_jobq.phase_start && u_jobq.u_soft.current_valid == '0 &&
+        u_jobq.u_soft.queued_valid == '0 && u_jobq.u_order.dropped == '0 &&
+        u_jobq.u_soft.u_order.start_pointer == u_jobq.u_soft.u_order.write_pointer &&
+        u_jobq.u_soft.u_order.load_pointer == u_jobq.u_soft.u_order.write_pointer;
+    soft_empty = soft_empty && (!u_jobq.u_dispatch.stage_valid ||
+        (!u_jobq.u_dispatch.stage_plan.soft_next && u_jobq.u_dispatch.stage_plan.route != ROUTE_SOFT));
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      soft_empty = soft_empty && (!held[job] ||
+          (!job_result[job].soft_path && !job_info[job].plan.soft_next &&
+           job_info[job].plan.route != ROUTE_SOFT));
+    end
+  end
+
+  a_soft_empty :
+  assert property (@(posedge clk) !rst_n || soft_empty);
 
   // Queue shapes
   a_pending_shape :

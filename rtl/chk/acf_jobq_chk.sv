@@ -370,8 +370,9 @@ module acf_jobq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     head_valid && head_entry.invalid && !order_full |-> pop)
   else failed("a_skip_invalid");
+  // A soft stage start may take the profile port from dispatch, which costs up to two cycles
   a_dispatch_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) dispatch_due |-> ##[0:2] dispatch_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_due |-> ##[0:4] dispatch_valid)
   else failed("a_dispatch_offer");
 
 endmodule

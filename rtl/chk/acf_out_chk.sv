@@ -126,13 +126,24 @@ module acf_out_chk
     $error("record taken while data of the previous job is still held");
   end
 
-  // Soft staging has no read port yet, so such a record would lose its data
+  // Every source a record can name has a read port
   a_source_supported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take |-> incoming.source != SOURCE_SOFT_STAGING)
+      take |-> incoming.source inside {SOURCE_NONE, SOURCE_HARD_STAGING, SOURCE_ENC_STAGING,
+                                       SOURCE_READ0, SOURCE_SOFT_STAGING})
   else begin
     failures++;
-    $error("record names soft staging, which acf_out cannot read");
+    $error("record names source %0d, which acf_out cannot read", incoming.source);
+  end
+
+  // Soft staging holds OK soft results only
+  a_soft_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && incoming.source == SOURCE_SOFT_STAGING |->
+      incoming.status == STATUS_OK && incoming.stage inside {STAGE_SOFT1, STAGE_SOFT3})
+  else begin
+    failures++;
+    $error("soft staging named by a record that is not an OK soft result");
   end
 
   // Prefetch FIFO

@@ -27,10 +27,14 @@ module acf_top_chk
     input logic [     SLOT_WIDTH-1:0] cpl_slot,
     input logic                       cpl_bank,
 
-    acf_admit_if   admit,
-    acf_verdict_if hard_verdict,
-    acf_done_if    hard_done,
-    acf_done_if    soft_done
+    acf_admit_if    admit,
+    acf_dispatch_if dispatch,
+    acf_verdict_if  hard_verdict,
+    acf_verdict_if  load_verdict,
+    acf_verdict_if  soft_verdict,
+    acf_phase_if    phase,
+    acf_done_if     hard_done,
+    acf_done_if     soft_done
 );
 
   localparam int unsigned TAG_COUNT = 1 << TAG_WIDTH;
@@ -42,8 +46,12 @@ module acf_top_chk
   logic [TAG_COUNT-1:0] bound_bank;
   logic [TAG_COUNT-1:0][SLOT_WIDTH-1:0] bound_slot;
 
-  // Last hard verdict of each job index
+  // Last hard verdict of each job index, and a zero soft verdict since its dispatch
   logic [FLIGHT_COUNT-1:0] verdict_zero;
+  logic [FLIGHT_COUNT-1:0] soft_zero;
+
+  // A phase slot runs from its start to its done pulse
+  logic slot_running;
 
   // Ghost live count per slot and bank
   logic [SLOT_COUNT-1:0][BANK_COUNT-1:0][LIVE_COUNT_WIDTH:0] ghost_live;
@@ -69,8 +77,12 @@ module acf_top_chk
     if (!rst_n) begin
       outstanding  <= '0;
       verdict_zero <= '0;
+      soft_zero    <= '0;
     end else begin
       if (hard_verdict.valid) verdict_zero[hard_verdict.job] <= hard_verdict.zero;
+      if (load_verdict.valid && load_verdict.zero) soft_zero[load_verdict.job] <= 1'b1;
+      if (soft_verdict.valid && soft_verdict.zero) soft_zero[soft_verdict.job] <= 1'b1;
+      if (dispatch.valid && dispatch.ready) soft_zero[dispatch.job] <= 1'b0;
       if (completed_valid && completed.owner) outstanding[completed.tag] <= 1'b0;
       if (admitted) begin
         outstanding[cmd_tag] <= 1'b1;
@@ -127,6 +139,55 @@ module acf_top_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    completed_valid && completed.status == STATUS_OK && completed.stage == STAGE_HARD |->
                    verdict_zero[completed.job])
+  else failures++;
+
+  // OK from a soft stage only after a zero load or bit-phase verdict of that job
+  a_soft_ok_needs_zero_syndrome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   completed_valid && completed.status == STATUS_OK &&
+                   completed.stage inside {STAGE_SOFT1, STAGE_SOFT3} |->
+                   soft_done.complete_valid && soft_zero[completed.job])
+  else failures++;
+
+  // Soft stages complete in the soft path, and report at most Kmax iterations
+  a_soft_stage_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hard_done.complete_valid |-> !(hard_done.complete_rec.stage inside {STAGE_SOFT1, STAGE_SOFT3}))
+  else failures++;
+
+  // Phase slots never overlap
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot_running <= 1'b0;
+    else if (phase.start) slot_running <= 1'b1;
+    else if (phase.done) slot_running <= 1'b0;
+  end
+
+  a_slot_single :
+  assert property (@(posedge clk) disable iff (!rst_n) phase.start |-> !slot_running)
+  else failures++;
+
+  a_slot_contexts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   phase.start && phase.line_active && phase.bit_active |-> phase.line_context != phase.bit_context)
+  else failures++;
+
+  a_slot_fields_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_running && !phase.done |=> $stable(
+      {
+        phase.line_active,
+        phase.line_context,
+        phase.line_first,
+        phase.line_code,
+        phase.line_tau8,
+        phase.bit_active,
+        phase.bit_context,
+        phase.bit_job,
+        phase.bit_code,
+        phase.bit_shortening,
+        phase.bit_tau8,
+        phase.bit_lambda8
+      }
+  ))
   else failures++;
 
   // Records without data carry no decoding figures

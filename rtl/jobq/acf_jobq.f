@@ -4,4 +4,7 @@ acf_jobq_pending.sv
 acf_jobq_dispatch.sv
 acf_jobq_table.sv
 acf_jobq_order.sv
+acf_jobq_soft_order.sv
+acf_jobq_slots.sv
+acf_jobq_soft.sv
 acf_jobq.sv

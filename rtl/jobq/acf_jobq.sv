@@ -1,10 +1,10 @@
 // Job tracking
 //
 // Commands are checked and queued at admission, leave the pending queue in order into one of
-// four job indices, and are tracked against their pass close events and verdicts. Finished jobs
-// hand their completion records to the output unit in admission order, and each completion
-// handshake frees the job index, the tag and the bank count.
-// Completion events of the soft path are handled like those of the hard path.
+// four job indices, and are tracked against their pass close events and verdicts. Jobs of the
+// hard path hand their completion records to the output unit in admission order, and jobs of
+// the soft path go through the soft scheduler and complete in the order they entered it. Each
+// completion handshake frees the job index, the tag and the bank count.
 module acf_jobq
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -19,15 +19,19 @@ module acf_jobq
     input  logic [READS_WIDTH-1:0] cmd_reads,
     input  logic [   OP_WIDTH-1:0] cmd_op,
 
-    acf_admit_if.jobq    admit,
-    acf_profile_if.jobq  profile,
-    acf_abort_if.sink    abort,
-    acf_dispatch_if.jobq dispatch,
-    acf_pass_if.jobq     pass,
-    acf_verdict_if.sink  hard_verdict,
-    acf_verdict_if.sink  enc_verdict,
-    acf_done_if.jobq     hard_done,
-    acf_done_if.jobq     soft_done
+    acf_admit_if.jobq      admit,
+    acf_profile_if.jobq    profile,
+    acf_abort_if.sink      abort,
+    acf_dispatch_if.jobq   dispatch,
+    acf_pass_if.jobq       pass,
+    acf_verdict_if.sink    hard_verdict,
+    acf_verdict_if.sink    enc_verdict,
+    acf_verdict_if.sink    load_verdict,
+    acf_verdict_if.sink    soft_verdict,
+    acf_load_if.scheduler  load,
+    acf_phase_if.scheduler phase,
+    acf_done_if.jobq       hard_done,
+    acf_done_if.jobq       soft_done
 );
 
   // Register file
@@ -52,6 +56,15 @@ module acf_jobq
   logic profile_rsp_valid;
   logic [PROFILE_WORDS-1:0][WORD_WIDTH-1:0] profile_rsp_words;
   logic profile_rsp_parity_ok;
+  logic dispatch_req_valid;
+  logic [SLOT_WIDTH-1:0] dispatch_req_slot;
+  logic dispatch_req_bank;
+  logic dispatch_req_grant;
+  logic dispatch_rsp_expected;
+  logic dispatch_rsp_valid;
+  logic stage_req_valid;
+  logic [SLOT_WIDTH-1:0] stage_req_slot;
+  logic stage_req_bank;
 
   // Ingress
   logic dispatch_valid;
@@ -77,11 +90,47 @@ module acf_jobq
   logic [BIT_COUNT_WIDTH-1:0] hard_verdict_corrected;
   logic enc_verdict_valid;
   logic [JOB_INDEX_WIDTH-1:0] enc_verdict_job;
+  logic load_verdict_valid;
+  logic [JOB_INDEX_WIDTH-1:0] load_verdict_job;
+  logic load_verdict_zero;
+  logic [BIT_COUNT_WIDTH-1:0] load_verdict_corrected;
+  logic soft_verdict_valid;
+  logic [JOB_INDEX_WIDTH-1:0] soft_verdict_job;
+  logic soft_verdict_zero;
+  logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected;
+
+  // Loader and phase slots
+  logic load_valid;
+  logic load_ready;
+  logic [JOB_INDEX_WIDTH-1:0] load_job;
+  logic [CONTEXT_WIDTH-1:0] load_context;
+  code_e load_code;
+  logic [POS_WIDTH-1:0] load_shortening;
+  logic load_three_reads;
+  logic [MAP1_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] load_map1;
+  logic [MAP3_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] load_map3;
+  logic phase_start;
+  logic phase_line_active;
+  logic [CONTEXT_WIDTH-1:0] phase_line_context;
+  logic phase_line_first;
+  code_e phase_line_code;
+  logic [SCALE_WIDTH-1:0] phase_line_tau8;
+  logic phase_bit_active;
+  logic [CONTEXT_WIDTH-1:0] phase_bit_context;
+  logic [JOB_INDEX_WIDTH-1:0] phase_bit_job;
+  code_e phase_bit_code;
+  logic [POS_WIDTH-1:0] phase_bit_shortening;
+  logic [SCALE_WIDTH-1:0] phase_bit_tau8;
+  logic [SCALE_WIDTH-1:0] phase_bit_lambda8;
+  logic phase_done;
 
   // Output unit
   logic done_valid;
   logic done_ready;
   done_t done_rec;
+  logic soft_done_valid;
+  logic soft_done_ready;
+  done_t soft_done_rec;
   logic hard_complete_valid;
   logic soft_complete_valid;
 
@@ -104,7 +153,11 @@ module acf_jobq
   logic [PATH_COUNT-1:0] job_free_valid;
   logic [PATH_COUNT-1:0][JOB_INDEX_WIDTH-1:0] job_free;
   logic [FLIGHT_COUNT-1:0] job_busy;
+  logic [FLIGHT_COUNT-1:0] job_closed;
   logic [FLIGHT_COUNT-1:0] job_finished;
+  logic verdict_enter;
+  logic [JOB_INDEX_WIDTH-1:0] verdict_enter_job;
+  logic dispatch_enter;
   job_info_t [FLIGHT_COUNT-1:0] job_info;
   job_result_t [FLIGHT_COUNT-1:0] job_result;
   logic [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] job_corrected;
@@ -115,6 +168,11 @@ module acf_jobq
   done_t hard_complete_rec;
   done_t soft_complete_rec;
   logic [TAG_COUNT-1:0] tag_live;
+  soft_state_e [FLIGHT_COUNT-1:0] soft_state;
+  logic [FLIGHT_COUNT-1:0] verdict_due;
+  logic [FLIGHT_COUNT-1:0][ITER_WIDTH-1:0] iteration;
+  logic [CONTEXT_COUNT-1:0] ring_free;
+  logic [SOFT_POINTER_WIDTH-1:0] soft_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Interface unpacking
@@ -163,15 +221,49 @@ module acf_jobq
   assign enc_verdict_valid = enc_verdict.valid;
   assign enc_verdict_job = enc_verdict.job;
 
+  assign load_verdict_valid = load_verdict.valid;
+  assign load_verdict_job = load_verdict.job;
+  assign load_verdict_zero = load_verdict.zero;
+  assign load_verdict_corrected = load_verdict.corrected;
+  assign soft_verdict_valid = soft_verdict.valid;
+  assign soft_verdict_job = soft_verdict.job;
+  assign soft_verdict_zero = soft_verdict.zero;
+  assign soft_verdict_corrected = soft_verdict.corrected;
+
+  assign load.valid = load_valid;
+  assign load_ready = load.ready;
+  assign load.job = load_job;
+  assign load.context_id = load_context;
+  assign load.code = load_code;
+  assign load.shortening = load_shortening;
+  assign load.three_reads = load_three_reads;
+  assign load.map1 = load_map1;
+  assign load.map3 = load_map3;
+
+  assign phase.start = phase_start;
+  assign phase.line_active = phase_line_active;
+  assign phase.line_context = phase_line_context;
+  assign phase.line_first = phase_line_first;
+  assign phase.line_code = phase_line_code;
+  assign phase.line_tau8 = phase_line_tau8;
+  assign phase.bit_active = phase_bit_active;
+  assign phase.bit_context = phase_bit_context;
+  assign phase.bit_job = phase_bit_job;
+  assign phase.bit_code = phase_bit_code;
+  assign phase.bit_shortening = phase_bit_shortening;
+  assign phase.bit_tau8 = phase_bit_tau8;
+  assign phase.bit_lambda8 = phase_bit_lambda8;
+  assign phase_done = phase.done;
+
   assign hard_done.valid = done_valid;
   assign done_ready = hard_done.ready;
   assign hard_done.rec = done_rec;
   assign hard_complete_valid = hard_done.complete_valid;
   assign hard_complete_rec = hard_done.complete_rec;
 
-  // Nothing enters the soft path until the soft scheduler exists
-  assign soft_done.valid = 1'b0;
-  assign soft_done.rec = '0;
+  assign soft_done.valid = soft_done_valid;
+  assign soft_done_ready = soft_done.ready;
+  assign soft_done.rec = soft_done_rec;
   assign soft_complete_valid = soft_done.complete_valid;
   assign soft_complete_rec = soft_done.complete_rec;
 
@@ -189,6 +281,23 @@ module acf_jobq
   assign release_valid = job_free_valid[PATH_HARD] || job_free_valid[PATH_SOFT];
   assign release_slot = job_free_valid[PATH_HARD] ? hard_complete_rec.slot : soft_complete_rec.slot;
   assign release_bank = job_free_valid[PATH_HARD] ? hard_complete_rec.bank : soft_complete_rec.bank;
+
+  // Profile port: a soft stage start wins over the read-ahead of dispatch
+  assign profile_req_valid = stage_req_valid || dispatch_req_valid;
+  assign profile_req_slot = stage_req_valid ? stage_req_slot : dispatch_req_slot;
+  assign profile_req_bank = stage_req_valid ? stage_req_bank : dispatch_req_bank;
+  assign dispatch_req_grant = !stage_req_valid;
+  assign dispatch_rsp_valid = profile_rsp_valid && dispatch_rsp_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatch_rsp_expected <= 1'b0;
+    end else begin
+      dispatch_rsp_expected <= dispatch_req_valid && dispatch_req_grant;
+    end
+  end
+
+  assign dispatch_enter = job_write && job_write_info.plan.route == ROUTE_SOFT;
 
   // Occupancy
   always_comb begin
@@ -245,10 +354,11 @@ module acf_jobq
       .pop                  (pop),
       .abort_valid          (abort_valid),
       .abort_tag            (abort_tag),
-      .profile_req_valid    (profile_req_valid),
-      .profile_req_slot     (profile_req_slot),
-      .profile_req_bank     (profile_req_bank),
-      .profile_rsp_valid    (profile_rsp_valid),
+      .profile_req_valid    (dispatch_req_valid),
+      .profile_req_slot     (dispatch_req_slot),
+      .profile_req_bank     (dispatch_req_bank),
+      .profile_req_grant    (dispatch_req_grant),
+      .profile_rsp_valid    (dispatch_rsp_valid),
       .profile_rsp_words    (profile_rsp_words),
       .profile_rsp_parity_ok(profile_rsp_parity_ok),
       .dispatch_valid       (dispatch_valid),
@@ -290,7 +400,10 @@ module acf_jobq
       .abort_tag             (abort_tag),
       .job_free_valid        (job_free_valid),
       .job_free              (job_free),
+      .verdict_enter         (verdict_enter),
+      .verdict_enter_job     (verdict_enter_job),
       .job_busy              (job_busy),
+      .job_closed            (job_closed),
       .job_finished          (job_finished),
       .job_info              (job_info),
       .job_result            (job_result),
@@ -303,6 +416,8 @@ module acf_jobq
       .order_push   (order_push),
       .order_entry  (order_entry),
       .order_full   (order_full),
+      .drop_valid   (verdict_enter),
+      .drop_job     (verdict_enter_job),
       .job_finished (job_finished),
       .job_info     (job_info),
       .job_result   (job_result),
@@ -312,6 +427,66 @@ module acf_jobq
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_rec     (done_rec)
+  );
+
+  acf_jobq_soft u_soft (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .job_write             (job_write),
+      .job_write_index       (dispatch_job),
+      .dispatch_enter        (dispatch_enter),
+      .verdict_enter         (verdict_enter),
+      .verdict_enter_job     (verdict_enter_job),
+      .job_closed            (job_closed),
+      .job_info              (job_info),
+      .job_result            (job_result),
+      .abort_valid           (abort_valid),
+      .abort_tag             (abort_tag),
+      .stage_req_valid       (stage_req_valid),
+      .stage_req_slot        (stage_req_slot),
+      .stage_req_bank        (stage_req_bank),
+      .stage_rsp_valid       (profile_rsp_valid),
+      .stage_rsp_words       (profile_rsp_words),
+      .stage_rsp_parity_ok   (profile_rsp_parity_ok),
+      .load_valid            (load_valid),
+      .load_ready            (load_ready),
+      .load_job              (load_job),
+      .load_context          (load_context),
+      .load_code             (load_code),
+      .load_shortening       (load_shortening),
+      .load_three_reads      (load_three_reads),
+      .load_map1             (load_map1),
+      .load_map3             (load_map3),
+      .load_verdict_valid    (load_verdict_valid),
+      .load_verdict_job      (load_verdict_job),
+      .load_verdict_zero     (load_verdict_zero),
+      .load_verdict_corrected(load_verdict_corrected),
+      .soft_verdict_valid    (soft_verdict_valid),
+      .soft_verdict_job      (soft_verdict_job),
+      .soft_verdict_zero     (soft_verdict_zero),
+      .soft_verdict_corrected(soft_verdict_corrected),
+      .phase_start           (phase_start),
+      .phase_line_active     (phase_line_active),
+      .phase_line_context    (phase_line_context),
+      .phase_line_first      (phase_line_first),
+      .phase_line_code       (phase_line_code),
+      .phase_line_tau8       (phase_line_tau8),
+      .phase_bit_active      (phase_bit_active),
+      .phase_bit_context     (phase_bit_context),
+      .phase_bit_job         (phase_bit_job),
+      .phase_bit_code        (phase_bit_code),
+      .phase_bit_shortening  (phase_bit_shortening),
+      .phase_bit_tau8        (phase_bit_tau8),
+      .phase_bit_lambda8     (phase_bit_lambda8),
+      .phase_done            (phase_done),
+      .done_valid            (soft_done_valid),
+      .done_ready            (soft_done_ready),
+      .done_rec              (soft_done_rec),
+      .soft_state            (soft_state),
+      .verdict_due           (verdict_due),
+      .iteration             (iteration),
+      .ring_free             (ring_free),
+      .soft_count            (soft_count)
   );
 
 endmodule

@@ -4,7 +4,9 @@
 // stage decision of the latest response. The job can then leave in the cycle after a job index
 // frees. Once the offer to the ingress is up it is frozen until taken, and the parity it carries
 // was read at most two cycles earlier. INVALID commands skip the ingress and go straight into
-// the completion order.
+// the completion order, and jobs whose first stage is soft go to the soft path instead.
+// A soft stage start may take the profile port for a cycle. The plan is then dropped, so that
+// an offer never carries parity older than two cycles.
 module acf_jobq_dispatch
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -25,6 +27,7 @@ module acf_jobq_dispatch
     output logic                                     profile_req_valid,
     output logic [   SLOT_WIDTH-1:0]                 profile_req_slot,
     output logic                                     profile_req_bank,
+    input  logic                                     profile_req_grant,
     input  logic                                     profile_rsp_valid,
     input  logic [PROFILE_WORDS-1:0][WORD_WIDTH-1:0] profile_rsp_words,
     input  logic                                     profile_rsp_parity_ok,
@@ -117,6 +120,8 @@ module acf_jobq_dispatch
         stage_valid <= 1'b0;
       end else if (profile_rsp_valid && !dispatch_valid) begin
         stage_valid <= 1'b1;
+      end else if (profile_req_valid && !profile_req_grant) begin
+        stage_valid <= 1'b0;
       end
     end
   end
@@ -142,7 +147,7 @@ module acf_jobq_dispatch
   assign job_write_aborted = head_aborted || (abort_valid && abort_tag == head_entry.tag);
 
   // Completion order entry
-  assign order_push = pop;
+  assign order_push = skip_invalid || (take && stage_plan.route != ROUTE_SOFT);
   always_comb begin
     order_entry.bound = !head_entry.invalid;
     order_entry.job   = head_entry.invalid ? '0 : dispatch_job;

@@ -3,7 +3,8 @@
 // Jobs enter this FIFO as they leave the pending queue, which keeps the hard path in admission
 // order. The head waits until its job is finished, then its record is built and loaded into the
 // output register that faces the output unit. An abort that hits the register while the record
-// waits there turns it into an ABORTED record.
+// waits there turns it into an ABORTED record. A job that moves to the soft path has its entry
+// marked as dropped, and a dropped entry leaves the head without a record.
 module acf_jobq_order
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -14,6 +15,10 @@ module acf_jobq_order
     input  logic   order_push,
     input  order_t order_entry,
     output logic   order_full,
+
+    // Job leaving for the soft path
+    input logic                       drop_valid,
+    input logic [JOB_INDEX_WIDTH-1:0] drop_job,
 
     // Job table
     input logic        [FLIGHT_COUNT-1:0]                      job_finished,
@@ -30,7 +35,11 @@ module acf_jobq_order
     output done_t done_rec
 );
 
-  order_t                         entries     [ORDER_DEPTH];
+  order_t                         entries      [ORDER_DEPTH];
+  logic   [      ORDER_DEPTH-1:0] dropped;
+  logic   [      ORDER_DEPTH-1:0] entry_valid;
+  logic                           head_dropped;
+  logic                           skip;
   logic   [ORDER_INDEX_WIDTH-1:0] write_index;
   logic   [ORDER_INDEX_WIDTH-1:0] read_index;
   logic   [  ORDER_INDEX_WIDTH:0] order_count;
@@ -45,6 +54,13 @@ module acf_jobq_order
   assign order_full = (order_count == (ORDER_INDEX_WIDTH + 1)'(ORDER_DEPTH));
   assign head_valid = (order_count != '0);
   assign head = entries[read_index];
+  assign head_dropped = dropped[read_index];
+
+  always_comb begin
+    for (int unsigned index = 0; index < ORDER_DEPTH; index++) begin
+      entry_valid[index] = {1'b0, ORDER_INDEX_WIDTH'(index - read_index)} < order_count;
+    end
+  end
 
   // Record of the head
   assign head_abort = abort_valid && job_info[head.job].tag == abort_tag;
@@ -54,7 +70,8 @@ module acf_jobq_order
   ) : invalid_record(
       head.tag, head.slot
   );
-  assign load = head_ready && (!done_valid || done_ready);
+  assign skip = head_valid && head_dropped;
+  assign load = head_ready && !head_dropped && (!done_valid || done_ready);
 
   // FIFO
   always_ff @(posedge clk) begin
@@ -66,12 +83,12 @@ module acf_jobq_order
       if (order_push) begin
         write_index <= write_index + 1'b1;
       end
-      if (load) begin
+      if (load || skip) begin
         read_index <= read_index + 1'b1;
       end
-      if (order_push && !load) begin
+      if (order_push && !(load || skip)) begin
         order_count <= order_count + 1'b1;
-      end else if (load && !order_push) begin
+      end else if ((load || skip) && !order_push) begin
         order_count <= order_count - 1'b1;
       end
     end
@@ -80,6 +97,22 @@ module acf_jobq_order
   always_ff @(posedge clk) begin
     if (order_push) begin
       entries[write_index] <= order_entry;
+    end
+  end
+
+  // A bound job has one entry at most, so the mark finds exactly one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= '0;
+    end else begin
+      for (int unsigned index = 0; index < ORDER_DEPTH; index++) begin
+        if (order_push && write_index == ORDER_INDEX_WIDTH'(index)) begin
+          dropped[index] <= 1'b0;
+        end else if (drop_valid && entry_valid[index] && entries[index].bound &&
+                     entries[index].job == drop_job) begin
+          dropped[index] <= 1'b1;
+        end
+      end
     end
   end
 

@@ -5,6 +5,7 @@ package acf_jobq_pkg;
   localparam int unsigned TAG_COUNT = 2 ** TAG_WIDTH;
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned ORDER_INDEX_WIDTH = 3;
+  localparam int unsigned SOFT_POINTER_WIDTH = JOB_INDEX_WIDTH + 1;
 
   // Read and pass counts
   localparam logic [READS_WIDTH-1:0] READS_ONE = 1;
@@ -33,6 +34,7 @@ package acf_jobq_pkg;
     logic                       profile_error;
     logic                       no_stage;
     logic                       soft_next;
+    logic                       soft3;
     logic                       retry;
     code_e                      code;
     logic [POS_WIDTH-1:0]       shortening;
@@ -55,6 +57,34 @@ package acf_jobq_pkg;
     logic verdict_zero;
     logic soft_path;
   } job_result_t;
+
+  // Where a job of the soft path stands
+  typedef enum logic [2:0] {
+    SOFT_IDLE  = 3'd0,
+    SOFT_START = 3'd1,
+    SOFT_READY = 3'd2,
+    SOFT_LOAD  = 3'd3,
+    SOFT_HELD  = 3'd4,
+    SOFT_FINAL = 3'd5,
+    SOFT_DONE  = 3'd6
+  } soft_state_e;
+
+  // Soft stage settings read at the stage start
+  typedef struct packed {
+    logic [ITER_WIDTH-1:0]                       kmax;
+    logic [SCALE_WIDTH-1:0]                      tau8;
+    logic [SCALE_WIDTH-1:0]                      lambda8;
+    logic [MAP1_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] map1;
+    logic [MAP3_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] map3;
+  } soft_cfg_t;
+
+  // Outcome of a soft stage
+  typedef struct packed {
+    logic                       profile_error;
+    logic                       ok;
+    logic [ITER_WIDTH-1:0]      iterations;
+    logic [BIT_COUNT_WIDTH-1:0] corrected;
+  } soft_outcome_t;
 
   // Place in the hard completion order
   typedef struct packed {
@@ -84,6 +114,7 @@ package acf_jobq_pkg;
     plan.profile_error = !parity_ok;
     plan.no_stage = !encode && !hard && !soft1 && !soft3;
     plan.soft_next = soft1 || soft3;
+    plan.soft3 = soft3;
     plan.retry = policy[POLICY_SOFT3] && !three_reads;
     plan.code = code;
     plan.shortening = shortening;
@@ -105,7 +136,8 @@ package acf_jobq_pkg;
     return plan;
   endfunction
 
-  // Record of a bound job
+  // Record of a bound job. The two record builders read only the fields of their own path.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic done_t job_record(job_info_t info, job_result_t result,
                                        logic [BIT_COUNT_WIDTH-1:0] corrected,
                                        logic [JOB_INDEX_WIDTH-1:0] job, logic abort_now);
@@ -133,11 +165,10 @@ package acf_jobq_pkg;
     end else if (info.encode) begin
       rec.source = SOURCE_ENC_STAGING;
       rec.bit_count = info.plan.data_bits;
-    end else if (result.soft_path || !result.verdict_zero) begin
-      // A job bound for a soft stage ends here with read 0 until the soft path is built
+    end else if (!result.verdict_zero) begin
       rec.status = STATUS_UNCORRECTABLE;
       rec.retry = info.plan.retry;
-      rec.stage = (info.plan.route == ROUTE_HARD) ? STAGE_HARD : STAGE_NONE;
+      rec.stage = STAGE_HARD;
       rec.source = SOURCE_READ0;
       rec.bit_count = info.plan.data_bits;
     end else begin
@@ -148,6 +179,47 @@ package acf_jobq_pkg;
     end
     return rec;
   endfunction
+
+  // Record of a job that completes in the soft path
+  function automatic done_t soft_record(job_info_t info, job_result_t result,
+                                        soft_outcome_t outcome, logic [JOB_INDEX_WIDTH-1:0] job,
+                                        logic abort_now);
+    done_t rec;
+
+    rec = '0;
+    rec.job = job;
+    rec.bound = 1'b1;
+    rec.owner = 1'b1;
+    rec.tag = info.tag;
+    rec.slot = info.slot;
+    rec.bank = info.bank;
+    rec.status = STATUS_OK;
+    rec.stage = STAGE_NONE;
+    rec.source = SOURCE_NONE;
+
+    if (result.aborted || abort_now) begin
+      rec.status = STATUS_ABORTED;
+    end else if (result.framing_error) begin
+      rec.status = STATUS_FRAMING_ERROR;
+    end else if (outcome.profile_error) begin
+      rec.status = STATUS_PROFILE_ERROR;
+    end else begin
+      rec.stage = info.plan.soft3 ? STAGE_SOFT3 : STAGE_SOFT1;
+      rec.iterations = outcome.iterations;
+      rec.bit_count = info.plan.data_bits;
+      if (outcome.ok) begin
+        rec.corrected = outcome.corrected;
+        rec.source = SOURCE_SOFT_STAGING;
+      end else begin
+        rec.status = STATUS_UNCORRECTABLE;
+        rec.retry  = info.plan.retry;
+        rec.source = SOURCE_READ0;
+      end
+    end
+    return rec;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
 
   // Record of a command refused at admission
   function automatic done_t invalid_record(logic [TAG_WIDTH-1:0] tag, logic [SLOT_WIDTH-1:0] slot);

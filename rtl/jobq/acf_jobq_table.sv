@@ -3,7 +3,8 @@
 // Dispatch writes an entry at its job index, then pass close events, decoder and encoder
 // verdicts and aborts update it until the job is finished. The entry stays busy until the
 // completion handshake of its record, because the output unit may still be reading the staging
-// regions of the job.
+// regions of the job. A failed HARD verdict with a soft stage to follow moves the job to the
+// soft path, and the table reports that move to both completion orders.
 module acf_jobq_table
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -38,15 +39,23 @@ module acf_jobq_table
     input logic [PATH_COUNT-1:0]                      job_free_valid,
     input logic [PATH_COUNT-1:0][JOB_INDEX_WIDTH-1:0] job_free,
 
+    // Move to the soft path
+    output logic                       verdict_enter,
+    output logic [JOB_INDEX_WIDTH-1:0] verdict_enter_job,
+
     output logic        [FLIGHT_COUNT-1:0]                      job_busy,
+    output logic        [FLIGHT_COUNT-1:0]                      job_closed,
     output logic        [FLIGHT_COUNT-1:0]                      job_finished,
     output job_info_t   [FLIGHT_COUNT-1:0]                      job_info,
     output job_result_t [FLIGHT_COUNT-1:0]                      job_result,
     output logic        [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] job_corrected
 );
 
-  logic [FLIGHT_COUNT-1:0] job_closed;
   logic [FLIGHT_COUNT-1:0] job_verdict_seen;
+
+  assign verdict_enter = hard_verdict_valid && job_busy[hard_verdict_job] && !hard_verdict_zero &&
+      job_info[hard_verdict_job].plan.soft_next && !job_result[hard_verdict_job].soft_path;
+  assign verdict_enter_job = hard_verdict_job;
 
   // Job state
   always_ff @(posedge clk) begin
@@ -75,13 +84,12 @@ module acf_jobq_table
             end
           end
 
-          // A failed HARD stage with a soft stage to follow moves the job to the soft path
           if (hard_verdict_valid && hard_verdict_job == JOB_INDEX_WIDTH'(index)) begin
             job_verdict_seen[index] <= 1'b1;
             job_result[index].verdict_zero <= hard_verdict_zero;
-            if (!hard_verdict_zero && job_info[index].plan.soft_next) begin
-              job_result[index].soft_path <= 1'b1;
-            end
+          end
+          if (verdict_enter && verdict_enter_job == JOB_INDEX_WIDTH'(index)) begin
+            job_result[index].soft_path <= 1'b1;
           end
 
           if (enc_verdict_valid && enc_verdict_job == JOB_INDEX_WIDTH'(index)) begin

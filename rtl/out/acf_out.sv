@@ -34,6 +34,7 @@ module acf_out
     acf_sram_rd_if.reader hard_rd,
     acf_sram_rd_if.reader enc_rd,
     acf_sram_rd_if.reader read0_rd,
+    acf_sram_rd_if.reader soft_rd,
 
     acf_abort_if.sink abort,
     acf_stat_if.out   stat
@@ -68,7 +69,8 @@ module acf_out
   } beat_t;
 
   function automatic logic source_readable(source_e source);
-    return source == SOURCE_HARD_STAGING || source == SOURCE_ENC_STAGING || source == SOURCE_READ0;
+    return source == SOURCE_HARD_STAGING || source == SOURCE_ENC_STAGING ||
+        source == SOURCE_READ0 || source == SOURCE_SOFT_STAGING;
   endfunction
 
   function automatic logic [BEAT_COUNT_WIDTH-1:0] record_beats(
@@ -202,11 +204,13 @@ module acf_out
   assign hard_rd.req = read_request && read_source == SOURCE_HARD_STAGING;
   assign enc_rd.req = read_request && read_source == SOURCE_ENC_STAGING;
   assign read0_rd.req = read_request && read_source == SOURCE_READ0;
+  assign soft_rd.req = read_request && read_source == SOURCE_SOFT_STAGING;
   assign hard_rd.addr = read_addr;
   assign enc_rd.addr = read_addr;
   assign read0_rd.addr = read_addr;
+  assign soft_rd.addr = read_addr;
   assign read_granted = (hard_rd.req && hard_rd.gnt) || (enc_rd.req && enc_rd.gnt) ||
-      (read0_rd.req && read0_rd.gnt);
+      (read0_rd.req && read0_rd.gnt) || (soft_rd.req && soft_rd.gnt);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -253,6 +257,9 @@ module acf_out
     end else if (response.source == SOURCE_ENC_STAGING) begin
       response_present = enc_rd.rvalid;
       response_data = enc_rd.rdata;
+    end else if (response.source == SOURCE_SOFT_STAGING) begin
+      response_present = soft_rd.rvalid;
+      response_data = soft_rd.rdata;
     end else begin
       response_present = read0_rd.rvalid;
       response_data = read0_rd.rdata;

@@ -13,6 +13,9 @@ module jobq_tb;
     bit       zero;
     int       corrected;
     int       verdict_delay;
+    bit       load_zero;
+    int       soft_zero_at;
+    int       soft_corrected;
   } script_t;
 
   typedef struct {
@@ -43,6 +46,18 @@ module jobq_tb;
     int                   handed_cycle;
     done_t                accepted;
     bit                   completed;
+    bit                   soft_path;
+    int                   soft_rank;
+    bit                   parity_at_close;
+    bit                   handed_soft;
+    int                   load_context;
+    int                   load_cycle;
+    bit                   loaded;
+    int                   leave_cycle;
+    int                   line_phases;
+    int                   bit_phases;
+    bit                   verdict_wait;
+    bit                   soft_over;
   } command_t;
 
   // Clock and reset
@@ -70,6 +85,10 @@ module jobq_tb;
   acf_pass_if pass ();
   acf_verdict_if hard_verdict ();
   acf_verdict_if enc_verdict ();
+  acf_verdict_if load_verdict ();
+  acf_verdict_if soft_verdict ();
+  acf_load_if load ();
+  acf_phase_if phase ();
   acf_done_if hard_done ();
   acf_done_if soft_done ();
 
@@ -89,6 +108,10 @@ module jobq_tb;
       .pass        (pass.jobq),
       .hard_verdict(hard_verdict.sink),
       .enc_verdict (enc_verdict.sink),
+      .load_verdict(load_verdict.sink),
+      .soft_verdict(soft_verdict.sink),
+      .load        (load.scheduler),
+      .phase       (phase.scheduler),
       .hard_done   (hard_done.jobq),
       .soft_done   (soft_done.jobq)
   );
@@ -105,7 +128,12 @@ module jobq_tb;
   logic                     done_ready_manual;
   bit                       complete_manual;
   int                       complete_delay_max;
-  int                       soft_complete_pct;
+  int                       load_ready_pct;
+  int                       load_latency_min;
+  int                       load_latency_max;
+  int                       soft_verdict_delay;
+  int                       slot_lengths        [           $];
+  int                       random_kmax;
   int                       random_abort_pct;
   int                       random_bank_pct;
   int                       random_hold_pct;
@@ -128,6 +156,7 @@ module jobq_tb;
   logic    [SLOT_COUNT-1:0] env_hold;
   logic                     env_dispatch_ready;
   logic                     env_done_ready;
+  logic                     env_soft_ready;
   logic                     env_hard_complete;
   logic                     env_soft_complete;
   done_t                    env_complete_rec;
@@ -138,7 +167,7 @@ module jobq_tb;
   assign admit.slot_hold = random_mode ? env_hold : seq_hold;
   assign dispatch.ready = dispatch_ready_manual_mode ? dispatch_ready_manual : env_dispatch_ready;
   assign hard_done.ready = done_ready_manual_mode ? done_ready_manual : env_done_ready;
-  assign soft_done.ready = 1'b1;
+  assign soft_done.ready = done_ready_manual_mode ? done_ready_manual : env_soft_ready;
   assign hard_done.complete_valid = complete_manual ?
       (manual_complete_valid && !manual_complete_soft) : env_hard_complete;
   assign soft_done.complete_valid = complete_manual ?
@@ -158,6 +187,9 @@ module jobq_tb;
   int                        completed_total;
   int                        expect_dispatch     [           $];
   int                        expect_done         [           $];
+  int                        expect_soft         [           $];
+  int                        soft_entered;
+  int                        last_load_rank;
   int                        ingress_queue       [           $];
   int                        out_queue           [           $];
   int                        out_due             [           $];
@@ -187,6 +219,10 @@ module jobq_tb;
 
   function automatic int cfg_shortening(bit [WORD_WIDTH-1:0] cfg);
     return int'(cfg[CFG_SHORTEN_LSB+:POS_WIDTH]);
+  endfunction
+
+  function automatic int cfg_kmax(bit [WORD_WIDTH-1:0] cfg);
+    return int'(cfg[CFG_KMAX_LSB+:ITER_WIDTH]);
   endfunction
 
   function automatic bit is_encode(int id);
@@ -263,6 +299,31 @@ module jobq_tb;
       rec.status = STATUS_OK;
       rec.source = SOURCE_ENC_STAGING;
       rec.bit_count = BIT_COUNT_WIDTH'(int'(code_n(code)) - shortening);
+    end else if (commands[id].soft_path) begin
+      // Soft stage: parity again at its start, then the load verdict, then one verdict per
+      // iteration up to Kmax
+      rec.stage = stage_soft3(id) ? STAGE_SOFT3 : STAGE_SOFT1;
+      rec.bit_count = BIT_COUNT_WIDTH'(int'(code_k(code)) - shortening);
+      if (!commands[id].parity_at_close) begin
+        rec.status = STATUS_PROFILE_ERROR;
+        rec.stage = STAGE_NONE;
+        rec.bit_count = '0;
+      end else if (commands[id].script.load_zero) begin
+        rec.status = STATUS_OK;
+        rec.corrected = BIT_COUNT_WIDTH'(commands[id].script.corrected);
+        rec.source = SOURCE_SOFT_STAGING;
+      end else if (commands[id].script.soft_zero_at >= 1 &&
+                   commands[id].script.soft_zero_at <= cfg_kmax(commands[id].cfg)) begin
+        rec.status = STATUS_OK;
+        rec.iterations = ITER_WIDTH'(commands[id].script.soft_zero_at);
+        rec.corrected = BIT_COUNT_WIDTH'(commands[id].script.soft_corrected);
+        rec.source = SOURCE_SOFT_STAGING;
+      end else begin
+        rec.status = STATUS_UNCORRECTABLE;
+        rec.iterations = ITER_WIDTH'(cfg_kmax(commands[id].cfg));
+        rec.retry = cfg_policy(commands[id].cfg) [2] && !three_reads(id);
+        rec.source = SOURCE_READ0;
+      end
     end else if (stage_hard(id) && commands[id].script.zero) begin
       rec.status = STATUS_OK;
       rec.stage = STAGE_HARD;
@@ -319,6 +380,15 @@ module jobq_tb;
   function automatic void clear_model();
     expect_dispatch.delete();
     expect_done.delete();
+    expect_soft.delete();
+    load_verdict_ids.delete();
+    load_verdict_due.delete();
+    soft_verdict_ids.delete();
+    soft_verdict_due.delete();
+    for (int index = 0; index < CONTEXT_COUNT; index++) context_jobs[index].delete();
+    slot_busy = 1'b0;
+    last_load_rank = -1;
+    dispatch_soft_id = -1;
     ingress_queue.delete();
     out_queue.delete();
     out_due.delete();
@@ -353,20 +423,19 @@ module jobq_tb;
     end else begin
       check(!dispatch.upcoming_valid, "upcoming_valid with no bound job pending");
     end
-    check(!soft_done.valid, "soft_done.valid raised");
   endfunction
 
-  function automatic void on_done();
+  function automatic void on_done(bit via_soft);
     int    id;
     done_t expected;
     done_t actual;
-    if (!(hard_done.valid && hard_done.ready)) return;
-    actual = hard_done.rec;
-    if (expect_done.size() == 0) begin
-      fail($sformatf("record with nothing expected: %s", show(actual)));
+    if (via_soft ? !(soft_done.valid && soft_done.ready) : !(hard_done.valid && hard_done.ready)) return;
+    actual = via_soft ? soft_done.rec : hard_done.rec;
+    if (via_soft ? expect_soft.size() == 0 : expect_done.size() == 0) begin
+      fail($sformatf("%s record with nothing expected: %s", via_soft ? "soft" : "hard", show(actual)));
       return;
     end
-    id = expect_done.pop_front();
+    id = via_soft ? expect_soft.pop_front() : expect_done.pop_front();
     expected = expected_record(id);
     if (!expected.bound) expected.job = actual.job;
     check(actual === expected, $sformatf(
@@ -379,7 +448,9 @@ module jobq_tb;
               "record of command %0d admitted_before its verdict", id));
       end
     end
+    if (via_soft) check_soft_phases(id, actual);
     status_seen[actual.status]++;
+    commands[id].handed_soft = via_soft;
     commands[id].handed = 1'b1;
     commands[id].handed_cycle = cycle;
     commands[id].accepted = actual;
@@ -396,6 +467,254 @@ module jobq_tb;
     if (!commands[id].handed) begin
       commands[id].aborted = 1'b1;
       commands[id].abort_cycle = cycle;
+    end
+  endfunction
+
+  // Soft path entry, in the order the specification gives: a failed HARD verdict with a soft
+  // stage to follow, then a dispatch whose first stage is soft
+  int dispatch_soft_id;
+
+  function automatic void enter_soft(int id);
+    int position[$];
+    commands[id].soft_path = 1'b1;
+    commands[id].soft_rank = soft_entered++;
+    position = expect_done.find_first_index(x) with (x == id);
+    if (position.size() == 0) fail($sformatf("command %0d not in the hard order", id));
+    else expect_done.delete(position[0]);
+    expect_soft.push_back(id);
+  endfunction
+
+  // Stand-ins of the loader, the ring controller and the remainder unit
+  int   load_verdict_ids                                                 [$];
+  int   load_verdict_due                                                 [$];
+  int   soft_verdict_ids                                                 [$];
+  int   soft_verdict_due                                                 [$];
+  int   context_jobs                                                     [CONTEXT_COUNT] [$];
+  bit   slot_busy;
+  int   slot_start_cycle;
+  int   slot_done_cycle;
+  logic [$bits(phase.line_active)+$bits(phase.line_context)+$bits(phase.line_first)+
+         $bits(phase.line_code)+$bits(phase.line_tau8)+$bits(phase.bit_active)+
+         $bits(phase.bit_context)+$bits(phase.bit_job)+$bits(phase.bit_code)+
+         $bits(phase.bit_shortening)+$bits(phase.bit_tau8)+$bits(phase.bit_lambda8)-1:0] slot_fields;
+  int   slots_started;
+  int   slots_paired;
+  int   speculative_lines;
+  int   dropped_lines;
+  int   soft_completions;
+  int   last_soft_handed_cycle;
+
+  function automatic logic [$bits(slot_fields)-1:0] phase_fields();
+    return {
+      phase.line_active,
+      phase.line_context,
+      phase.line_first,
+      phase.line_code,
+      phase.line_tau8,
+      phase.bit_active,
+      phase.bit_context,
+      phase.bit_job,
+      phase.bit_code,
+      phase.bit_shortening,
+      phase.bit_tau8,
+      phase.bit_lambda8
+    };
+  endfunction
+
+  function automatic int cfg_tau8(bit [WORD_WIDTH-1:0] cfg);
+    return int'(cfg[CFG_TAU_LSB+:SCALE_WIDTH]);
+  endfunction
+
+  function automatic int cfg_lambda8(bit [WORD_WIDTH-1:0] cfg);
+    return int'(cfg[CFG_LAMBDA_LSB+:SCALE_WIDTH]);
+  endfunction
+
+  // The job a line phase on a context runs: the oldest job loaded there that was still in the
+  // context, and not aborted, when the slot was picked in the cycle before its start
+  function automatic int line_owner(int context_index, int start_cycle);
+    int id;
+    for (int index = 0; index < context_jobs[context_index].size(); index++) begin
+      id = context_jobs[context_index][index];
+      if (commands[id].leave_cycle != 0 && commands[id].leave_cycle < start_cycle - 1) continue;
+      if (commands[id].aborted && commands[id].abort_cycle <= start_cycle - 2) continue;
+      return id;
+    end
+    return -1;
+  endfunction
+
+  function automatic void check_soft_phases(int id, done_t rec);
+    int kmax = cfg_kmax(commands[id].cfg);
+    int lines = commands[id].line_phases;
+    int bits = commands[id].bit_phases;
+    soft_completions++;
+    if (commands[id].load_cycle != 0) begin
+      check(commands[id].load_cycle > commands[id].last_close_cycle, $sformatf(
+            "command %0d loaded before its last pass closed", id));
+    end
+    case (rec.status)
+      STATUS_OK: begin
+        check(bits == int'(rec.iterations) && (lines == bits || (bits > 0 && lines == bits + 1)),
+              $sformatf("command %0d OK after %0d iterations ran %0d line and %0d bit phases", id,
+                        rec.iterations, lines, bits));
+        if (bits > 0 && lines == bits + 1) dropped_lines++;
+      end
+      STATUS_UNCORRECTABLE: begin
+        check(bits == kmax && lines == kmax, $sformatf(
+              "command %0d failed at Kmax %0d after %0d line and %0d bit phases", id, kmax, lines,
+              bits));
+      end
+      STATUS_ABORTED: begin
+        check(bits <= kmax && lines <= bits + 1, $sformatf(
+              "aborted command %0d ran %0d line and %0d bit phases", id, lines, bits));
+      end
+      default: begin
+        check(lines == 0 && bits == 0 && commands[id].load_cycle == 0, $sformatf(
+              "command %0d with status %0d was loaded or decoded", id, rec.status));
+      end
+    endcase
+  endfunction
+
+  function automatic void on_soft();
+    int id;
+    int context_index;
+    profile_t expected_profile;
+
+    // Load requests, in soft order, into a context whose channel ring is free
+    if (load.valid && load.ready) begin
+      id = job_owner[load.job];
+      context_index = int'(load.context_id);
+      expected_profile = profile_unpack(
+          {PROFILE_RESET_MAP3_HI, PROFILE_RESET_MAP3_LO, PROFILE_RESET_MAP1, WORD_WIDTH'(0)}
+      );
+      if (id < 0 || !commands[id].soft_path) begin
+        fail($sformatf("load request for job %0d outside the soft path", load.job));
+      end else begin
+        check(commands[id].soft_rank > last_load_rank, $sformatf(
+              "command %0d loaded out of soft order", id));
+        last_load_rank = commands[id].soft_rank;
+        check(
+            load.code == cfg_code(commands[id].cfg) &&
+                int'(load.shortening) == cfg_shortening(commands[id].cfg) &&
+                load.three_reads == stage_soft3(id) && load.map1 == expected_profile.map1 &&
+                load.map3 == expected_profile.map3,
+            $sformatf("load request fields of command %0d", id));
+        for (int index = 0; index < context_jobs[context_index].size(); index++) begin
+          int other = context_jobs[context_index][index];
+          check(!(commands[other].leave_cycle == 0 && commands[other].line_phases == 0 &&
+                  !commands[other].handed &&
+                  !(commands[other].aborted && commands[other].abort_cycle < cycle - 1)),
+                $sformatf("command %0d loaded into context %0d while its ring holds command %0d",
+                          id, context_index, other));
+        end
+        commands[id].load_context = context_index;
+        commands[id].load_cycle = cycle;
+        context_jobs[context_index].push_back(id);
+        load_verdict_ids.push_back(id);
+        load_verdict_due.push_back(cycle + $urandom_range(load_latency_max, load_latency_min));
+      end
+    end
+
+    // Verdicts driven in the previous cycle
+    if (load_verdict.valid) begin
+      id = job_owner[load_verdict.job];
+      if (commands[id].script.load_zero) begin
+        commands[id].soft_over = 1'b1;
+        commands[id].leave_cycle = cycle;
+      end else if (commands[id].aborted && commands[id].abort_cycle <= cycle - 1) begin
+        commands[id].leave_cycle = cycle;
+      end else begin
+        commands[id].loaded = 1'b1;
+      end
+    end
+    if (soft_verdict.valid) begin
+      id = job_owner[soft_verdict.job];
+      commands[id].verdict_wait = 1'b0;
+      if (soft_verdict.zero) begin
+        commands[id].soft_over = 1'b1;
+        if (commands[id].leave_cycle == 0) commands[id].leave_cycle = cycle;
+      end
+    end
+
+    // Slot start
+    if (phase.start) begin
+      check(!slot_busy, "slot started while another one runs");
+      check(phase.line_active || phase.bit_active, "slot started with no phase");
+      slot_busy = 1'b1;
+      slot_start_cycle = cycle;
+      slot_done_cycle = cycle + slot_lengths[$urandom_range(slot_lengths.size() - 1)];
+      slot_fields = phase_fields();
+      slots_started++;
+      if (phase.line_active && phase.bit_active) begin
+        check(phase.line_context != phase.bit_context, "line and bit phase on one context");
+        slots_paired++;
+      end
+      if (phase.line_active) begin
+        id = line_owner(int'(phase.line_context), cycle);
+        if (id < 0 || !commands[id].loaded) begin
+          fail($sformatf("line phase on context %0d with no loaded job", phase.line_context));
+        end else begin
+          check(
+              phase.line_first == (commands[id].line_phases == 0) &&
+                  commands[id].line_phases == commands[id].bit_phases &&
+                  commands[id].bit_phases < cfg_kmax(commands[id].cfg),
+              $sformatf(
+              "line phase of command %0d after %0d line and %0d bit phases, first %0b",
+              id,
+              commands[id].line_phases,
+              commands[id].bit_phases,
+              phase.line_first
+              ));
+          check(
+              phase.line_code == cfg_code(commands[id].cfg) &&
+                  int'(phase.line_tau8) == cfg_tau8(commands[id].cfg),
+              $sformatf("line phase fields of command %0d", id));
+          if (commands[id].verdict_wait) speculative_lines++;
+          commands[id].line_phases++;
+        end
+      end
+      if (phase.bit_active) begin
+        id = job_owner[phase.bit_job];
+        if (id < 0 || !commands[id].loaded) begin
+          fail($sformatf("bit phase of job %0d, which is not loaded", phase.bit_job));
+        end else begin
+          check(
+              commands[id].load_context == int'(phase.bit_context) &&
+                  !commands[id].verdict_wait && !commands[id].soft_over &&
+                  commands[id].line_phases == commands[id].bit_phases + 1 &&
+                  commands[id].bit_phases < cfg_kmax(commands[id].cfg),
+              $sformatf(
+              "bit phase of command %0d after %0d line and %0d bit phases",
+              id,
+              commands[id].line_phases,
+              commands[id].bit_phases
+              ));
+          check(
+              phase.bit_code == cfg_code(commands[id].cfg) &&
+                  int'(phase.bit_shortening) == cfg_shortening(commands[id].cfg) &&
+                  int'(phase.bit_tau8) == cfg_tau8(commands[id].cfg) &&
+                  int'(phase.bit_lambda8) == cfg_lambda8(commands[id].cfg),
+              $sformatf("bit phase fields of command %0d", id));
+        end
+      end
+    end else if (slot_busy) begin
+      check(phase_fields() == slot_fields, "phase fields changed during a slot");
+    end
+
+    // Slot end: the bit phase closes an iteration, and its verdict follows a few cycles later
+    if (phase.done) begin
+      if (phase.bit_active) begin
+        id = job_owner[phase.bit_job];
+        if (id >= 0) begin
+          commands[id].bit_phases++;
+          commands[id].verdict_wait = 1'b1;
+          soft_verdict_ids.push_back(id);
+          soft_verdict_due.push_back(cycle + soft_verdict_delay);
+          if (commands[id].bit_phases >= cfg_kmax(commands[id].cfg)) begin
+            commands[id].leave_cycle = cycle;
+          end
+        end
+      end
+      slot_busy = 1'b0;
     end
   endfunction
 
@@ -512,6 +831,7 @@ module jobq_tb;
     check(job_owner[job] < 0, $sformatf("dispatch to job %0d still in use", job));
     job_owner[job] = id;
     ingress_queue.push_back(id);
+    if (commands[id].route == ROUTE_SOFT) dispatch_soft_id = id;
   endfunction
 
   function automatic void on_events();
@@ -521,6 +841,9 @@ module jobq_tb;
       if (id >= 0) begin
         commands[id].closes++;
         commands[id].last_close_cycle = cycle;
+        if (commands[id].closes == commands[id].passes) begin
+          commands[id].parity_at_close = profile_parity_ok[commands[id].slot][commands[id].bank];
+        end
       end
     end
     if (hard_verdict.valid) begin
@@ -528,8 +851,11 @@ module jobq_tb;
       if (id >= 0) begin
         commands[id].verdict_seen  = 1'b1;
         commands[id].verdict_cycle = cycle;
+        if (!hard_verdict.zero && (stage_soft1(id) || stage_soft3(id))) enter_soft(id);
       end
     end
+    if (dispatch_soft_id >= 0) enter_soft(dispatch_soft_id);
+    dispatch_soft_id = -1;
     if (enc_verdict.valid) begin
       id = job_owner[enc_verdict.job];
       if (id >= 0) begin
@@ -576,14 +902,45 @@ module jobq_tb;
       env_hard_complete <= 1'b0;
       env_soft_complete <= 1'b0;
       env_abort_valid <= 1'b0;
+      env_soft_ready <= 1'b0;
+      load.ready <= 1'b0;
+      load_verdict.valid <= 1'b0;
+      soft_verdict.valid <= 1'b0;
+      phase.done <= 1'b0;
+      if (cycle > 2) begin
+        check(load.valid !== 1'b1 && phase.start !== 1'b1 && soft_done.valid !== 1'b1,
+              "soft path active in reset");
+      end
     end else begin
       check_state();
-      on_done();
+      on_done(1'b0);
+      on_done(1'b1);
       on_abort();
       on_command();
       on_complete();
       on_dispatch();
       on_events();
+      on_soft();
+
+      // Loader, ring controller and remainder unit of the soft path
+      load.ready <= percent(load_ready_pct);
+      phase.done <= slot_busy && slot_done_cycle == cycle + 1;
+      load_verdict.valid <= 1'b0;
+      soft_verdict.valid <= 1'b0;
+      id = take_verdict(load_verdict_ids, load_verdict_due);
+      if (id >= 0) begin
+        load_verdict.valid <= 1'b1;
+        load_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
+        load_verdict.zero <= commands[id].script.load_zero;
+        load_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.corrected);
+      end
+      id = take_verdict(soft_verdict_ids, soft_verdict_due);
+      if (id >= 0) begin
+        soft_verdict.valid <= 1'b1;
+        soft_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
+        soft_verdict.zero <= commands[id].bit_phases == commands[id].script.soft_zero_at;
+        soft_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.soft_corrected);
+      end
 
       // Register file: profile read, admission banks and holds
       profile.rsp_valid <= profile.req_valid;
@@ -646,11 +1003,12 @@ module jobq_tb;
 
       // Output unit: accept records, complete them in order
       env_done_ready <= percent(done_ready_pct);
+      env_soft_ready <= percent(done_ready_pct);
       env_hard_complete <= 1'b0;
       env_soft_complete <= 1'b0;
       if (!complete_manual && out_queue.size() > 0 && out_due[0] <= cycle) begin
         rec = commands[out_queue[0]].accepted;
-        if (percent(soft_complete_pct)) env_soft_complete <= 1'b1;
+        if (commands[out_queue[0]].handed_soft) env_soft_complete <= 1'b1;
         else env_hard_complete <= 1'b1;
         env_complete_rec <= rec;
         out_due[0] = cycle + 2;
@@ -701,10 +1059,10 @@ module jobq_tb;
     seq_abort_valid = 1'b0;
   endtask
 
-  task automatic complete_next(bit via_soft);
+  task automatic complete_next();
     while (out_queue.size() == 0) @(negedge clk);
     manual_complete_valid = 1'b1;
-    manual_complete_soft  = via_soft;
+    manual_complete_soft  = commands[out_queue[0]].handed_soft;
     manual_complete_rec   = commands[out_queue[0]].accepted;
     @(negedge clk);
     manual_complete_valid = 1'b0;
@@ -724,7 +1082,8 @@ module jobq_tb;
 
   task automatic wait_presented(bit [TAG_WIDTH-1:0] tag);
     int waited = 0;
-    while (!(hard_done.valid && hard_done.rec.tag == tag)) begin
+    while (!(hard_done.valid && hard_done.rec.tag == tag) &&
+           !(soft_done.valid && soft_done.rec.tag == tag)) begin
       @(negedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
@@ -736,13 +1095,13 @@ module jobq_tb;
 
   task automatic wait_idle();
     int waited = 0;
-    while (expect_done.size() > 0 || out_queue.size() > 0 || cmd_valid) begin
+    while (expect_done.size() > 0 || expect_soft.size() > 0 || out_queue.size() > 0 || cmd_valid) begin
       @(negedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
         fail($sformatf(
              "not idle: %0d records and %0d completions outstanding",
-             expect_done.size(),
+             expect_done.size() + expect_soft.size(),
              out_queue.size()
              ));
         $finish;
@@ -789,6 +1148,12 @@ module jobq_tb;
     profile_parity_ok[slot][bank] = parity_ok;
   endtask
 
+  task automatic set_soft_fields(int slot, int bank, int kmax, int tau8, int lambda8);
+    profile_cfg[slot][bank][CFG_KMAX_LSB+:ITER_WIDTH] = ITER_WIDTH'(kmax);
+    profile_cfg[slot][bank][CFG_TAU_LSB+:SCALE_WIDTH] = SCALE_WIDTH'(tau8);
+    profile_cfg[slot][bank][CFG_LAMBDA_LSB+:SCALE_WIDTH] = SCALE_WIDTH'(lambda8);
+  endtask
+
   task automatic default_knobs();
     random_mode = 1'b0;
     ingress_pause = 1'b0;
@@ -801,30 +1166,48 @@ module jobq_tb;
     done_ready_manual = 1'b0;
     complete_manual = 1'b0;
     complete_delay_max = 3;
-    soft_complete_pct = 0;
+    load_ready_pct = 100;
+    load_latency_min = 8;
+    load_latency_max = 8;
+    soft_verdict_delay = 3;
+    slot_lengths = '{12, 30};
+    random_kmax = 0;
     random_abort_pct = 0;
     random_bank_pct = 0;
     random_hold_pct = 0;
     seq_bank = '0;
     seq_hold = '0;
-    next_script = '{pass_gap: 2, framing: 3'b000, zero: 1'b1, corrected: 0, verdict_delay: 4};
+    next_script = '{
+        pass_gap: 2,
+        framing: 3'b000,
+        zero: 1'b1,
+        corrected: 0,
+        verdict_delay: 4,
+        load_zero: 1'b0,
+        soft_zero_at: 2,
+        soft_corrected: 9
+    };
   endtask
 
   task automatic script(int pass_gap, bit [2:0] framing, bit zero, int corrected,
                         int verdict_delay);
-    next_script = '{
-        pass_gap: pass_gap,
-        framing: framing,
-        zero: zero,
-        corrected: corrected,
-        verdict_delay: verdict_delay
-    };
+    next_script.pass_gap = pass_gap;
+    next_script.framing = framing;
+    next_script.zero = zero;
+    next_script.corrected = corrected;
+    next_script.verdict_delay = verdict_delay;
+  endtask
+
+  task automatic soft_script(bit load_zero, int soft_zero_at, int soft_corrected);
+    next_script.load_zero = load_zero;
+    next_script.soft_zero_at = soft_zero_at;
+    next_script.soft_corrected = soft_corrected;
   endtask
 
   task automatic default_profiles();
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       for (int bank = 0; bank < BANK_COUNT; bank++) begin
-        profile_cfg[slot][bank] = PROFILE_RESET_CFG;
+        profile_cfg[slot][bank] = make_cfg(CODE_1023_813, 0, 3'b101);
         profile_parity_ok[slot][bank] = 1'b1;
       end
     end
@@ -867,19 +1250,19 @@ module jobq_tb;
     check(commands[ids[1]].accepted.corrected == 7 && commands[ids[1]].accepted.bit_count == 813,
           "corrected count or bit count of an OK decode");
     expect_outcome(ids[2], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
-    expect_outcome(ids[3], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
+    expect_outcome(ids[3], STATUS_OK, STAGE_SOFT1, 1'b0);
     expect_outcome(ids[4], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b1);
-    expect_outcome(ids[5], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
+    expect_outcome(ids[5], STATUS_OK, STAGE_SOFT3, 1'b0);
     check(
         commands[ids[5]].accepted.bit_count == 1 && commands[ids[5]].accepted.source ==
-          SOURCE_READ0,
-        "read 0 returned for a failed maximum-shortening decode");
-    expect_outcome(ids[6], STATUS_UNCORRECTABLE, STAGE_NONE, 1'b0);
+          SOURCE_SOFT_STAGING && commands[ids[5]].accepted.iterations == 2,
+        "soft result returned for a maximum-shortening decode");
+    expect_outcome(ids[6], STATUS_OK, STAGE_SOFT1, 1'b0);
     check(commands[ids[6]].route == ROUTE_SOFT, "soft-only job routed to the soft path");
     expect_outcome(ids[7], STATUS_INVALID, STAGE_NONE, 1'b0);
     check(commands[ids[7]].accepted.bound && commands[ids[7]].accepted.owner,
           "no-stage job stays bound and owns its tag");
-    expect_outcome(ids[8], STATUS_UNCORRECTABLE, STAGE_NONE, 1'b0);
+    expect_outcome(ids[8], STATUS_OK, STAGE_SOFT3, 1'b0);
     expect_outcome(ids[9], STATUS_INVALID, STAGE_NONE, 1'b0);
     expect_outcome(ids[10], STATUS_OK, STAGE_NONE, 1'b0);
     check(
@@ -985,23 +1368,25 @@ module jobq_tb;
     ids[2] = admitted_total - 1;
     check(commands[ids[1]].invalid && !commands[ids[2]].invalid,
           "tag reuse decided against the completion cycle");
-    complete_next(1'b0);
+    complete_next();
     wait_handed(ids[2]);
-    complete_next(1'b0);
+    complete_next();
     complete_manual = 1'b0;
     wait_idle();
     expect_outcome(ids[1], STATUS_INVALID, STAGE_NONE, 1'b0);
     expect_outcome(ids[2], STATUS_OK, STAGE_HARD, 1'b0);
 
     // Soft-path completion frees the tag the same way
+    set_profile(3, 0, CODE_63_45, 0, 3'b010, 1'b1);
     complete_manual = 1'b1;
-    decode(8'h41, 0, 2'd1, ids[3]);
+    decode(8'h41, 3, 2'd1, ids[3]);
     wait_handed(ids[3]);
-    complete_next(1'b1);
+    complete_next();
     complete_manual = 1'b0;
     decode(8'h41, 0, 2'd1, ids[0]);
     wait_idle();
-    check(!commands[ids[0]].invalid, "tag not freed by a via_soft-path completion");
+    check(commands[ids[3]].handed_soft, "soft-only job not completed in the soft path");
+    check(!commands[ids[0]].invalid, "tag not freed by a soft-path completion");
   endtask
 
   task automatic test_duplicate();
@@ -1074,7 +1459,7 @@ module jobq_tb;
     check(commands[ids[0]].handed_cycle > commands[ids[0]].last_close_cycle,
           "record presented admitted_before pass 2 closed");
     expect_outcome(ids[0], STATUS_OK, STAGE_HARD, 1'b0);
-    expect_outcome(ids[1], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
+    expect_outcome(ids[1], STATUS_OK, STAGE_SOFT3, 1'b0);
   endtask
 
   task automatic test_framing();
@@ -1296,14 +1681,14 @@ module jobq_tb;
              commands[ids[0]].dispatch_cycle - commands[ids[0]].admit_cycle);
     idle(6);
     check(!commands[ids[4]].dispatched, "fifth job dispatched with every index busy");
-    complete_next(1'b0);
+    complete_next();
     idle(1);
     check(commands[ids[4]].dispatched && commands[ids[4]].dispatch_cycle == last_complete_cycle + 1,
           $sformatf(
           "dispatch %0d cycles after the release",
           commands[ids[4]].dispatch_cycle - last_complete_cycle
           ));
-    while (out_queue.size() > 0 || expect_done.size() > 0) complete_next(1'b0);
+    while (out_queue.size() > 0 || expect_done.size() > 0) complete_next();
     complete_manual = 1'b0;
     wait_idle();
   endtask
@@ -1339,6 +1724,238 @@ module jobq_tb;
     expect_outcome(ids[0], STATUS_OK, STAGE_HARD, 1'b0);
   endtask
 
+
+  // Soft path
+  function automatic int soft_iterations(int id);
+    return int'(commands[id].accepted.iterations);
+  endfunction
+
+  task automatic test_soft_paths();
+    int ids[12];
+    $display("[%0d] soft stages, entry order and records", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_255_191, 7, 3'b010, 1'b1);
+    set_profile(2, 0, CODE_1023_813, 0, 3'b011, 1'b1);
+    set_profile(3, 0, CODE_63_45, 3, 3'b110, 1'b1);
+    set_profile(4, 0, CODE_1023_813, 20, 3'b111, 1'b1);
+    set_soft_fields(1, 0, 4, 3, 5);
+    set_soft_fields(3, 0, 6, 8, 1);
+    soft_script(1'b1, 0, 0);
+    script(2, 3'b000, 1'b1, 5, 4);
+    decode(8'h01, 1, 2'd1, ids[0]);
+    soft_script(1'b0, 1, 17);
+    decode(8'h02, 1, 2'd1, ids[1]);
+    soft_script(1'b0, 0, 0);
+    decode(8'h03, 1, 2'd1, ids[2]);
+    script(2, 3'b000, 1'b0, 2, 30);
+    soft_script(1'b0, 3, 21);
+    decode(8'h04, 2, 2'd1, ids[3]);
+    script(2, 3'b000, 1'b1, 0, 4);
+    soft_script(1'b0, 2, 6);
+    decode(8'h05, 3, 2'd3, ids[4]);
+    soft_script(1'b0, 0, 0);
+    decode(8'h06, 3, 2'd1, ids[5]);
+    script(2, 3'b000, 1'b0, 0, 60);
+    decode(8'h07, 4, 2'd1, ids[6]);
+    soft_script(1'b0, 5, 2);
+    decode(8'h08, 4, 2'd3, ids[7]);
+    script(2, 3'b000, 1'b1, 0, 4);
+    decode(8'h09, 0, 2'd1, ids[8]);
+    wait_idle();
+    expect_outcome(ids[0], STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(soft_iterations(ids[0]) == 0 && commands[ids[0]].accepted.corrected == 5,
+          "zero load verdict ends after 0 iterations with its corrected count");
+    expect_outcome(ids[1], STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(soft_iterations(ids[1]) == 1 && commands[ids[1]].accepted.corrected == 17,
+          "zero verdict after the first iteration");
+    expect_outcome(ids[2], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    check(soft_iterations(ids[2]) == 4, "failed soft stage reports Kmax iterations");
+    expect_outcome(ids[3], STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(commands[ids[3]].route == ROUTE_HARD && commands[ids[3]].handed_soft,
+          "failed HARD moves the job to the soft path");
+    expect_outcome(ids[4], STATUS_OK, STAGE_SOFT3, 1'b0);
+    expect_outcome(ids[5], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b1);
+    expect_outcome(ids[6], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b1);
+    expect_outcome(ids[7], STATUS_OK, STAGE_SOFT3, 1'b0);
+    check(soft_iterations(ids[7]) == 5, "zero verdict at Kmax ends OK");
+    expect_outcome(ids[8], STATUS_OK, STAGE_HARD, 1'b0);
+  endtask
+
+  task automatic test_soft_kmax();
+    int ids[8];
+    $display("[%0d] Kmax 1 and 8", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_255_191, 0, 3'b010, 1'b1);
+    set_soft_fields(1, 0, 1, 4, 4);
+    set_profile(2, 0, CODE_63_45, 0, 3'b010, 1'b1);
+    set_soft_fields(2, 0, 8, 4, 4);
+    soft_script(1'b0, 0, 0);
+    decode(8'h11, 1, 2'd1, ids[0]);
+    soft_script(1'b0, 1, 3);
+    decode(8'h12, 1, 2'd1, ids[1]);
+    soft_script(1'b0, 2, 3);
+    decode(8'h13, 1, 2'd1, ids[2]);
+    soft_script(1'b0, 0, 0);
+    decode(8'h14, 2, 2'd1, ids[3]);
+    soft_script(1'b0, 8, 7);
+    decode(8'h15, 2, 2'd1, ids[4]);
+    soft_script(1'b0, 7, 7);
+    decode(8'h16, 2, 2'd1, ids[5]);
+    wait_idle();
+    expect_outcome(ids[0], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    expect_outcome(ids[1], STATUS_OK, STAGE_SOFT1, 1'b0);
+    expect_outcome(ids[2], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    expect_outcome(ids[3], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    expect_outcome(ids[4], STATUS_OK, STAGE_SOFT1, 1'b0);
+    expect_outcome(ids[5], STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(soft_iterations(ids[0]) == 1 && soft_iterations(ids[2]) == 1 &&
+          soft_iterations(ids[3]) == 8 && soft_iterations(ids[4]) == 8 &&
+          soft_iterations(ids[5]) == 7, "iteration counts at Kmax 1 and 8");
+  endtask
+
+  task automatic test_soft_speculation();
+    int ids[4];
+    int speculative_before;
+    int dropped_before;
+    $display("[%0d] speculative line phase and its drop", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    slot_lengths = '{20};
+    soft_verdict_delay = 12;
+    speculative_before = speculative_lines;
+    dropped_before = dropped_lines;
+    soft_script(1'b0, 3, 4);
+    decode(8'h21, 1, 2'd1, ids[0]);
+    wait_idle();
+    expect_outcome(ids[0], STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(speculative_lines > speculative_before && dropped_lines == dropped_before + 1,
+          $sformatf("lone job: %0d speculative line phases, %0d dropped",
+                    speculative_lines - speculative_before, dropped_lines - dropped_before));
+    check(commands[ids[0]].line_phases == 4 && commands[ids[0]].bit_phases == 3,
+          "speculative line phase after the zero verdict's bit phase");
+  endtask
+
+  task automatic test_soft_interleave();
+    int ids[10];
+    int paired_before;
+    int first_cycle;
+    int lone_cycles;
+    real per_word;
+    $display("[%0d] two contexts interleaved, (1023,813) at Kmax 5", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    set_soft_fields(1, 0, 5, 4, 4);
+    slot_lengths = '{73};
+    load_latency_min = 70;
+    load_latency_max = 70;
+    soft_verdict_delay = 4;
+
+    // Lone codeword, from its last pass to its record
+    soft_script(1'b0, 0, 0);
+    decode(8'h31, 1, 2'd1, ids[0]);
+    wait_idle();
+    lone_cycles = commands[ids[0]].handed_cycle - commands[ids[0]].last_close_cycle;
+    $display("lone (1023,813) codeword at Kmax 5: %0d cycles from its last pass to its record",
+             lone_cycles);
+    check(lone_cycles + 30 <= 1000, "lone codeword over its latency budget");
+
+    // Back-to-back codewords, every one running all five iterations
+    paired_before = slots_paired;
+    for (int index = 0; index < 8; index++) decode(8'h40 + 8'(index), 1, 2'd1, ids[index]);
+    wait_idle();
+    first_cycle = commands[ids[0]].handed_cycle;
+    per_word = real'(commands[ids[7]].handed_cycle - first_cycle) / 7.0;
+    $display("interleaved (1023,813) codewords at Kmax 5: %0.1f cycles a codeword", per_word);
+    check(per_word <= 400.0, "interleaved codewords over 400 cycles each");
+    check(slots_paired - paired_before >= 30, $sformatf(
+          "only %0d slots paired a line and a bit phase", slots_paired - paired_before));
+    for (int index = 0; index < 8; index++) begin
+      expect_outcome(ids[index], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    end
+  endtask
+
+  task automatic test_soft_abort();
+    int ids[8];
+    $display("[%0d] aborts in the soft path", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_255_191, 0, 3'b010, 1'b1);
+    set_soft_fields(1, 0, 8, 4, 4);
+    slot_lengths = '{25};
+    soft_script(1'b0, 0, 0);
+
+    // One context's job aborted mid-iteration while the other runs on
+    decode(8'h51, 1, 2'd1, ids[0]);
+    decode(8'h52, 1, 2'd1, ids[1]);
+    while (!(commands[ids[0]].bit_phases >= 2 && commands[ids[1]].bit_phases >= 1)) @(negedge clk);
+    check(commands[ids[0]].load_context != commands[ids[1]].load_context,
+          "two jobs not in two contexts");
+    abort_now(8'h51);
+    wait_idle();
+    expect_outcome(ids[0], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    expect_outcome(ids[1], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    check(commands[ids[0]].bit_phases < 8 && commands[ids[1]].bit_phases == 8,
+          "aborted job released while the other ran to Kmax");
+
+    // Waiting for its last pass, and waiting for a context
+    ingress_pause = 1'b1;
+    decode(8'h53, 1, 2'd1, ids[2]);
+    idle(6);
+    abort_now(8'h53);
+    ingress_pause = 1'b0;
+    load_ready_pct = 0;
+    decode(8'h54, 1, 2'd1, ids[3]);
+    decode(8'h55, 1, 2'd1, ids[4]);
+    idle(40);
+    abort_now(8'h55);
+    idle(3);
+    load_ready_pct = 100;
+    wait_idle();
+    expect_outcome(ids[2], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    check(commands[ids[2]].load_cycle == 0, "aborted job loaded");
+    expect_outcome(ids[3], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    expect_outcome(ids[4], STATUS_ABORTED, STAGE_NONE, 1'b0);
+
+    // Being loaded: ends at its load verdict
+    load_latency_min = 60;
+    load_latency_max = 60;
+    decode(8'h56, 1, 2'd1, ids[5]);
+    while (commands[ids[5]].load_cycle == 0) @(negedge clk);
+    idle(5);
+    abort_now(8'h56);
+    wait_idle();
+    expect_outcome(ids[5], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    check(commands[ids[5]].line_phases == 0, "job aborted while loading ran a phase");
+  endtask
+
+  task automatic test_soft_profile_error();
+    int ids[4];
+    $display("[%0d] parity failure at the soft stage start", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_63_45, 0, 3'b010, 1'b1);
+    set_profile(2, 0, CODE_255_191, 0, 3'b011, 1'b1);
+    ingress_pause = 1'b1;
+    decode(8'h61, 1, 2'd1, ids[0]);
+    script(2, 3'b000, 1'b0, 0, 4);
+    decode(8'h62, 2, 2'd1, ids[1]);
+    idle(6);
+    check(commands[ids[0]].dispatched && commands[ids[1]].dispatched, "jobs not dispatched");
+    profile_parity_ok[1][0] = 1'b0;
+    profile_parity_ok[2][0] = 1'b0;
+    ingress_pause = 1'b0;
+    wait_idle();
+    expect_outcome(ids[0], STATUS_PROFILE_ERROR, STAGE_NONE, 1'b0);
+    expect_outcome(ids[1], STATUS_PROFILE_ERROR, STAGE_NONE, 1'b0);
+    check(commands[ids[1]].handed_soft, "HARD to soft job completes in the soft path");
+    profile_parity_ok[1][0] = 1'b1;
+    profile_parity_ok[2][0] = 1'b1;
+  endtask
+
   task automatic random_profiles();
     code_e code;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
@@ -1346,6 +1963,11 @@ module jobq_tb;
         code = code_e'($urandom_range(2));
         set_profile(slot, bank, code, $urandom_range(code_k(code) - 1), 3'($urandom_range(7)),
                     percent(90));
+      end
+    end
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      for (int bank = 0; bank < BANK_COUNT; bank++) begin
+        set_soft_fields(slot, bank, $urandom_range(8, 1), $urandom_range(8, 1), $urandom_range(8, 1));
       end
     end
   endtask
@@ -1363,7 +1985,11 @@ module jobq_tb;
     dispatch_ready_pct = 70;
     done_ready_pct = 60;
     complete_delay_max = 30;
-    soft_complete_pct = 20;
+    load_ready_pct = 60;
+    load_latency_min = 4;
+    load_latency_max = 70;
+    slot_lengths = '{6, 12, 40, 73};
+    random_kmax = 1;
     random_abort_pct = 2;
     random_bank_pct = 3;
     random_hold_pct = 3;
@@ -1374,6 +2000,7 @@ module jobq_tb;
       if (op == 2'd1 && percent(90)) reads = 2'd1;
       script($urandom_range(percent(10) ? 40 : 6), percent(92) ? 3'b000 : 3'($urandom_range(7)),
              percent(70), $urandom_range(15), $urandom_range(60));
+      soft_script(percent(15), $urandom_range(9), $urandom_range(60));
       send(TAG_WIDTH'($urandom_range(tag_pool)), SLOT_WIDTH'($urandom_range(7)), reads, op, id);
       if (index == reset_at) begin
         idle(5);
@@ -1438,12 +2065,20 @@ module jobq_tb;
     test_slot_hold();
     test_reuse_timing();
     test_reset();
+    test_soft_paths();
+    test_soft_kmax();
+    test_soft_speculation();
+    test_soft_interleave();
+    test_soft_abort();
+    test_soft_profile_error();
     random_traffic(1500, -1);
     random_traffic(800, 400);
 
     $display("OK %0d, UNCORRECTABLE %0d, PROFILE_ERROR %0d, FRAMING_ERROR %0d, INVALID %0d",
              status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4]);
     $display("ABORTED %0d", status_seen[5]);
+    $display("soft completions %0d, slots %0d, paired %0d, speculative line phases %0d, dropped %0d",
+             soft_completions, slots_started, slots_paired, speculative_lines, dropped_lines);
     $display("%0d commands, %0d completions, %0d checks, %0d errors", admitted_total,
              completed_total, checks, errors);
     if (dut.u_chk.failures != 0) begin

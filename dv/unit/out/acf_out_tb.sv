@@ -1,4 +1,4 @@
-// Unit testbench for acf_out with acf_mem and the SRAM model
+// Unit testbench for acf_out, with bench models of the memory read ports
 
 // The testbench does its bookkeeping in integers and compares fields of every width through one
 // 64-bit check, so width warnings are off in this file.
@@ -47,22 +47,33 @@ module acf_out_tb;
   acf_done_if soft_done ();
   acf_abort_if abort ();
   acf_stat_if stat ();
-  acf_sram_wr_if #(.ADDR_WIDTH(PASS_WIDTH + REGION_ADDR_WIDTH)) read_buffer_wr ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) read0_rd ();
-  acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_wr ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_rd ();
-  acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_wr ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_rd ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) soft_rd ();
 
-  acf_mem u_mem (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .read_buffer_wr(read_buffer_wr.memory),
-      .read0_rd      (read0_rd.memory),
-      .hard_wr       (hard_wr.memory),
-      .hard_rd       (hard_rd.memory),
-      .enc_wr        (enc_wr.memory),
-      .enc_rd        (enc_rd.memory)
+  out_tb_memory u_read0_memory (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (read0_rd.memory)
+  );
+
+  out_tb_memory u_hard_memory (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (hard_rd.memory)
+  );
+
+  out_tb_memory u_enc_memory (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (enc_rd.memory)
+  );
+
+  out_tb_memory u_soft_memory (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (soft_rd.memory)
   );
 
   acf_out u_out (
@@ -89,6 +100,7 @@ module acf_out_tb;
       .hard_rd       (hard_rd.reader),
       .enc_rd        (enc_rd.reader),
       .read0_rd      (read0_rd.reader),
+      .soft_rd       (soft_rd.reader),
       .abort         (abort.sink),
       .stat          (stat.out)
   );
@@ -109,10 +121,12 @@ module acf_out_tb;
     if (actual !== expected) fail($sformatf("%s is 0x%0h, expected 0x%0h", what, actual, expected));
   endfunction
 
-  // Reference memory contents, written into acf_mem before traffic
+  // Reference memory contents, loaded into the port models before traffic
   logic [WORD_WIDTH-1:0] ref_hard[REGION_WORDS];
   logic [WORD_WIDTH-1:0] ref_enc[REGION_WORDS];
   logic [WORD_WIDTH-1:0] ref_read_buffer[PASS_COUNT][REGION_WORDS];
+  logic [WORD_WIDTH-1:0] ref_soft[REGION_WORDS];
+
 
   // Stored words, with the bits past the job's last bit cleared on the last beat
   function automatic logic [WORD_WIDTH-1:0] expected_word(done_t rec, int unsigned beat);
@@ -123,6 +137,7 @@ module acf_out_tb;
       SOURCE_HARD_STAGING: word = ref_hard[address];
       SOURCE_ENC_STAGING: word = ref_enc[address];
       SOURCE_READ0: word = ref_read_buffer[0][address];
+      SOURCE_SOFT_STAGING: word = ref_soft[address];
       default: word = 'x;
     endcase
     for (int unsigned bit_index = valid_bits; bit_index < 32; bit_index++) word[bit_index] = 1'b0;
@@ -632,30 +647,19 @@ module acf_out_tb;
   task automatic preload_memories();
     for (int unsigned pass = 0; pass < PASS_COUNT; pass++) begin
       for (int unsigned address = 0; address < REGION_WORDS; address++) begin
-        step();
         ref_read_buffer[pass][address] = $urandom();
-        read_buffer_wr.valid = 1'b1;
-        read_buffer_wr.addr = {PASS_WIDTH'(pass), REGION_ADDR_WIDTH'(address)};
-        read_buffer_wr.data = ref_read_buffer[pass][address];
         if (pass == 0) begin
           ref_hard[address] = $urandom();
           ref_enc[address] = $urandom();
-          hard_wr.valid = 1'b1;
-          hard_wr.addr = REGION_ADDR_WIDTH'(address);
-          hard_wr.data = ref_hard[address];
-          enc_wr.valid = 1'b1;
-          enc_wr.addr = REGION_ADDR_WIDTH'(address);
-          enc_wr.data = ref_enc[address];
-        end else begin
-          hard_wr.valid = 1'b0;
-          enc_wr.valid  = 1'b0;
+          ref_soft[address] = $urandom();
+          u_read0_memory.contents[address] = ref_read_buffer[0][address];
+          u_hard_memory.contents[address] = ref_hard[address];
+          u_enc_memory.contents[address] = ref_enc[address];
+          u_soft_memory.contents[address] = ref_soft[address];
         end
       end
     end
     step();
-    read_buffer_wr.valid = 1'b0;
-    hard_wr.valid = 1'b0;
-    enc_wr.valid = 1'b0;
   endtask
 
   function automatic logic [TAG_WIDTH-1:0] free_tag();
@@ -674,7 +678,8 @@ module acf_out_tb;
     rec.tag = owner ? free_tag() : TAG_WIDTH'($urandom());
     rec.status = status;
     rec.retry = status == STATUS_UNCORRECTABLE && $urandom_range(1, 0) == 0;
-    rec.stage = stage_e'($urandom_range(3, 0));
+    rec.stage = source == SOURCE_SOFT_STAGING ? stage_e'($urandom_range(3, 2)) :
+        stage_e'($urandom_range(3, 0));
     rec.iterations = ITER_WIDTH'($urandom_range(MAX_ITERATIONS, 0));
     rec.corrected = status == STATUS_OK ? BIT_COUNT_WIDTH'($urandom()) : '0;
     rec.slot = SLOT_WIDTH'($urandom());
@@ -703,7 +708,7 @@ module acf_out_tb;
     if (pick < 40) begin
       source_e source;
       if (path == PATH_SOFT)
-        source = $urandom_range(1, 0) != 0 ? SOURCE_HARD_STAGING : SOURCE_READ0;
+        source = $urandom_range(1, 0) != 0 ? SOURCE_SOFT_STAGING : SOURCE_HARD_STAGING;
       else source = $urandom_range(1, 0) != 0 ? SOURCE_HARD_STAGING : SOURCE_ENC_STAGING;
       return make_record(STATUS_OK, source, random_length(), owner);
     end
@@ -853,9 +858,6 @@ module acf_out_tb;
     int unsigned saturation_slot;
 
     model_reset();
-    read_buffer_wr.valid = 1'b0;
-    hard_wr.valid = 1'b0;
-    enc_wr.valid = 1'b0;
     apply_reset(4);
     preload_memories();
 
@@ -886,6 +888,11 @@ module acf_out_tb;
       pending[path].push_back(make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 813));
       pending[path].push_back(make_record(STATUS_OK, SOURCE_HARD_STAGING, 1));
       pending[path].push_back(make_record(STATUS_OK, SOURCE_ENC_STAGING, 33));
+      if (path == PATH_SOFT) begin
+        pending[path].push_back(make_record(STATUS_OK, SOURCE_SOFT_STAGING, 813));
+        pending[path].push_back(make_record(STATUS_OK, SOURCE_SOFT_STAGING, 1));
+        pending[path].push_back(make_record(STATUS_OK, SOURCE_SOFT_STAGING, 191));
+      end
       pending[path].push_back(make_record(STATUS_PROFILE_ERROR, SOURCE_NONE, 1023));
       pending[path].push_back(make_record(STATUS_FRAMING_ERROR, SOURCE_NONE, 1023));
       pending[path].push_back(make_record(STATUS_INVALID, SOURCE_NONE, 0, 1'b0));
@@ -898,6 +905,8 @@ module acf_out_tb;
     // beat, for a job without data, and for a record that does not own its tag
     abort_test(make_record(STATUS_OK, SOURCE_HARD_STAGING, 1023), 0);
     abort_test(make_record(STATUS_OK, SOURCE_ENC_STAGING, 500), 1);
+    abort_test(make_record(STATUS_OK, SOURCE_SOFT_STAGING, 255), 0);
+    abort_at_first_beat(make_record(STATUS_OK, SOURCE_SOFT_STAGING, 96));
     abort_test(make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 255), 2);
     abort_at_first_beat(make_record(STATUS_OK, SOURCE_HARD_STAGING, 64));
     abort_test(make_record(STATUS_FRAMING_ERROR, SOURCE_NONE, 63), 0);
@@ -1005,6 +1014,7 @@ module acf_out_tb;
     if (cover_source[SOURCE_HARD_STAGING] == 0) missing = {missing, " hard_staging"};
     if (cover_source[SOURCE_ENC_STAGING] == 0) missing = {missing, " enc_staging"};
     if (cover_source[SOURCE_READ0] == 0) missing = {missing, " read0"};
+    if (cover_source[SOURCE_SOFT_STAGING] == 0) missing = {missing, " soft_staging"};
     for (int status = STATUS_PROFILE_ERROR; status <= STATUS_ABORTED; status++) begin
       if (cover_no_data[status] == 0) missing = {missing, $sformatf(" no_data_%0d", status)};
     end
@@ -1027,8 +1037,8 @@ module acf_out_tb;
     if (cover_stall == 0) missing = {missing, " stall"};
     if (cover_reset_in_traffic == 0) missing = {missing, " reset_in_traffic"};
     if (missing != "") fail({"cases not reached:", missing});
-    if (u_out.u_chk.failures != 0 || u_mem.u_chk.failures != 0) begin
-      fail($sformatf("%0d assertion failures", u_out.u_chk.failures + u_mem.u_chk.failures));
+    if (u_out.u_chk.failures != 0) begin
+      fail($sformatf("%0d assertion failures", u_out.u_chk.failures));
     end
     $display("acf_out_tb: %0d completions, %0d checks, %0d errors", completions, checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED out");
