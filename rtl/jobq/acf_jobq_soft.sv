@@ -345,12 +345,19 @@ module acf_jobq_soft
       end
     end
 
-    // Slot pick
+    // Slot pick. A bit phase counts its iteration and expects its verdict from the start,
+    // because a short bit phase beside a long line phase has its verdict before the slot ends.
     if (launch && launch_line) current_running_next[launch_line_context] = 1'b1;
-    if (launch && launch_bit) current_running_next[launch_bit_context] = 1'b1;
+    if (launch && launch_bit) begin
+      current_running_next[launch_bit_context] = 1'b1;
+      job = current_job[launch_bit_context];
+      iteration_next[job] = iteration[job] + 1'b1;
+      verdict_due_next[job] = 1'b1;
+    end
 
     // Slot end: the line phase leaves the message ring for the bit phase, and the bit phase
-    // closes an iteration. A job at Kmax leaves its context at once to wait for its verdict.
+    // closes an iteration. A job at Kmax leaves its context to wait for its verdict. A job that
+    // its verdict already finished has left its context.
     if (slot_end) begin
       if (phase_line_active) begin
         target = phase_line_context;
@@ -362,15 +369,13 @@ module acf_jobq_soft
       if (phase_bit_active) begin
         target = phase_bit_context;
         job = phase_bit_job;
-        iteration_next[job] = iteration[job] + 1'b1;
-        verdict_due_next[job] = 1'b1;
-        if (iteration[job] + 1'b1 >= cfg[job].kmax) begin
-          state_next[job] = SOFT_FINAL;
-          if (current_valid[target] && current_job[target] == job) begin
+        if (current_valid[target] && current_job[target] == job) begin
+          if (iteration[job] >= cfg[job].kmax) begin
+            state_next[job] = verdict_due_next[job] ? SOFT_FINAL : SOFT_DONE;
             current_valid_next[target] = 1'b0;
+          end else begin
+            current_line_next[target] = 1'b1;
           end
-        end else if (current_valid[target] && current_job[target] == job) begin
-          current_line_next[target] = 1'b1;
         end
       end
       current_running_next = '0;
@@ -414,8 +419,11 @@ module acf_jobq_soft
             current_valid_next[index] = 1'b0;
           end
         end
-      end else if (soft_state[job] == SOFT_FINAL) begin
+      end else if (state_next[job] == SOFT_FINAL) begin
         state_next[job] = SOFT_DONE;
+        outcome_next[job].iterations = iteration_next[job];
+      end else if (iteration[job] >= cfg[job].kmax) begin
+        // Verdict of the last bit phase before its slot has ended: the context frees at slot end
         outcome_next[job].iterations = iteration_next[job];
       end
     end
