@@ -1,0 +1,71 @@
+// Bundle ring of one context: q + 1 totals that move by 16, or 15 after the last group, modulo q + 1
+module acf_bund_ring
+  import acf_pkg::*;
+  import acf_bund_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     move,
+    input  logic                     last,
+    input  code_e                    code,
+    input  logic                     clear,
+    input  total_t [MAX_BUNDLES-1:0] add,
+    output total_t [MAX_BUNDLES-1:0] totals
+);
+
+  localparam int unsigned SMALL_BUNDLES = code_bundles(CODE_63_45);
+  localparam int unsigned MEDIUM_BUNDLES = code_bundles(CODE_255_191);
+
+  // Add before the move. No saturation is needed, because a bundle holds q - 1 lines of at
+  // most 63, at most 1953 in all, and the total's width holds 2047.
+  total_t [MAX_BUNDLES-1:0] summed;
+  total_t [MAX_BUNDLES-1:0] moved;
+
+  for (genvar slot = 0; slot < MAX_BUNDLES; slot++) begin : g_sum
+    assign summed[slot] = (clear ? total_t'(0) : totals[slot]) + add[slot];
+  end
+
+  // Move
+  for (genvar slot = 0; slot < MAX_BUNDLES; slot++) begin : g_move
+    localparam int unsigned LARGE_FULL = bundle_slot(CODE_1023_813, slot - FULL_MOVE);
+    localparam int unsigned LARGE_LAST = bundle_slot(CODE_1023_813, slot - LAST_MOVE);
+
+    if (slot < SMALL_BUNDLES) begin : g_three
+      localparam int unsigned SMALL_FULL = bundle_slot(CODE_63_45, slot - FULL_MOVE);
+      localparam int unsigned SMALL_LAST = bundle_slot(CODE_63_45, slot - LAST_MOVE);
+      localparam int unsigned MEDIUM_FULL = bundle_slot(CODE_255_191, slot - FULL_MOVE);
+      localparam int unsigned MEDIUM_LAST = bundle_slot(CODE_255_191, slot - LAST_MOVE);
+
+      always_comb begin
+        case (code)
+          CODE_63_45:   moved[slot] = last ? summed[SMALL_LAST] : summed[SMALL_FULL];
+          CODE_255_191: moved[slot] = last ? summed[MEDIUM_LAST] : summed[MEDIUM_FULL];
+          default:      moved[slot] = last ? summed[LARGE_LAST] : summed[LARGE_FULL];
+        endcase
+      end
+    end else if (slot < MEDIUM_BUNDLES) begin : g_two
+      localparam int unsigned MEDIUM_FULL = bundle_slot(CODE_255_191, slot - FULL_MOVE);
+      localparam int unsigned MEDIUM_LAST = bundle_slot(CODE_255_191, slot - LAST_MOVE);
+
+      always_comb begin
+        case (code)
+          CODE_63_45:   moved[slot] = '0;
+          CODE_255_191: moved[slot] = last ? summed[MEDIUM_LAST] : summed[MEDIUM_FULL];
+          default:      moved[slot] = last ? summed[LARGE_LAST] : summed[LARGE_FULL];
+        endcase
+      end
+    end else begin : g_one
+      assign moved[slot] = code == CODE_1023_813 ?
+          (last ? summed[LARGE_LAST] : summed[LARGE_FULL]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      totals <= '0;
+    end else if (move) begin
+      totals <= moved;
+    end
+  end
+
+endmodule

@@ -1,0 +1,203 @@
+// Assertions of acf_vnu
+module acf_vnu_chk
+  import acf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Bound with the unit's own modports, which the checker only reads
+    acf_phase_if.lanes phase,
+    acf_svar_if.sink   svar,
+    acf_chan_if.sink   chan,
+    acf_llr_if.source  llr,
+    acf_word_if.source syn_words
+);
+
+  localparam int unsigned VNU_LATENCY = 4;
+  localparam int unsigned POSITION_WIDTH = POS_WIDTH + 1;
+  localparam logic signed [LLR_WIDTH-1:0] LLR_FLOOR = -LLR_MAX;
+
+  // Step of the next group in and out
+  logic [STEP_INDEX_WIDTH-1:0] svar_step_q;
+  logic [STEP_INDEX_WIDTH-1:0] llr_step_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      svar_step_q <= '0;
+      llr_step_q  <= '0;
+    end else begin
+      if (svar.valid) svar_step_q <= svar.group.last ? '0 : svar.group.step + 1'b1;
+      if (llr.valid) llr_step_q <= llr.group.last ? '0 : llr.group.step + 1'b1;
+    end
+  end
+
+  function automatic logic in_order(logic [STEP_INDEX_WIDTH-1:0] step, logic first, logic last,
+                                    logic [LANE_COUNT-1:0] lane_valid,
+                                    logic [STEP_INDEX_WIDTH-1:0] expected, code_e code);
+    return step == expected && first == (step == '0) &&
+        last == (STEP_COUNT_WIDTH'(step) + 1'b1 == code_steps(code)) &&
+        lane_valid == step_lanes(step);
+  endfunction
+
+  function automatic logic [LANE_COUNT-1:0] shortened_lanes(
+      logic [POS_WIDTH-1:0] group_base, code_e code, logic [POS_WIDTH-1:0] shortening);
+    logic [POSITION_WIDTH-1:0] wire_end;
+    logic [    LANE_COUNT-1:0] lanes;
+    wire_end = POSITION_WIDTH'(code_n(code)) - POSITION_WIDTH'(shortening);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      lanes[lane] = POSITION_WIDTH'(group_base) + POSITION_WIDTH'(lane) >= wire_end;
+    end
+    return lanes;
+  endfunction
+
+  // Counted lanes: valid and on the wire
+  logic [LANE_COUNT-1:0] counted;
+  assign counted = llr.group.lane_valid & ~shortened_lanes(
+      llr.group.group_base, llr.meta.code, llr.meta.shortening
+  );
+
+  // Difference count from the outputs and the read 0 bits that came in with the group
+  logic [    VNU_LATENCY-1:0][LANE_COUNT-1:0] read0_q;
+  logic [     LANE_COUNT-1:0]                 read0_out;
+  logic [BIT_COUNT_WIDTH-1:0]                 shadow_count;
+  logic [BIT_COUNT_WIDTH-1:0]                 shadow_count_q;
+
+  always_ff @(posedge clk) begin
+    read0_q <= {read0_q[VNU_LATENCY-2:0], chan.read0};
+  end
+
+  assign read0_out = read0_q[VNU_LATENCY-1];
+
+  always_comb begin
+    shadow_count = llr.group.first ? '0 : shadow_count_q;
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      shadow_count += BIT_COUNT_WIDTH'(counted[lane] && llr.hard[lane] != read0_out[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_count_q <= '0;
+    end else if (llr.valid) begin
+      shadow_count_q <= shadow_count;
+    end
+  end
+
+  function automatic logic lanes_agree(logic [LANE_COUNT-1:0][LLR_WIDTH-1:0] values,
+                                       logic [LANE_COUNT-1:0] hard, logic [LANE_COUNT-1:0] data,
+                                       logic [LANE_COUNT-1:0] lane_valid,
+                                       logic [LANE_COUNT-1:0] shortened);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      if (signed'(values[lane]) < LLR_FLOOR) return 1'b0;
+      if (data[LANE_COUNT-1-lane] != (lane_valid[lane] && hard[lane])) return 1'b0;
+      if (lane_valid[lane] && hard[lane] != values[lane][LLR_WIDTH-1]) return 1'b0;
+      if (lane_valid[lane] && shortened[lane] && values[lane] != LLR_MAX) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic unused_taps_zero(svar_t [LANE_COUNT-1:0][MAX_Q-1:0] values, code_e code);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      for (int unsigned k = 0; k < MAX_Q; k++) begin
+        if (k >= code_q(code) && values[lane][k] != '0) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic chan_known(logic [LANE_COUNT-1:0][CHAN_LLR_WIDTH-1:0] values,
+                                      logic [LANE_COUNT-1:0] read0,
+                                      logic [LANE_COUNT-1:0] lane_valid);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      if (lane_valid[lane] && $isunknown({values[lane], read0[lane]})) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Inputs
+  a_chan_with_svar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chan.valid == svar.valid && (svar.valid -> chan.group.step == svar.group.step));
+
+  a_svar_known :
+  assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> !$isunknown(
+      {svar.group, svar.own_sign, svar.svar}
+  ) && chan_known(
+      chan.llr, chan.read0, svar.group.lane_valid
+  ));
+
+  a_svar_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> in_order(
+      svar.group.step,
+      svar.group.first,
+      svar.group.last,
+      svar.group.lane_valid,
+      svar_step_q,
+      phase.bit_code
+  ));
+
+  a_unused_taps_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> unused_taps_zero(
+      svar.svar, phase.bit_code
+  ));
+
+  // Outputs a fixed time later, in the same order
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    svar.valid |-> ##VNU_LATENCY llr.valid && llr.group == $past(
+      svar.group, VNU_LATENCY
+  ));
+
+  a_no_stray_group :
+  assert property (@(posedge clk) disable iff (!rst_n) llr.valid |-> $past(
+      svar.valid, VNU_LATENCY
+  ));
+
+  a_llr_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) llr.valid |-> in_order(
+      llr.group.step,
+      llr.group.first,
+      llr.group.last,
+      llr.group.lane_valid,
+      llr_step_q,
+      phase.bit_code
+  ));
+
+  a_llr_known :
+  assert property (@(posedge clk) disable iff (!rst_n) llr.valid |-> !$isunknown(
+      {llr.group, llr.meta, llr.llr, llr.hard}
+  ));
+
+  a_llr_meta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr.valid |-> llr.meta.job == phase.bit_job && llr.meta.code == phase.bit_code &&
+      llr.meta.shortening == phase.bit_shortening);
+
+  // Range, shortened lanes at +63, words agree with the hard decisions, masked lanes left out
+  a_lanes_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) llr.valid |-> lanes_agree(
+      llr.llr,
+      llr.hard,
+      syn_words.data,
+      llr.group.lane_valid,
+      shortened_lanes(
+          llr.group.group_base, llr.meta.code, llr.meta.shortening)
+  ));
+
+  a_words_with_llr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    syn_words.valid == llr.valid && (llr.valid -> syn_words.raw == syn_words.data &&
+      syn_words.first == llr.group.first && syn_words.last == llr.group.last &&
+      syn_words.meta == llr.meta));
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr.valid |-> syn_words.count == (llr.group.last ? shadow_count : '0));
+
+  // The remainder engine never stalls the bit update
+  a_engine_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_words.ready);
+
+endmodule
+
+bind acf_vnu acf_vnu_chk u_chk (.*);

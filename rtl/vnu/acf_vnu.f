@@ -1,0 +1,3 @@
+acf_vnu_pkg.sv
+acf_vnu_lane.sv
+acf_vnu.sv

@@ -1,0 +1,202 @@
+// Bit update of the iterative path, 16 bits a cycle. Each bit sums its q terms and its channel
+// LLR into U over three register stages, and the output stage applies lambda, pins shortened
+// positions to +63 and sends the hard decisions to the remainder engine, with the number of
+// positions that differ from read 0 on the phase's last word. The latency is fixed, so the ring
+// controller only counts the groups that come back.
+module acf_vnu
+  import acf_pkg::*;
+  import acf_vnu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    acf_phase_if.lanes phase,
+    acf_svar_if.sink   svar,
+    acf_chan_if.sink   chan,
+    acf_llr_if.source  llr,
+    acf_word_if.source syn_words
+);
+
+  localparam int unsigned POSITION_WIDTH = POS_WIDTH + 1;
+  localparam int unsigned LANE_SUM_WIDTH = LANE_INDEX_WIDTH + 1;
+
+  // Stage valids and groups
+  logic term_valid_q;
+  logic partial_valid_q;
+  logic update_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      term_valid_q    <= 1'b0;
+      partial_valid_q <= 1'b0;
+      update_valid_q  <= 1'b0;
+      llr.valid       <= 1'b0;
+    end else begin
+      term_valid_q    <= svar.valid;
+      partial_valid_q <= term_valid_q;
+      update_valid_q  <= partial_valid_q;
+      llr.valid       <= update_valid_q;
+    end
+  end
+
+  // Slot fields taken through registers. They hold from start to done, and a group reaches
+  // this unit BUND_LATENCY cycles after start at the earliest, so the copies are in time.
+  logic    [POSITION_WIDTH-1:0] wire_end_q;
+  logic    [   SCALE_WIDTH-1:0] lambda8_q;
+  update_t                      limit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wire_end_q <= '0;
+      lambda8_q  <= '0;
+      limit_q    <= '0;
+    end else begin
+      wire_end_q <= POSITION_WIDTH'(code_n(phase.bit_code)) - POSITION_WIDTH'(phase.bit_shortening);
+      lambda8_q <= phase.bit_lambda8;
+      limit_q <= hard_limit(phase.bit_lambda8);
+    end
+  end
+
+  // Shortened positions of the group
+  logic [LANE_COUNT-1:0] shortened;
+
+  for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_shortened
+    assign shortened[lane] = POSITION_WIDTH'(svar.group.group_base) + POSITION_WIDTH'(lane) >= wire_end_q;
+  end
+
+  // Group fields along the pipeline
+  group_t                  term_group_q;
+  group_t                  partial_group_q;
+  group_t                  update_group_q;
+  logic   [LANE_COUNT-1:0] term_shortened_q;
+  logic   [LANE_COUNT-1:0] partial_shortened_q;
+  logic   [LANE_COUNT-1:0] update_shortened_q;
+  logic   [LANE_COUNT-1:0] term_read0_q;
+  logic   [LANE_COUNT-1:0] partial_read0_q;
+  logic   [LANE_COUNT-1:0] update_read0_q;
+
+  always_ff @(posedge clk) begin
+    if (svar.valid) begin
+      term_group_q     <= svar.group;
+      term_shortened_q <= shortened;
+      term_read0_q     <= chan.read0;
+    end
+    if (term_valid_q) begin
+      partial_group_q     <= term_group_q;
+      partial_shortened_q <= term_shortened_q;
+      partial_read0_q     <= term_read0_q;
+    end
+    if (partial_valid_q) begin
+      update_group_q     <= partial_group_q;
+      update_shortened_q <= partial_shortened_q;
+      update_read0_q     <= partial_read0_q;
+    end
+  end
+
+  // Lanes
+  update_t [LANE_COUNT-1:0] update;
+
+  for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_lane
+    acf_vnu_lane u_lane (
+        .clk         (clk),
+        .term_load   (svar.valid),
+        .partial_load(term_valid_q),
+        .update_load (partial_valid_q),
+        .tau8        (phase.bit_tau8),
+        .own_sign    (svar.own_sign[lane]),
+        .svar        (svar.svar[lane]),
+        .chan_llr    (chan.llr[lane]),
+        .update      (update[lane])
+    );
+  end
+
+  // New LLRs and hard decisions. Masked lanes leave as zero.
+  llr_t [LANE_COUNT-1:0] llr_next;
+  logic [LANE_COUNT-1:0] hard_next;
+  logic [LANE_COUNT-1:0] differs;
+
+  for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_output
+    logic counted;
+
+    assign counted = update_group_q.lane_valid[lane] && !update_shortened_q[lane];
+
+    always_comb begin
+      if (!update_group_q.lane_valid[lane]) begin
+        llr_next[lane] = '0;
+      end else if (update_shortened_q[lane]) begin
+        llr_next[lane] = LLR_MAX;
+      end else begin
+        llr_next[lane] = new_llr(update[lane], lambda8_q);
+      end
+    end
+
+    assign hard_next[lane] = counted && update[lane] <= -limit_q;
+    assign differs[lane]   = counted && hard_next[lane] != update_read0_q[lane];
+  end
+
+  // Differences from read 0 over the phase
+  logic [ LANE_SUM_WIDTH-1:0] group_differences;
+  logic [BIT_COUNT_WIDTH-1:0] phase_differences;
+  logic [BIT_COUNT_WIDTH-1:0] differences_q;
+
+  always_comb begin
+    group_differences = '0;
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      group_differences += LANE_SUM_WIDTH'(differs[lane]);
+    end
+  end
+
+  assign phase_differences = (update_group_q.first ? '0 : differences_q) +
+      BIT_COUNT_WIDTH'(group_differences);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      differences_q <= '0;
+    end else if (update_valid_q) begin
+      differences_q <= phase_differences;
+    end
+  end
+
+  // Output register
+  always_ff @(posedge clk) begin
+    if (update_valid_q) begin
+      llr.group           <= update_group_q;
+      llr.meta.job        <= phase.bit_job;
+      llr.meta.code       <= phase.bit_code;
+      llr.meta.shortening <= phase.bit_shortening;
+      llr.llr             <= llr_next;
+      llr.hard            <= hard_next;
+      syn_words.count     <= update_group_q.last ? phase_differences : '0;
+    end
+  end
+
+  // Hard decisions highest degree first, so lane 15 goes to bit 0
+  for (genvar bit_index = 0; bit_index < LANE_COUNT; bit_index++) begin : g_word
+    assign syn_words.data[bit_index] = llr.hard[LANE_COUNT-1-bit_index];
+  end
+
+  assign syn_words.valid = llr.valid;
+  assign syn_words.raw   = syn_words.data;
+  assign syn_words.first = llr.group.first;
+  assign syn_words.last  = llr.group.last;
+  assign syn_words.meta  = llr.meta;
+
+  // The remainder engine is always ready, which the checker asserts
+  logic unused_inputs;
+  assign unused_inputs = ^{
+      syn_words.ready,
+      chan.valid,
+      chan.group,
+      chan.meta,
+      phase.start,
+      phase.line_active,
+      phase.line_context,
+      phase.line_first,
+      phase.line_code,
+      phase.line_tau8,
+      phase.bit_active,
+      phase.bit_context,
+      phase.done
+  };
+
+endmodule

@@ -1,0 +1,87 @@
+// Types and arithmetic of the bit update
+package acf_vnu_pkg;
+  import acf_pkg::*;
+
+  localparam int unsigned SCALE_SHIFT = $clog2(SCALE_ONE);
+  localparam int unsigned SCALE_ROUND = SCALE_ONE / 2;
+
+  localparam int unsigned TERM_WIDTH = MSG_MAG_WIDTH + 1;
+  localparam int unsigned PARTIAL_COUNT = 4;
+  localparam int unsigned PARTIAL_TERMS = MAX_Q / PARTIAL_COUNT;
+  localparam int unsigned PARTIAL_WIDTH = TERM_WIDTH + $clog2(PARTIAL_TERMS);
+
+  // Magnitudes below the sign bit, and their products by a factor in eighths plus the rounding
+  localparam int unsigned SVN_MAG_WIDTH = SVN_WIDTH - 1;
+  localparam int unsigned UPDATE_MAG_WIDTH = UPDATE_SUM_WIDTH - 1;
+  localparam int unsigned SVN_PRODUCT_WIDTH = SVN_MAG_WIDTH + SCALE_WIDTH;
+  localparam int unsigned UPDATE_PRODUCT_WIDTH = UPDATE_MAG_WIDTH + SCALE_WIDTH;
+
+  typedef logic signed [TERM_WIDTH-1:0] term_t;
+  typedef logic signed [PARTIAL_WIDTH-1:0] partial_t;
+  typedef logic signed [UPDATE_SUM_WIDTH-1:0] update_t;
+  typedef logic signed [LLR_WIDTH-1:0] llr_t;
+
+  // A term in two parts: scale(|sigma|, tau) capped at 64, and the bound a it is held to
+  localparam int unsigned SCALED_WIDTH = MSG_MAG_WIDTH + 1;
+  localparam logic [SCALED_WIDTH-1:0] SCALED_CAP = SCALED_WIDTH'(MSG_MAG_MAX) + 1'b1;
+
+  typedef struct packed {
+    logic                     negative;
+    logic [SCALED_WIDTH-1:0]  scaled;
+    logic [MSG_MAG_WIDTH-1:0] bound;
+  } term_parts_t;
+
+  // For a negative sigma the product takes ~sigma and adds tau once more, which saves an
+  // incrementer per term. Any value from 64 up loses to the bound, so it is capped there.
+  function automatic term_parts_t term_parts(svar_t line, logic own_sign,
+                                             logic [SCALE_WIDTH-1:0] tau8);
+    term_parts_t                         parts;
+    logic                                negative;
+    logic        [    SVN_MAG_WIDTH-1:0] ones;
+    logic        [SVN_PRODUCT_WIDTH-1:0] product;
+    logic        [SVN_PRODUCT_WIDTH-1:0] scaled;
+    negative = line.super_value[SVN_WIDTH-1];
+    ones = negative ? ~line.super_value[SVN_MAG_WIDTH-1:0] : line.super_value[SVN_MAG_WIDTH-1:0];
+    product = SVN_PRODUCT_WIDTH'(ones) * SVN_PRODUCT_WIDTH'(tau8) +
+        (negative ? SVN_PRODUCT_WIDTH'(tau8) : '0) + SVN_PRODUCT_WIDTH'(SCALE_ROUND);
+    scaled = product >> SCALE_SHIFT;
+    parts.negative = line.sign ^ own_sign ^ negative;
+    parts.scaled = scaled > SVN_PRODUCT_WIDTH'(SCALED_CAP) ? SCALED_CAP : SCALED_WIDTH'(scaled);
+    parts.bound = line.at_minimum ? line.min2 : line.min1;
+    return parts;
+  endfunction
+
+  // min(a, scale(|sigma|, tau)), signed
+  function automatic term_t term(term_parts_t parts);
+    logic [MSG_MAG_WIDTH-1:0] magnitude;
+    magnitude = parts.scaled < SCALED_WIDTH'(parts.bound) ? MSG_MAG_WIDTH'(parts.scaled) : parts.bound;
+    return parts.negative ? -term_t'({1'b0, magnitude}) : term_t'({1'b0, magnitude});
+  endfunction
+
+  // New working LLR: min(63, scale(|U|, lambda)) with the sign of U
+  function automatic llr_t new_llr(update_t update, logic [SCALE_WIDTH-1:0] lambda8);
+    logic                            negative;
+    logic [    UPDATE_MAG_WIDTH-1:0] ones;
+    logic [UPDATE_PRODUCT_WIDTH-1:0] product;
+    logic [UPDATE_PRODUCT_WIDTH-1:0] scaled;
+    logic [       MSG_MAG_WIDTH-1:0] magnitude;
+    negative = update[UPDATE_SUM_WIDTH-1];
+    ones = negative ? ~update[UPDATE_MAG_WIDTH-1:0] : update[UPDATE_MAG_WIDTH-1:0];
+    product = UPDATE_PRODUCT_WIDTH'(ones) * UPDATE_PRODUCT_WIDTH'(lambda8) +
+        (negative ? UPDATE_PRODUCT_WIDTH'(lambda8) : '0) + UPDATE_PRODUCT_WIDTH'(SCALE_ROUND);
+    scaled = product >> SCALE_SHIFT;
+    magnitude = scaled > UPDATE_PRODUCT_WIDTH'(MSG_MAG_MAX) ? MSG_MAG_MAX : MSG_MAG_WIDTH'(scaled);
+    return negative ? -llr_t'({1'b0, magnitude}) : llr_t'({1'b0, magnitude});
+  endfunction
+
+  // Smallest |U| whose scaled magnitude is not zero, that is |U| lambda >= 4. The hard decision
+  // compares U against it, which keeps the multiplier off the path of the difference count.
+  function automatic update_t hard_limit(logic [SCALE_WIDTH-1:0] lambda8);
+    case (lambda8)
+      SCALE_WIDTH'(0): return update_t'((1 << (UPDATE_SUM_WIDTH - 1)) - 1);
+      SCALE_WIDTH'(1): return update_t'(4);
+      SCALE_WIDTH'(2), SCALE_WIDTH'(3): return update_t'(2);
+      default: return update_t'(1);
+    endcase
+  endfunction
+endpackage
