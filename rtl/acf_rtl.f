@@ -25,6 +25,9 @@ if/acf_load_if.sv
 -F enc/acf_enc.f
 -F syn/acf_syn.f
 -F mlgd/acf_mlgd.f
+-F line/acf_line.f
+-F bund/acf_bund.f
+-F vnu/acf_vnu.f
 -F mem/acf_mem.f
 -F out/acf_out.f
 top/acf_top.sv

@@ -7,3 +7,7 @@ acf_mlgd_chk.sv
 acf_mem_chk.sv
 acf_out_chk.sv
 acf_top_chk.sv
+acf_line_chk.sv
+acf_bund_chk.sv
+acf_vnu_chk.sv
+acf_mem_rings_chk.sv

@@ -78,6 +78,21 @@ module acf_top
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_rd ();
   acf_sram_wr_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_wr ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_rd ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) soft_rd ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) load0_rd ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) load1_rd ();
+  acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) load2_rd ();
+
+  // Iterative path
+  acf_load_if load ();
+  acf_chan_if load_chan ();
+  acf_phase_if phase ();
+  acf_tap_if line_taps ();
+  acf_msg_if line_msg ();
+  acf_msg_tap_if bit_taps ();
+  acf_svar_if bit_svar ();
+  acf_chan_if vnu_chan ();
+  acf_llr_if vnu_llr ();
 
   acf_regs u_regs (
       .clk     (clk),
@@ -115,6 +130,10 @@ module acf_top
       .pass        (pass.jobq),
       .hard_verdict(hard_verdict.sink),
       .enc_verdict (enc_verdict.sink),
+      .load_verdict(load_verdict.sink),
+      .soft_verdict(soft_verdict.sink),
+      .load        (load.scheduler),
+      .phase       (phase.scheduler),
       .hard_done   (hard_done.jobq),
       .soft_done   (soft_done.jobq)
   );
@@ -131,7 +150,13 @@ module acf_top
       .pass          (pass.ingress),
       .hard_words    (hard_words.source),
       .enc_words     (enc_words.source),
-      .read_buffer_wr(read_buffer_wr.writer)
+      .read_buffer_wr(read_buffer_wr.writer),
+      .load          (load.loader),
+      .load0_rd      (load0_rd.reader),
+      .load1_rd      (load1_rd.reader),
+      .load2_rd      (load2_rd.reader),
+      .load_chan     (load_chan.source),
+      .load_words    (load_words.source)
   );
 
   acf_enc u_enc (
@@ -150,24 +175,32 @@ module acf_top
       .staging_wr(hard_wr.writer)
   );
 
-  // The 16-bit remainder engines idle until the iterative path drives them
-  assign soft_words.valid = 1'b0;
-  assign soft_words.data  = '0;
-  assign soft_words.raw   = '0;
-  assign soft_words.first = 1'b0;
-  assign soft_words.last  = 1'b0;
-  assign soft_words.meta  = '0;
-  assign soft_words.count = '0;
-  assign load_words.valid = 1'b0;
-  assign load_words.data  = '0;
-  assign load_words.raw   = '0;
-  assign load_words.first = 1'b0;
-  assign load_words.last  = 1'b0;
-  assign load_words.meta  = '0;
-  assign load_words.count = '0;
+  acf_line u_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .phase(phase.lanes),
+      .taps (line_taps.lanes),
+      .msg  (line_msg.source)
+  );
 
-  logic unused_idle_ready;
-  assign unused_idle_ready = soft_words.ready & load_words.ready;
+  acf_bund u_bund (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .phase(phase.lanes),
+      .msg  (line_msg.sink),
+      .taps (bit_taps.lanes),
+      .svar (bit_svar.source)
+  );
+
+  acf_vnu u_vnu (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .phase    (phase.lanes),
+      .svar     (bit_svar.sink),
+      .chan     (vnu_chan.sink),
+      .llr      (vnu_llr.source),
+      .syn_words(soft_words.source)
+  );
 
   acf_syn u_syn (
       .clk         (clk),
@@ -188,7 +221,18 @@ module acf_top
       .hard_wr       (hard_wr.memory),
       .hard_rd       (hard_rd.memory),
       .enc_wr        (enc_wr.memory),
-      .enc_rd        (enc_rd.memory)
+      .enc_rd        (enc_rd.memory),
+      .soft_rd       (soft_rd.memory),
+      .load0_rd      (load0_rd.memory),
+      .load1_rd      (load1_rd.memory),
+      .load2_rd      (load2_rd.memory),
+      .load_chan     (load_chan.sink),
+      .phase         (phase.ring),
+      .line_taps     (line_taps.ring),
+      .line_msg      (line_msg.sink),
+      .bit_taps      (bit_taps.ring),
+      .vnu_chan      (vnu_chan.source),
+      .vnu_llr       (vnu_llr.sink)
   );
 
   acf_out u_out (
@@ -215,6 +259,7 @@ module acf_top
       .hard_rd       (hard_rd.reader),
       .enc_rd        (enc_rd.reader),
       .read0_rd      (read0_rd.reader),
+      .soft_rd       (soft_rd.reader),
       .abort         (abort.sink),
       .stat          (stat.out)
   );
