@@ -8,6 +8,7 @@ SRAM_MODEL := rtl/mem/sim/RM_IHPSG13_2P_256x32_c2_bm_bist.sv
 include tools/acf_tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study throughput \
+        iterative-throughput lone-latency \
         mutants verilator-build verilator-test formal clean
 
 all: lint test elab
@@ -45,6 +46,16 @@ test: model-test sim-test
 throughput:
 	$(MAKE) sim-test TESTS=top_throughput
 	@grep -h "THROUGHPUT" build/test/top_throughput/sim.log
+
+# Iterative path: cycles per (1023,813) codeword over back-to-back SOFT1 jobs at Kmax 5
+iterative-throughput:
+	@$(MAKE) sim-test TESTS=top_iterative_throughput; status=$$?; \
+	  grep -h "ITERATIVE_THROUGHPUT" build/test/top_iterative_throughput/sim.log; exit $$status
+
+# Lone (1023,813) codeword, last input beat to completion, under each policy at Kmax 5 and 8
+lone-latency:
+	@$(MAKE) sim-test TESTS=top_lone_latency; status=$$?; \
+	  grep -h "LONE_LATENCY" build/test/top_lone_latency/sim.log; exit $$status
 
 # The top-level testbench also runs on Verilator, which later gives line and branch coverage
 VERILATOR_BUILD := build/verilator

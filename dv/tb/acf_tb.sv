@@ -32,6 +32,9 @@ module acf_tb;
   localparam int STEP_LOST_CHECK = 'h17;
   localparam int STEP_STRAY_SYNC = 'h18;
   localparam int STEP_CHECK_ADMITTED = 'h19;
+  localparam int STEP_WAIT_INPUT = 'h1A;
+  localparam int STEP_LATENCY = 'h1B;
+  localparam int STEP_ITERATIVE_THROUGHPUT = 'h1C;
   localparam int STEP_END = 'hFF;
 
   // Input windows of the commit measurement
@@ -394,7 +397,8 @@ module acf_tb;
     return seen == expected[0];
   endfunction
 
-  function automatic logic [31:0] tracked_value(input int kind, input int slot, output logic known);
+  function automatic logic [31:0] tracked_value(input int kind, input int slot, input int index,
+                                                output logic known);
     known = 1'b1;
     case (kind)
       TRACK_DROP_COUNT: return 32'(u_sb.drop_count);
@@ -404,7 +408,7 @@ module acf_tb;
       TRACK_IRQ_ENABLE: return 32'(u_sb.irq_enable);
       TRACK_LIVE: return 32'(u_sb.live_value(slot));
       TRACK_COMMIT_STATUS: return 32'(u_sb.commit_status_value());
-      TRACK_HISTOGRAM: return 32'(0);
+      TRACK_HISTOGRAM: return 32'(u_sb.histogram_count[slot][index]);
       TRACK_STATUS: begin
         known = u_sb.all_done() && u_cmd.idle();
         return 32'(0);
@@ -438,7 +442,7 @@ module acf_tb;
     end
     if (((flags >> 4) & 'hF) != 0) begin
       settle();
-      tracked = tracked_value((flags >> 4) & 'hF, (flags >> 8) & 7, known);
+      tracked = tracked_value((flags >> 4) & 'hF, (flags >> 8) & 7, (flags >> 12) & 'hF, known);
       if (known) begin
         check(data == tracked, $sformatf(
               "read of %03h: %08h, the testbench's view is %08h", addr, data, tracked));
@@ -574,6 +578,70 @@ module acf_tb;
           "throughput %0.2f code bits per cycle is below %0.2f", rate, real'(minimum_x100) / 100.0
           ));
   endtask
+
+  function automatic string policy_name(input int policy);
+    string name = "";
+    string stages[3] = '{"HARD", "SOFT1", "SOFT3"};
+    for (int bit_index = 0; bit_index < 3; bit_index++) begin
+      if (policy[bit_index]) name = name == "" ? stages[bit_index] : {name, "+", stages[bit_index]};
+    end
+    return name == "" ? "NONE" : name;
+  endfunction
+
+  // Cycles from the handshake of a lone job's last input beat to its completion handshake
+  function automatic void lone_latency(input int job, input int policy, input int kmax,
+                                       input int limit);
+    longint cycles;
+    string  name = policy_name(policy);
+    if (!(u_sb.s_completed[job] && u_sb.s_closed[job])) begin
+      fail($sformatf("latency: job %0d has not completed", job));
+      return;
+    end
+    cycles = u_sb.s_complete_cycle[job] - u_sb.s_close_cycle[job];
+    $display("LONE_LATENCY policy=%s kmax=%0d cycles=%0d", name, kmax, cycles);
+    check(u_sb.s_iterations[job] == kmax, $sformatf(
+          "latency: job %0d ran %0d iterations, not %0d", job, u_sb.s_iterations[job], kmax));
+    if (limit > 0) begin
+      check(cycles <= longint'(limit), $sformatf(
+            "lone latency of %0d cycles under %s at Kmax %0d is over %0d", cycles, name, kmax, limit
+            ));
+    end
+  endfunction
+
+  // Average completion spacing over the jobs first to last, which all run the same count of
+  // iterations
+  function automatic void iterative_throughput(input int first, input int last,
+                                               input int iterations, input int limit);
+    real per_codeword;
+    real with_fill;
+    if (last <= first) begin
+      fail("iterative throughput: the window needs at least two jobs");
+      return;
+    end
+    for (int job = first; job <= last; job++) begin
+      if (!u_sb.s_completed[job]) begin
+        fail($sformatf("iterative throughput: job %0d has not completed", job));
+        return;
+      end
+      check(u_sb.s_iterations[job] == iterations, $sformatf(
+            "iterative throughput: job %0d ran %0d iterations, not %0d",
+            job,
+            u_sb.s_iterations[job],
+            iterations
+            ));
+    end
+    per_codeword = real'(u_sb.s_complete_cycle[last] - u_sb.s_complete_cycle[first]) /
+        real'(last - first);
+    with_fill = real'(u_sb.s_complete_cycle[last] - u_sb.s_admit_cycle[first] + 1) /
+        real'(last - first + 1);
+    $display("ITERATIVE_THROUGHPUT cycles_per_codeword=%0.1f", per_codeword);
+    $display("iterative throughput: %0d jobs, %0d cycles from the first to the last completion",
+             last - first + 1, u_sb.s_complete_cycle[last] - u_sb.s_complete_cycle[first]);
+    $display("iterative throughput: %0.1f cycles per job from the first command handshake",
+             with_fill);
+    check(per_codeword <= real'(limit), $sformatf(
+          "iterative path takes %0.1f cycles per codeword, over %0d", per_codeword, limit));
+  endfunction
 
   // Input cycles lost between the close of the job before first and the close of last
   function automatic longint lost_cycles(input int first, input int last);
@@ -743,6 +811,12 @@ module acf_tb;
       end
       STEP_LOST_CHECK: lost_check();
       STEP_STRAY_SYNC: do_stray_sync(a, b, c, d - DELTA_BIAS, e);
+      STEP_WAIT_INPUT: begin
+        while (!u_flash.idle()) wait_for_progress("the input stream");
+        settle();
+      end
+      STEP_LATENCY: lone_latency(a, b, c, d);
+      STEP_ITERATIVE_THROUGHPUT: iterative_throughput(a, b, c, d);
       STEP_CHECK_ADMITTED: begin
         settle();
         check(u_sb.job_admitted(a) == (b != 0), $sformatf(
@@ -753,6 +827,7 @@ module acf_tb;
         if ((u_sb.cover_hits & a) != a) begin
           fail($sformatf("timed collisions reached %02h of %02h", u_sb.cover_hits & a, a));
         end
+        u_sb.report_completions();
         done = 1'b1;
       end
       default: $fatal(1, "unknown script step %0h", step_code[index]);

@@ -37,6 +37,7 @@ module acf_tb_flash #(
   int item_gate[MAX_ITEMS];
   int item_skip_owner[MAX_ITEMS];
   int item_stray_from[MAX_ITEMS];
+  int item_offset[MAX_ITEMS];
   int image_base[MAX_IMAGES];
   int image_words[MAX_IMAGES];
   logic [31:0] image_mem[MAX_WORDS];
@@ -50,13 +51,13 @@ module acf_tb_flash #(
   function automatic void load(input string dir);
     int fd;
     int count;
-    int fields[10];
+    int fields[11];
     fd = $fopen({dir, "/items.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/items.txt", dir);
     count = 0;
     while ($fscanf(
         fd,
-        "%h %h %h %h %h %h %h %h %h %h\n",
+        "%h %h %h %h %h %h %h %h %h %h %h\n",
         fields[0],
         fields[1],
         fields[2],
@@ -66,8 +67,9 @@ module acf_tb_flash #(
         fields[6],
         fields[7],
         fields[8],
-        fields[9]
-    ) == 10) begin
+        fields[9],
+        fields[10]
+    ) == 11) begin
       if (count >= MAX_ITEMS) $fatal(1, "too many input passes in the case");
       item_image[count] = fields[1];
       item_read[count] = fields[2];
@@ -78,6 +80,7 @@ module acf_tb_flash #(
       item_gate[count] = fields[7];
       item_skip_owner[count] = fields[8];
       item_stray_from[count] = fields[9];
+      item_offset[count] = fields[10];
       count++;
     end
     $fclose(fd);
@@ -156,7 +159,7 @@ module acf_tb_flash #(
             next_beat = 0;
           end else if ($urandom_range(99) >= gap_percent) begin
             tvalid <= 1'b1;
-            tdata  <= pass_word(next_item, next_beat);
+            tdata  <= pass_word(next_item, item_offset[next_item] + next_beat);
             tlast  <= next_beat == item_tlast_at[next_item];
             if (next_beat == 0 && item_first[next_item] != 0) begin
               tuser <= 11'(item_tuser[next_item]);

@@ -75,6 +75,16 @@ module acf_tb_scoreboard #(
   localparam int INVALID = 4;
   localparam int ABORTED = 5;
   localparam int STAGE_NONE = 0;
+  localparam int STAGE_HARD = 1;
+  localparam int STAGE_SOFT1 = 2;
+  localparam int STAGE_SOFT3 = 3;
+  localparam int HISTOGRAM_BINS = 9;
+
+  // Completion paths of the model's results
+  localparam int PATH_HARD = 0;
+  localparam int PATH_SOFT_AFTER_HARD = 1;
+  localparam int PATH_SOFT = 2;
+  localparam int PATH_EITHER = 3;
 
   // Model annotations
   localparam int INVALID_COMMAND = 1;
@@ -150,6 +160,8 @@ module acf_tb_scoreboard #(
   longint s_close_cycle[MAX_JOBS];
   longint s_close_beats[MAX_JOBS];
   longint s_present_cycle[MAX_JOBS];
+  longint s_complete_cycle[MAX_JOBS];
+  int s_iterations[MAX_JOBS];
   int s_bank[MAX_JOBS];
   int s_gen[MAX_JOBS];
 
@@ -162,6 +174,7 @@ module acf_tb_scoreboard #(
   int live[SLOTS][2];
   longint corrected_count[SLOTS];
   longint uncorrectable_count[SLOTS];
+  longint histogram_count[SLOTS][HISTOGRAM_BINS];
   int drop_count;
   bit drop_due;
   logic [4:0] irq_status;
@@ -171,10 +184,14 @@ module acf_tb_scoreboard #(
   int update_next_slot;
   int update_next_status;
   int update_next_corrected;
+  int update_next_stage;
+  int update_next_iterations;
   logic update_now;
   int update_slot;
   int update_status;
   int update_corrected;
+  int update_stage;
+  int update_iterations;
   int abort_job[$];
   longint abort_cycle[$];
   longint beats_accepted;
@@ -194,6 +211,11 @@ module acf_tb_scoreboard #(
   // Sequencer side data for the next APB write
   int meta_gen = NONE;
   int meta_rebind = 0;
+
+  // Completions seen, for the log
+  int tally_status[8];
+  int tally_stage[4];
+  int tally_iterations[HISTOGRAM_BINS];
 
   int errors;
   int checks;
@@ -348,6 +370,12 @@ module acf_tb_scoreboard #(
     return status == OK || status == UNCORRECTABLE;
   endfunction
 
+  // A job that ended in a soft stage, which HISTOGRAM counts by its iterations
+  function automatic logic soft_end(input int status, input int stage, input int iterations);
+    return has_data(status) && (stage == STAGE_SOFT1 || stage == STAGE_SOFT3) &&
+        iterations < HISTOGRAM_BINS;
+  endfunction
+
   // Sequencer queries
   function automatic logic all_done();
     return order.size() == 0 && !out_in_job;
@@ -407,6 +435,7 @@ module acf_tb_scoreboard #(
       live[slot][1] = 0;
       corrected_count[slot] = 0;
       uncorrectable_count[slot] = 0;
+      for (int bin = 0; bin < HISTOGRAM_BINS; bin++) histogram_count[slot][bin] = 0;
     end
     drop_count  = 0;
     drop_due    = 1'b0;
@@ -453,6 +482,9 @@ module acf_tb_scoreboard #(
     marking = 1'b0;
     first_after_reset = 1'b0;
     first_cycle_job = -1;
+    foreach (tally_status[i]) tally_status[i] = 0;
+    foreach (tally_stage[i]) tally_stage[i] = 0;
+    foreach (tally_iterations[i]) tally_iterations[i] = 0;
   end
 
   // Gates of the flash model
@@ -514,6 +546,8 @@ module acf_tb_scoreboard #(
       update_slot = update_next_slot;
       update_status = update_next_status;
       update_corrected = update_next_corrected;
+      update_stage = update_next_stage;
+      update_iterations = update_next_iterations;
       update_next = 1'b0;
 
       // The command and APB access of the first cycle after reset must be taken at once
@@ -538,13 +572,10 @@ module acf_tb_scoreboard #(
           end
           check(s_closed[out_job] && s_close_cycle[out_job] < longint'(cycle), $sformatf(
                 "job %0d presents output before its last pass has closed", out_job));
-          for (int i = 0; i < order.size() && order[i] != out_job; i++) begin
-            if (path_of(order[i]) == path_of(out_job)) begin
-              fail($sformatf(
-                   "job %0d presents output before job %0d of its path completed", out_job, order[i]
-                   ));
-              break;
-            end
+          if (!order_ok(out_job)) begin
+            automatic int blocker = order_blocker(out_job);
+            fail($sformatf(
+                 "job %0d presents output before job %0d of its path completed", out_job, blocker));
           end
         end
       end
@@ -629,6 +660,11 @@ module acf_tb_scoreboard #(
         if (update_status == UNCORRECTABLE) begin
           if (uncorrectable_count[update_slot] < 64'hFFFF_FFFF) uncorrectable_count[update_slot]++;
         end
+        if (soft_end(update_status, update_stage, update_iterations)) begin
+          if (histogram_count[update_slot][update_iterations] < 64'hFFFF_FFFF) begin
+            histogram_count[update_slot][update_iterations]++;
+          end
+        end
       end
       if (apb_done && pwrite && !pslverr && paddr == REG_DROP_COUNT) begin
         if (last_stray_cycle == longint'(cycle) - 1) cover_hits |= 1 << COVER_DROP_CLEAR;
@@ -644,6 +680,9 @@ module acf_tb_scoreboard #(
         end
         if (offset[5:0] == 6'h00) corrected_count[slot] = 0;
         if (offset[5:0] == 6'h04) uncorrectable_count[slot] = 0;
+        if (offset[5:0] >= 6'h08 && offset[5:0] < 6'(8 + 4 * HISTOGRAM_BINS)) begin
+          histogram_count[slot][int'(offset[5:2])-2] = 0;
+        end
       end
 
       // Watchdog: jobs that have all their passes must keep completing
@@ -652,6 +691,7 @@ module acf_tb_scoreboard #(
       if (closed_waiting == 0) wait_start = longint'(cycle);
       if (closed_waiting != 0 && longint'(cycle) - wait_start > WATCHDOG_CYCLES &&
           longint'(cycle) - last_completion > WATCHDOG_CYCLES) begin
+        report_waiting();
         $fatal(1, "watchdog: %0d jobs have all their passes but nothing completed for %0d cycles",
                closed_waiting, WATCHDOG_CYCLES);
       end
@@ -659,19 +699,103 @@ module acf_tb_scoreboard #(
     cycle <= cycle + 1;
   end
 
-  function automatic int path_of(input int job);
-    expected_t e;
-    if (j_invalid[job] != 0 || s_collision[job] || s_aborted[job]) return 0;
-    e = expected(job);
-    return e.path;
+  // Path of the model's result under the bound profile version, whatever an abort does
+  function automatic int model_path(input int job);
+    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+      if (a_gen[alt] == s_gen[job]) return a_path[alt];
+    end
+    return PATH_EITHER;
   endfunction
 
-  // The job a presented completion belongs to: the oldest of its path with that tag
-  function automatic int completing_job();
+  // Paths a job may complete in, bit 0 hard and bit 1 soft. An abort that lands before the
+  // path is set leaves the job in the hard path, so an aborted job may be in either.
+  function automatic int paths_of(input int job);
+    int path;
+    if (j_invalid[job] != 0 || s_collision[job]) return 1;
+    path = model_path(job);
+    if (path == PATH_HARD) return 1;
+    if (path == PATH_EITHER || s_aborted[job] || j_abort_state[job] != ABORT_NONE) return 3;
+    return 2;
+  endfunction
+
+  // Whether job y, admitted before x, must complete before x when x completes in path p
+  // (0 hard, 1 soft). Jobs that may be in either path hold nobody back. A job whose first
+  // stage is soft enters the soft path at dispatch, so it may overtake an older job that is
+  // still in its HARD stage.
+  function automatic logic blocks(input int y, input int x, input int p);
+    int y_paths = paths_of(y);
+    if (y_paths == 3) return 1'b0;
+    if (p == 0) return y_paths == 1;
+    if (y_paths != 2) return 1'b0;
+    return !(model_path(y) == PATH_SOFT_AFTER_HARD && model_path(x) == PATH_SOFT);
+  endfunction
+
+  function automatic int first_blocker(input int x, input int p);
     foreach (order[i]) begin
-      if (j_tag[order[i]] == int'(cpl_tag)) return order[i];
+      if (order[i] == x) break;
+      if (blocks(order[i], x, p)) return order[i];
     end
     return -1;
+  endfunction
+
+  // Completions stay in order within each path only
+  function automatic logic order_ok(input int x);
+    int mask = paths_of(x);
+    for (int p = 0; p < 2; p++) begin
+      if (mask[p] && first_blocker(x, p) < 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int order_blocker(input int x);
+    int mask = paths_of(x);
+    for (int p = 0; p < 2; p++) begin
+      if (mask[p]) return first_blocker(x, p);
+    end
+    return -1;
+  endfunction
+
+  // The job a presented completion belongs to: an outstanding job with its tag that may
+  // complete now, preferring one whose expected status it carries. Only an INVALID duplicate
+  // shares a tag with a live job.
+  function automatic int completing_job();
+    int fallback = -1;
+    int legal = -1;
+    foreach (order[i]) begin
+      automatic int job = order[i];
+      if (j_tag[job] != int'(cpl_tag)) continue;
+      if (fallback < 0) fallback = job;
+      if (order_ok(job)) begin
+        if (legal < 0) legal = job;
+        if (expected(job).status == int'(cpl_status)) return job;
+      end
+    end
+    return legal >= 0 ? legal : fallback;
+  endfunction
+
+  // Outstanding jobs, for a watchdog report
+  function automatic void report_waiting();
+    foreach (order[i]) begin
+      automatic int job = order[i];
+      automatic expected_t e = expected(job);
+      $display(
+          "waiting: job %0d tag %0d slot %0d reads %0d op %0d, passes %s, expected status %0d stage %0d, path %0d%s",
+          job, j_tag[job], j_slot[job], j_reads[job], j_op[job], s_closed[job] ? "closed" : "open",
+          e.status, e.stage, model_path(job), s_presented[job] ? ", presented" : "");
+    end
+  endfunction
+
+  function automatic void report_completions();
+    $display("COMPLETIONS OK=%0d UNCORRECTABLE=%0d PROFILE_ERROR=%0d", tally_status[OK],
+             tally_status[UNCORRECTABLE], tally_status[PROFILE_ERROR]);
+    $display("COMPLETIONS FRAMING_ERROR=%0d INVALID=%0d ABORTED=%0d", tally_status[FRAMING_ERROR],
+             tally_status[INVALID], tally_status[ABORTED]);
+    $display("COMPLETION_STAGES HARD=%0d SOFT1=%0d SOFT3=%0d", tally_stage[STAGE_HARD],
+             tally_stage[STAGE_SOFT1], tally_stage[STAGE_SOFT3]);
+    $display("SOFT_ITERATIONS 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7:%0d 8:%0d",
+             tally_iterations[0], tally_iterations[1], tally_iterations[2], tally_iterations[3],
+             tally_iterations[4], tally_iterations[5], tally_iterations[6], tally_iterations[7],
+             tally_iterations[8]);
   endfunction
 
   function automatic void admit();
@@ -822,15 +946,15 @@ module acf_tb_scoreboard #(
       fail($sformatf("completion for tag %0d with no job outstanding", cpl_tag));
       return;
     end
-    job = order[0];
-    if (int'(cpl_tag) != j_tag[job]) begin
-      int found = completing_job();
-      fail(
-          $sformatf(
-          "completion for tag %0d, but job %0d (tag %0d) is next in order", cpl_tag, job, j_tag[job]
-          ));
-      if (found < 0) return;
-      job = found;
+    job = completing_job();
+    if (job < 0) begin
+      fail($sformatf("completion for tag %0d, which no outstanding job has", cpl_tag));
+      return;
+    end
+    if (!order_ok(job)) begin
+      automatic int blocker = order_blocker(job);
+      fail($sformatf(
+           "job %0d (tag %0d) completes before job %0d of its path", job, j_tag[job], blocker));
     end
     e = expected(job);
     slot = j_slot[job];
@@ -863,6 +987,15 @@ module acf_tb_scoreboard #(
     update_next_slot = slot;
     update_next_status = e.status;
     update_next_corrected = e.corrected;
+    update_next_stage = e.stage;
+    update_next_iterations = e.iterations;
+    s_complete_cycle[job] = longint'(cycle);
+    s_iterations[job] = int'(cpl_iterations);
+    if (int'(cpl_status) < 8) tally_status[cpl_status]++;
+    if (has_data(int'(cpl_status))) tally_stage[cpl_stage]++;
+    if (soft_end(int'(cpl_status), int'(cpl_stage), int'(cpl_iterations))) begin
+      tally_iterations[cpl_iterations]++;
+    end
     raise_irq(IRQ_DONE, cleared_now);
     if (e.status == UNCORRECTABLE) raise_irq(IRQ_UNCORRECTABLE, cleared_now);
     if (e.status == PROFILE_ERROR || e.status == FRAMING_ERROR || e.status == INVALID) begin

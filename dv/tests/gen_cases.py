@@ -14,11 +14,19 @@ import acftxn  # noqa: E402
 from acfmodel import codes, encoder  # noqa: E402
 from acftxn import constants as k  # noqa: E402
 from acftxn import script as op  # noqa: E402
-from acftxn.profile import cfg_word  # noqa: E402
+from acftxn.outcome import job_result  # noqa: E402
+from acftxn.profile import cfg_word, map1_word, map3_words  # noqa: E402
+from acftxn.scenario import Image, Job  # noqa: E402
 
 HARD = k.POLICY_HARD
 SOFT1 = k.POLICY_SOFT1
 SOFT3 = k.POLICY_SOFT3
+
+# Read thresholds of a three-read image. Read 0 is always at 0, so with the reset three-read
+# map the index r0 + 2 r1 + 4 r2 takes 0, 4, 5, 7 for LOW_FIRST and 0, 2, 3, 7 for HIGH_FIRST,
+# from the most reliable 0 to the most reliable 1.
+LOW_FIRST = (0.0, -0.4, 0.4)
+HIGH_FIRST = (0.0, 0.4, -0.4)
 
 TESTS = {}
 
@@ -30,7 +38,37 @@ def test(function):
 
 # Helpers
 class Builder(acftxn.Scenario):
-    """Scenario with the shortcuts every test uses."""
+    """Scenario with the shortcuts every test uses.
+
+    Tests here and in corner_cases.py (``CASES = {name: function(sc)}``) get a Builder. Besides
+    the steps of acftxn.Scenario (command, item, passes, send, wait_cmd, wait_cpl, wait_idle,
+    wait_input, delay, knobs, write, read, commit, inject, abort, the timed steps, latency and
+    iterative_throughput) it offers:
+
+    info(count), codeword(code, shortening, info=None)
+        Random information bits, and the codeword of given or random information.
+    pattern(length, weight, region=None)
+        Error pattern of the given weight, with its ones among the positions in region.
+    decode_image(code, shortening, weights=(0,), region=None, codeword=None)
+        Image whose read r is the codeword with a random pattern of weight weights[r].
+    awgn_image(code, shortening, ebn0_db, reads=1, thresholds=LOW_FIRST, codeword=None,
+               register=True)
+        Image from the BI-AWGN channel at Eb/N0 (rate k/n): read r is the bit (y < t_r) with
+        t_r = thresholds[r]. With register=False the image is only for predict().
+    pick_awgn(slot, code, shortening, ebn0_db, accept, reads=1, thresholds=LOW_FIRST,
+              tries=4000)
+        Draw AWGN images until accept(result) holds for the model's result on slot, register
+        that image and return (image, result).
+    encode_image(code, shortening, info=None)
+    profile(slot, code, shortening, policy=HARD, commit=True, kmax=5, tau=4, lam=4, map1=None,
+            map3=None)
+        Write the staging CFG word, and the maps when given as entry lists, then commit.
+    decode(tag, slot, code, shortening, weights=(0,), reads=1, send=True, region=None)
+    encode(tag, slot, code, shortening, info=None, send=True)
+    predict(slot, image, reads=1)
+        The model's Result (status, stage, retry, iterations, corrected, words, path) for a
+        DECODE of image that binds the slot's next bank, without adding a job.
+    """
 
     def info(self, count):
         return self.rng.integers(0, 2, count).astype(np.uint8)
@@ -55,14 +93,41 @@ class Builder(acftxn.Scenario):
         errors = [self.pattern(length, w, region) for w in weights]
         return self.image(codeword, errors)
 
+    def awgn_image(self, code, shortening, ebn0_db, reads=1, thresholds=LOW_FIRST, codeword=None,
+                   register=True):
+        c = codes.CODES[code]
+        if codeword is None:
+            codeword = self.codeword(code, shortening)
+        sigma = np.sqrt(1.0 / (2.0 * (c.k / c.n) * 10.0 ** (ebn0_db / 10.0)))
+        received = 1.0 - 2.0 * codeword + sigma * self.rng.standard_normal(codeword.size)
+        errors = [(received < threshold).astype(np.uint8) ^ codeword for threshold in thresholds[:reads]]
+        if register:
+            return self.image(codeword, errors)
+        padded = errors + [np.zeros_like(codeword)] * (3 - len(errors))
+        return Image(-1, codeword, padded)
+
+    def pick_awgn(self, slot, code, shortening, ebn0_db, accept, reads=1, thresholds=LOW_FIRST, tries=4000):
+        for _ in range(tries):
+            trial = self.awgn_image(code, shortening, ebn0_db, reads, thresholds, register=False)
+            result = self.predict(slot, trial, reads)
+            if accept(result):
+                return self.image(trial.codeword, trial.errors[:reads]), result
+        raise acftxn.ScenarioError(f"no AWGN word at {ebn0_db} dB in {tries} tries gave the wanted result")
+
     def encode_image(self, code, shortening, info=None):
         c = codes.CODES[code]
         if info is None:
             info = self.info(c.k - shortening)
         return self.image(np.asarray(info, dtype=np.uint8))
 
-    def profile(self, slot, code, shortening, policy=HARD, commit=True, kmax=5, tau=4, lam=4):
+    def profile(self, slot, code, shortening, policy=HARD, commit=True, kmax=5, tau=4, lam=4, map1=None,
+                map3=None):
         self.write(k.staging_addr(slot, 0), cfg_word(code, shortening, kmax, tau, lam, policy), expect=0)
+        if map1 is not None:
+            self.write(k.staging_addr(slot, 1), map1_word(map1), expect=0)
+        if map3 is not None:
+            for word, value in enumerate(map3_words(map3)):
+                self.write(k.staging_addr(slot, 2 + word), value, expect=0)
         if commit:
             return self.commit(slot)
         return None
@@ -75,6 +140,14 @@ class Builder(acftxn.Scenario):
     def encode(self, tag, slot, code, shortening, info=None, send=True):
         image = self.encode_image(code, shortening, info)
         return self.command(tag, slot, opcode=k.OP_ENCODE, image=image, send=send)
+
+    def predict(self, slot, image, reads=1):
+        if self.pending[slot] is not None:
+            gen = self.pending[slot][0]
+        else:
+            gen = self.bank_gen[slot][self.admission[slot]]
+        job = Job(-1, self.epoch, 0, slot, reads, k.OP_DECODE, image)
+        return job_result(job, self.gens[gen], False, image)
 
 
 class Tags:
@@ -1149,6 +1222,224 @@ def drop_count(sc):
     sc.read(k.REG_DROP_COUNT)
 
 
+# Soft decoding
+STAGE_NAMES = {k.STAGE_NONE: "NONE", k.STAGE_HARD: "HARD", k.STAGE_SOFT1: "SOFT1", k.STAGE_SOFT3: "SOFT3"}
+
+
+def print_mix(name, label, results):
+    """One log line with the model's outcomes, so that the mix of a test is visible."""
+    ok = [r for r in results if r.status == k.OK]
+    failed = [r for r in results if r.status == k.UNCORRECTABLE]
+    by_stage = {STAGE_NAMES[stage]: sum(r.stage == stage for r in ok) for stage in (1, 2, 3)}
+    soft = [r for r in results if r.soft and r.has_data]
+    histogram = " ".join(f"{i}:{sum(r.iterations == i for r in soft)}" for i in range(9))
+    print(f"MODEL_MIX {name} {label}: jobs={len(results)} OK={len(ok)} "
+          f"(HARD {by_stage['HARD']}, SOFT1 {by_stage['SOFT1']}, SOFT3 {by_stage['SOFT3']}) "
+          f"UNCORRECTABLE={len(failed)} soft_iterations {histogram}")
+
+
+# Slot plan of the AWGN tests: shortening (0, the first or the second chosen value), policy,
+# reads, tau, lambda, maps (None keeps the reset maps), thresholds
+AWGN_SLOTS = (
+    (0, SOFT1, 1, 4, 4, None, None, LOW_FIRST),
+    (0, HARD | SOFT1, 1, 4, 4, (7, -5), None, LOW_FIRST),
+    (1, SOFT1, 1, 5, 6, None, None, LOW_FIRST),
+    (2, HARD | SOFT1 | SOFT3, 1, 4, 4, None, None, LOW_FIRST),
+    (0, SOFT3, 3, 4, 4, None, None, LOW_FIRST),
+    (0, HARD | SOFT3, 3, 4, 4, None, (13, 2, 5, -3, 6, -4, -6, -11), HIGH_FIRST),
+    (1, SOFT3, 3, 3, 7, None, None, HIGH_FIRST),
+    (2, HARD | SOFT1 | SOFT3, 3, 4, 4, (5, -5), (12, 4, 4, -4, 4, -4, -4, -12), LOW_FIRST),
+)
+
+
+def awgn(sc, code, points, count=300, group=128):
+    """count one-read and count three-read AWGN words over the eight slots of AWGN_SLOTS, with
+    Eb/N0 drawn per word from points[(reads, hard first)]."""
+    c = codes.CODES[code]
+    sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+    shortenings = (0, odd_shortening(sc, code), int(sc.rng.integers(c.k // 2, c.k - 1)))
+    for slot, (short, policy, _, tau, lam, map1, map3, _) in enumerate(AWGN_SLOTS):
+        sc.profile(slot, code, shortenings[short], policy, kmax=5, tau=tau, lam=lam, map1=map1, map3=map3)
+    sc.wait_idle()
+    plan = [slot for slot in range(len(AWGN_SLOTS)) for _ in range(count // 4)]
+    plan = [int(slot) for slot in sc.rng.permutation(plan)]
+    tags = Tags()
+    results = {1: [], 3: []}
+    for index, slot in enumerate(plan):
+        short, policy, reads, _, _, _, _, thresholds = AWGN_SLOTS[slot]
+        ebn0 = float(sc.rng.choice(points[reads, bool(policy & HARD)]))
+        image = sc.awgn_image(code, shortenings[short], ebn0, reads, thresholds)
+        sc.command(tags(), slot, reads=reads, image=image)
+        results[reads].append(sc.predict(slot, image, reads))
+        if index % group == group - 1:
+            sc.wait_idle()
+    sc.wait_idle()
+    for slot in range(len(AWGN_SLOTS)):
+        sc.read(k.corrected_addr(slot))
+        sc.read(k.uncorrectable_addr(slot))
+        for index in range(k.HISTOGRAM_BINS):
+            sc.read(k.histogram_addr(slot, index))
+    # A write clears its own bin only
+    for slot, index in ((0, 1), (4, 5)):
+        sc.write(k.histogram_addr(slot, index), 0xFFFF_FFFF)
+        for neighbour in (index - 1, index, index + 1):
+            sc.read(k.histogram_addr(slot, neighbour))
+    print_mix(sc.name, "one read", results[1])
+    print_mix(sc.name, "three reads", results[3])
+
+
+@test
+def awgn_63(sc):
+    awgn(sc, 0, {(1, False): (2.5, 3.0), (1, True): (2.0, 2.5), (3, False): (2.0, 2.5), (3, True): (1.5, 2.0)})
+
+
+@test
+def awgn_255(sc):
+    awgn(sc, 1, {(1, False): (3.5, 4.0), (1, True): (3.0, 3.5), (3, False): (3.0, 3.5), (3, True): (2.5, 3.0)})
+
+
+@test
+def awgn_1023(sc):
+    awgn(sc, 2, {(1, False): (4.0, 4.5), (1, True): (4.0, 4.25), (3, False): (3.5, 4.0), (3, True): (3.5, 3.75)})
+
+
+@test
+def iterative_throughput(sc):
+    """Back-to-back (1023,813) SOFT1 jobs at Kmax 5, each running all five iterations."""
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
+    sc.profile(0, 2, 0, SOFT1, kmax=5)
+    sc.wait_idle()
+    jobs = []
+    results = []
+    for tag in range(120):
+        image, result = sc.pick_awgn(0, 2, 0, 4.0, lambda r: r.soft and r.iterations == 5)
+        jobs.append(sc.command(tag, 0, image=image))
+        results.append(result)
+    sc.wait_idle()
+    sc.iterative_throughput(jobs[0], jobs[-1], 5, 400)
+    print_mix(sc.name, "SOFT1", results)
+
+
+@test
+def lone_latency(sc):
+    """A lone (1023,813) word under each policy, running every iteration of its soft stage, at
+    Kmax 5 (checked against 1,000 cycles) and Kmax 8 (reported)."""
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
+    policies = (HARD | SOFT1, SOFT1, HARD | SOFT3, SOFT3)
+    runs = []
+    for kmax, limit in ((5, 1000), (8, 0)):
+        for policy in policies:
+            slot = len(runs)
+            sc.profile(slot, 2, 0, policy, kmax=kmax)
+            runs.append((slot, policy, kmax, limit))
+    sc.wait_idle()
+    tags = Tags()
+    results = []
+    for slot, policy, kmax, limit in runs:
+        reads = 3 if policy & SOFT3 else 1
+        ebn0 = 4.0 if reads == 1 else 3.5
+        image, result = sc.pick_awgn(slot, 2, 0, ebn0, lambda r, kmax=kmax: r.soft and r.iterations == kmax,
+                                     reads=reads)
+        job = sc.command(tags(), slot, reads=reads, image=image)
+        sc.wait_idle()
+        sc.latency(job, policy, kmax, limit)
+        results.append(result)
+    print_mix(sc.name, "lone", results)
+
+
+@test
+def soft_mixed_codes(sc):
+    """Soft jobs of different codes and shortenings in flight together: every ordered pair of
+    codes, soft first and after a failed HARD, then a random stream over all of them."""
+    sc.knobs(in_gap=5, out_stall=10, cpl_stall=10)
+    layout = []
+    for code in (0, 1, 2):
+        c = codes.CODES[code]
+        for policy in (SOFT1, HARD | SOFT1 | SOFT3):
+            slot = len(layout)
+            shortening = 0 if policy == SOFT1 else int(sc.rng.integers(1, c.k // 2))
+            if slot < k.NUM_SLOTS:
+                sc.profile(slot, code, shortening, policy)
+                layout.append((code, shortening, policy))
+    sc.wait_idle()
+    points = {0: 2.5, 1: 3.5, 2: 4.0}
+    tags = Tags()
+
+    def soft_job(slot, reads=1):
+        code, shortening, _ = layout[slot]
+        image = sc.awgn_image(code, shortening, points[code], reads)
+        return sc.command(tags(), slot, reads=reads, image=image)
+
+    for first in range(len(layout)):
+        for second in range(len(layout)):
+            if layout[first][0] != layout[second][0]:
+                soft_job(first)
+                soft_job(second, reads=int(sc.rng.choice([1, 3])))
+                sc.wait_idle()
+    for index in range(90):
+        soft_job(int(sc.rng.integers(0, len(layout))), reads=int(sc.rng.choice([1, 3])))
+        if index % 45 == 44:
+            sc.wait_idle()
+    sc.wait_idle()
+    for slot in range(len(layout)):
+        sc.read(k.uncorrectable_addr(slot))
+        sc.read(k.corrected_addr(slot))
+
+
+@test
+def soft_parity(sc):
+    """A parity flip on the bound bank after dispatch and before the last beat of the last pass.
+    A job that reaches a soft stage ends there as PROFILE_ERROR in the soft path, and a job
+    whose HARD stage succeeds, or that has no soft stage, is not affected."""
+    sc.knobs(in_gap=5, out_stall=5, cpl_stall=5)
+    sc.profile(0, 1, 0, SOFT1)
+    sc.profile(1, 1, 0, HARD | SOFT1)
+    sc.profile(2, 1, 11, HARD | SOFT3)
+    sc.profile(3, 1, 0, HARD)
+    sc.profile(4, 0, 0, SOFT1)
+    sc.wait_idle()
+    tags = Tags(0)
+    cases = (
+        (0, 1, None, 0),
+        (1, 1, 40, 0),
+        (1, 1, 2, 1),
+        (2, 3, 40, 2),
+        (2, 3, 3, 3),
+        (3, 1, 40, 0),
+        (0, 1, None, 2),
+    )
+    for slot, reads, weight, word in cases:
+        code = 1
+        shortening = 11 if slot == 2 else 0
+        bank = sc.admission[slot]
+        if weight is None:
+            image = sc.awgn_image(code, shortening, 3.5, reads)
+        else:
+            image = sc.decode_image(code, shortening, [weight] + [int(sc.rng.integers(0, 30))] * (reads - 1))
+        job = sc.command(tags(), slot, reads=reads, image=image, passes=False, send=False)
+        # Half of pass 0 goes in, so the job is dispatched before the flip
+        sc.item(job, 0, beats=4, tlast_at=0xFFFF)
+        sc.send()
+        sc.wait_input()
+        sc.inject(slot, bank, word)
+        sc.item(job, 0, beats=4, first=False, offset=4)
+        for read in range(1, reads):
+            sc.item(job, read)
+        # A job on another slot goes through meanwhile
+        sc.decode(tags(), 4, 0, 0, [2], send=False)
+        sc.send()
+        sc.wait_idle()
+        sc.read(k.bank_addr(slot, bank, word))
+        sc.inject(slot, bank, word)
+        sc.decode(tags(), slot, code, shortening, [1], reads=reads)
+        sc.wait_idle()
+    for slot in range(5):
+        sc.read(k.uncorrectable_addr(slot))
+        for index in range(6):
+            sc.read(k.histogram_addr(slot, index))
+    sc.read(k.REG_IRQ_STATUS)
+
+
 # Cover points each test must reach: bit 0 a tag reused in its completion handshake cycle,
 # bit 1 an abort one cycle before the first presentation, bit 2 an abort in the cycle
 # before that, bit 3 a commit in the cycle of an admission naming the slot, bit 4 a counter
@@ -1163,7 +1454,22 @@ COVER = {
     "drop_count": 0xA0,
 }
 
-SEEDS = {name: 1 for name in TESTS}
+
+# Tests of corner_cases.py, when it is present. It defines CASES = {name: function(sc)} and may
+# define COVER like ours; it can import this module by name for the Builder and helpers.
+sys.modules.setdefault("gen_cases", sys.modules[__name__])
+sys.path.insert(0, HERE)
+try:
+    import corner_cases  # noqa: E402
+except ModuleNotFoundError as error:
+    if error.name != "corner_cases":
+        raise
+else:
+    for _name, _function in corner_cases.CASES.items():
+        if TESTS.get(_name, _function) is not _function:
+            raise ValueError(f"corner_cases.py defines test {_name} again")
+        TESTS[_name] = _function
+    COVER.update(getattr(corner_cases, "COVER", {}))
 
 
 def build(name, seed):

@@ -1,5 +1,8 @@
 """Simulation test list: unit benches and top-level tests, each with a fixed seed."""
 
+import ast
+from pathlib import Path
+
 PY = "python3"
 
 
@@ -61,15 +64,62 @@ TOP_TESTS = [
     "commit_traffic",
     "status_register",
     "drop_count",
+    "awgn_63",
+    "awgn_255",
+    "awgn_1023",
+    "iterative_throughput",
+    "lone_latency",
+    "soft_parity",
+    "soft_mixed_codes",
 ]
+
+
+
+def dict_literal(path, name):
+    """Keys and literal values (None for others) of the dict named name at the top level of a
+    Python file, from a dict display or from name["key"] = value lines, read without running it."""
+    found = {}
+    if not path.exists():
+        return found
+    for node in ast.parse(path.read_text()).body:
+        if not isinstance(node, ast.Assign):
+            continue
+        for target in node.targets:
+            if isinstance(target, ast.Name) and target.id == name and isinstance(node.value, ast.Dict):
+                pairs = zip(node.value.keys, node.value.values)
+            elif isinstance(target, ast.Subscript) and getattr(target.value, "id", None) == name:
+                pairs = [(target.slice, node.value)]
+            else:
+                continue
+            for key, value in pairs:
+                try:
+                    found[ast.literal_eval(key)] = ast.literal_eval(value)
+                except ValueError:
+                    found[ast.literal_eval(key)] = None
+    return found
+
+
+# Tests of corner_cases.py, named by its CASES dict, with seeds from its SEEDS dict
+CORNER_FILE = Path(__file__).resolve().parent / "corner_cases.py"
+CORNER_TESTS = list(dict_literal(CORNER_FILE, "CASES"))
+
+# Seeds other than 1, ours and those of corner_cases.py
+SEEDS = {}
+SEEDS.update(dict_literal(CORNER_FILE, "SEEDS"))
 
 # Runs that start the design from a random two-state value in every register
 RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit"]
 
-TESTS = [top(name) for name in TOP_TESTS] + [top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS] + [
+TESTS = [top(name, SEEDS.get(name, 1)) for name in TOP_TESTS + CORNER_TESTS] + [
+    top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS
+] + [
     unit("unit_regs", "regs", "acf_regs_tb", "acf_regs"),
     unit("unit_jobq", "jobq", "jobq_tb", "jobq_tb"),
-    unit("unit_soft", "soft", "soft_tb", "soft_tb"),
+    unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
+    unit("unit_mem", "mem", "mem_tb", "mem_tb", vectors={"load_vectors": "load_vectors.txt"}),
+    unit("unit_rings", "rings", "rings_tb", "rings"),
+    unit("unit_line", "line", "line_tb", "line", vectors={"vectors": "vectors.txt"}),
+    unit("unit_vnu", "vnu", "vnu_tb", "vnu", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt"),
     unit("unit_out", "out", "acf_out_tb", "out"),
     unit("unit_mlgd", "mlgd", "acf_mlgd_tb", "mlgd",
          vectors={"vectors": "vectors.txt", "throughput": "throughput.txt"}),

@@ -32,7 +32,7 @@ def write(scenario, folder):
                     result.corrected,
                     len(result.words),
                     len(data),
-                    0 if result.path == "hard" else 1,
+                    result.path,
                 ]
             )
             data.extend(result.words)
@@ -78,6 +78,7 @@ def write(scenario, folder):
                 entry.gate & 0xFFFF,
                 entry.skip_owner & 0xFFFF,
                 entry.stray_from,
+                entry.offset,
             ]
         )
     sizes = {
@@ -114,11 +115,24 @@ def write(scenario, folder):
     return sizes
 
 
+STAGE_NAMES = {k.STAGE_HARD: "HARD", k.STAGE_SOFT1: "SOFT1", k.STAGE_SOFT3: "SOFT3"}
+PATH_NAMES = {k.PATH_HARD: "hard", k.PATH_SOFT_AFTER_HARD: "soft", k.PATH_SOFT: "soft", k.PATH_EITHER: "either"}
+
+
+def _stage_text(result):
+    if result.stage == k.STAGE_NONE:
+        return f" ({PATH_NAMES[result.path]} path)"
+    text = f" at {STAGE_NAMES[result.stage]}"
+    if result.soft:
+        text += f" after {result.iterations} iterations"
+    return text + f" ({PATH_NAMES[result.path]} path)"
+
+
 def summary(scenario):
     lines = [f"test {scenario.name} seed {scenario.seed}"]
     for job in scenario.jobs:
         outcomes = ", ".join(
-            f"gen {gen if gen != NO_GEN else '-'}: {k.STATUS_NAMES[r.status]} corrected {r.corrected}"
+            f"gen {gen if gen != NO_GEN else '-'}: {k.STATUS_NAMES[r.status]}{_stage_text(r)} corrected {r.corrected}"
             for gen, r in job.results.items()
         )
         extra = []

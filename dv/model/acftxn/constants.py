@@ -27,6 +27,13 @@ STAGE_SOFT3 = 3
 OP_DECODE = 0
 OP_ENCODE = 1
 
+# Completion path of a result; a job whose path depends on timing the model cannot see may
+# take either the hard path or the soft path after a failed HARD stage
+PATH_HARD = 0
+PATH_SOFT_AFTER_HARD = 1
+PATH_SOFT = 2
+PATH_EITHER = 3
+
 POLICY_HARD = 1
 POLICY_SOFT1 = 2
 POLICY_SOFT3 = 4

@@ -32,6 +32,7 @@ class Item:
     stray_from: int = 0
     sent: bool = False
     epoch: int = 0
+    offset: int = 0
 
 
 @dataclass

@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 import numpy as np
-from acfmodel import bits, codes, encoder, mlgd
+from acfmodel import bits, codes, encoder, minsum, mlgd
 
 from . import constants as k
 
@@ -16,11 +16,15 @@ class Result:
     iterations: int = 0
     corrected: int = 0
     words: list = field(default_factory=list)
-    path: str = "hard"
+    path: int = k.PATH_HARD
 
     @property
     def has_data(self):
         return self.status in k.DATA_STATUSES
+
+    @property
+    def soft(self):
+        return self.stage in (k.STAGE_SOFT1, k.STAGE_SOFT3)
 
 
 def applicable_stages(policy, reads):
@@ -34,19 +38,47 @@ def applicable_stages(policy, reads):
     return stages
 
 
-def no_data(status):
+def no_data(status, path=k.PATH_HARD):
     """Completions without data name no stage and report zero counts."""
-    return Result(status=status, stage=k.STAGE_NONE)
+    return Result(status=status, stage=k.STAGE_NONE, path=path)
 
 
-def job_result(job, profile, framing_error, image):
+def channel_llrs(stage, profile, reads, length):
+    """Channel LLRs of the wire positions; decode_fixed gives shortened positions +15."""
+    if stage == k.STAGE_SOFT3:
+        return minsum.map_three(reads[0][:length], reads[1][:length], reads[2][:length], profile.map3)
+    return minsum.map_one(reads[0][:length], profile.map1)
+
+
+def soft_stage(stage, profile, reads):
+    """Run one soft stage; returns (decoded wire bits, iterations, ok)."""
+    code = codes.CODES[profile.code]
+    length = code.n - profile.shortening
+    chan = channel_llrs(stage, profile, reads, length)
+    decoded, iterations, ok = minsum.decode_fixed(
+        profile.code, profile.shortening, chan, profile.kmax, profile.tau, profile.lam
+    )
+    return np.asarray(decoded, dtype=np.uint8), iterations, ok
+
+
+def job_result(job, profile, framing_error, image, late_flip=False):
     """Follow the statuses, escalation policy and data rules for one job.
 
-    The iterative path is not built yet, so a job whose next stage is soft ends in the hard path
-    as UNCORRECTABLE with read 0, naming the last stage that actually ran.
+    late_flip says that the bound bank's parity was flipped after dispatch and before the last
+    beat of the job's last pass, so a soft stage start sees it.
     """
+    stages = applicable_stages(profile.policy, job.reads) if job.op == k.OP_DECODE else []
+    soft_follows = any(stage != k.STAGE_HARD for stage in stages)
+    if stages and stages[0] != k.STAGE_HARD:
+        soft_path = k.PATH_SOFT
+    elif soft_follows:
+        soft_path = k.PATH_SOFT_AFTER_HARD
+    else:
+        soft_path = k.PATH_HARD
     if framing_error:
-        return no_data(k.FRAMING_ERROR)
+        # A HARD stage may or may not have run on a broken pass 0, so such a job may end in
+        # either path
+        return no_data(k.FRAMING_ERROR, k.PATH_EITHER if soft_path == k.PATH_SOFT_AFTER_HARD else soft_path)
     if not profile.parity_ok:
         return no_data(k.PROFILE_ERROR)
     code = codes.CODES[profile.code]
@@ -56,33 +88,45 @@ def job_result(job, profile, framing_error, image):
         codeword = encoder.encode(profile.code, shortening, info)
         return Result(status=k.OK, words=bits.pack(codeword))
 
-    stages = applicable_stages(profile.policy, job.reads)
     if not stages:
         return no_data(k.INVALID)
-    read0 = image.reads[0][: code.n - shortening]
+    length = code.n - shortening
+    reads = [read[:length] for read in image.reads]
+    read0 = reads[0]
     info_bits = code.k - shortening
     retry = int(bool(profile.policy & k.POLICY_SOFT3) and job.reads == 1)
     last_stage = k.STAGE_NONE
+    iterations = 0
+    path = k.PATH_HARD
     for stage in stages:
-        if stage != k.STAGE_HARD:
-            break
-        decoded, _ = mlgd.decode(profile.code, shortening, read0)
-        decoded = np.asarray(decoded, dtype=np.uint8)
-        last_stage = k.STAGE_HARD
-        if encoder.syndrome_is_zero(profile.code, shortening, decoded):
+        if stage == k.STAGE_HARD:
+            decoded, _ = mlgd.decode(profile.code, shortening, read0)
+            decoded = np.asarray(decoded, dtype=np.uint8)
+            ok = encoder.syndrome_is_zero(profile.code, shortening, decoded)
+        else:
+            path = soft_path
+            if late_flip:
+                return no_data(k.PROFILE_ERROR, path)
+            decoded, iterations, ok = soft_stage(stage, profile, reads)
+        last_stage = stage
+        if ok:
             check_codeword(profile.code, shortening, decoded)
             corrected = int(np.count_nonzero(decoded != read0))
             return Result(
                 status=k.OK,
-                stage=k.STAGE_HARD,
+                stage=stage,
+                iterations=iterations,
                 corrected=corrected,
                 words=bits.pack(decoded[:info_bits]),
+                path=path,
             )
     return Result(
         status=k.UNCORRECTABLE,
         stage=last_stage,
         retry=retry,
+        iterations=iterations,
         words=bits.pack(read0[:info_bits]),
+        path=path,
     )
 
 

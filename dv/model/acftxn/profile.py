@@ -44,6 +44,35 @@ def cfg_word(code, shortening, kmax=5, tau=4, lam=4, policy=k.POLICY_HARD):
     return code | shortening << 4 | kmax << 16 | tau << 20 | lam << 24 | policy << 28
 
 
+def map_entry(value):
+    if not -15 <= value <= 15:
+        raise ValueError(f"map entry {value} is outside -15..15")
+    return value & 0x1F
+
+
+def map1_word(entries):
+    entries = list(entries)
+    if len(entries) != 2:
+        raise ValueError("the one-read map has two entries")
+    return map_entry(entries[0]) | map_entry(entries[1]) << 8
+
+
+def map3_words(entries):
+    """MAP3_LO and MAP3_HI for the eight entries of the three-read map."""
+    entries = list(entries)
+    if len(entries) != 8:
+        raise ValueError("the three-read map has eight entries")
+    words = [0, 0]
+    for index, value in enumerate(entries):
+        words[index // 4] |= map_entry(value) << (8 * (index % 4))
+    return tuple(words)
+
+
+def _entry(word, index):
+    value = word >> (8 * index) & 0x1F
+    return value - 32 if value & 0x10 else value
+
+
 @dataclass(frozen=True)
 class Profile:
     words: tuple
@@ -60,6 +89,26 @@ class Profile:
     @property
     def policy(self):
         return self.words[0] >> 28 & 7
+
+    @property
+    def kmax(self):
+        return self.words[0] >> 16 & 0xF
+
+    @property
+    def tau(self):
+        return self.words[0] >> 20 & 0xF
+
+    @property
+    def lam(self):
+        return self.words[0] >> 24 & 0xF
+
+    @property
+    def map1(self):
+        return [_entry(self.words[1], index) for index in range(2)]
+
+    @property
+    def map3(self):
+        return [_entry(self.words[2 + index // 4], index % 4) for index in range(8)]
 
     @property
     def parity_ok(self):

@@ -51,6 +51,8 @@ class Job:
     close: tuple = None
     pass_beats: list = None
     framing_error: bool = None
+    late_flip_at: int = None
+    drained_item: int = None
 
     @property
     def expects_passes(self):
@@ -91,6 +93,7 @@ class Scenario:
         self.read_checks = []
         self.barriers = []
         self.completion_waits = []
+        self.input_drained = 0
         self.irq_enable = 0
         self._power_on()
 
@@ -125,8 +128,9 @@ class Scenario:
         return int(self.rng.integers(0, 1 << spare)) << (32 - spare)
 
     def item(self, job=None, read=0, beats=None, tlast_at=None, first=True, tag=None, pass_index=None,
-             image=None, gate=None):
-        """Add a run of input beats in stream order; by default one well-formed pass of job."""
+             image=None, gate=None, offset=0):
+        """Add a run of input beats in stream order; by default one well-formed pass of job.
+        Its data starts at beat offset of the read, so that a pass can be sent in pieces."""
         if job is not None:
             image = job.image if image is None else image
             tag = job.tag if tag is None else tag
@@ -150,6 +154,7 @@ class Scenario:
             tlast_at=tlast_at,
             first=first,
             gate=-1 if gate is None else gate,
+            offset=offset,
         )
         if job is not None:
             job.items.append(entry)
@@ -303,6 +308,12 @@ class Scenario:
     def delay(self, cycles):
         self.steps.append([op.DELAY, cycles, 0, 0, 0, 0])
 
+    def wait_input(self):
+        """Wait until every released beat has been accepted. A job with a data beat among them
+        is then known to be dispatched."""
+        self.steps.append([op.WAIT_INPUT, 0, 0, 0, 0, 0])
+        self.input_drained = self.released
+
     def knobs(self, in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0):
         """Percentages of idle input cycles, output and completion stalls, and command gaps."""
         self.steps.append([op.KNOBS, in_gap, out_stall, cpl_stall, cmd_gap, 0])
@@ -386,8 +397,11 @@ class Scenario:
         if name == "drop_count":
             self._clear_event("drop_count", 0)
             return op.ERR_NO
-        if name in ("corrected", "uncorrectable", "histogram"):
+        if name in ("corrected", "uncorrectable"):
             self._clear_event(name, slot)
+            return op.ERR_NO
+        if name == "histogram":
+            self._clear_event(name, (slot, index))
             return op.ERR_NO
         if name == "irq_status":
             value = merge(0, data, strb) & k.IRQ_MASK
@@ -556,13 +570,32 @@ class Scenario:
         self.gens.append(self.gens[old].flipped(word))
         self.bank_gen[slot][store] = gen
         rebind = 0
+        late = []
         for job in self._maybe_bound(slot, store):
-            if not (self._known_undispatched(job) and set(job.candidates.values()) == {store}):
+            if set(job.candidates.values()) != {store}:
+                raise ScenarioError(f"job {job.index} may or may not be bound to bank {store}")
+            if self._known_undispatched(job):
+                del job.candidates[old]
+                job.candidates[gen] = store
+                rebind = 1
+            elif self._known_dispatched(job):
+                late.append(job)
+            else:
                 raise ScenarioError(f"job {job.index} may or may not have read its bank already")
-            del job.candidates[old]
-            job.candidates[gen] = store
-            rebind = 1
+        if rebind and late:
+            raise ScenarioError("a flip that some jobs see at dispatch and others only later")
+        # Jobs past dispatch keep their version and see the flip at a later stage start
+        for job in late:
+            job.late_flip_at = self.released
         self.steps.append([op.INJECT, value, gen, rebind, op.ERR_NO, strb])
+
+    def _known_dispatched(self, job):
+        """True when a beat of the job was released and drained by wait_input."""
+        own = [entry.index for entry in job.items if entry.sent and entry.index < self.input_drained]
+        if not own:
+            return False
+        job.drained_item = own[0]
+        return True
 
     def abort(self, tag, strb=0xF):
         self.steps.append([op.ABORT, tag, strb, 0, 0, 0])
@@ -696,6 +729,20 @@ class Scenario:
     def mark_stop(self, code_bits, minimum_bits_per_cycle):
         self.steps.append([op.MARK, 1, code_bits, int(round(minimum_bits_per_cycle * 100)), 0, 0])
 
+    def latency(self, job, policy, kmax, limit=0):
+        """Print the cycles from the last input beat of a lone job to its completion handshake,
+        check that it ran kmax iterations, and fail above limit (0 reports only)."""
+        if not 1 <= kmax <= 8:
+            raise ScenarioError("kmax is 1 to 8")
+        self.steps.append([op.LATENCY, job.index, policy, kmax, limit, 0])
+
+    def iterative_throughput(self, first, last, iterations, limit):
+        """Print the average completion spacing of jobs first to last, check that each ran the
+        given iterations, and fail above limit cycles per codeword."""
+        if last.index <= first.index:
+            raise ScenarioError("the window needs at least two jobs")
+        self.steps.append([op.ITERATIVE_THROUGHPUT, first.index, last.index, iterations, limit, 0])
+
     def reset(self, cycles=3, first_job_args=None, first_read=None):
         """Reset in mid-traffic; optionally a command (the arguments of command()) and an APB
         read in the first cycle after."""
@@ -732,6 +779,7 @@ class Scenario:
         for epoch in range(self.epoch + 1):
             self._frame_epoch(epoch, epoch == self.epoch)
         for job in self.jobs:
+            self._check_late_flip(job)
             self._results(job)
         for check in self.read_checks:
             self._resolve_read(check)
@@ -775,6 +823,14 @@ class Scenario:
                 job.framing_error = outcome.framing_error[job.index]
                 job.close = outcome.close[job.index]
 
+    def _check_late_flip(self, job):
+        if job.late_flip_at is None or job.close is None:
+            return
+        if self.items[job.drained_item].stray_from == 0:
+            raise ScenarioError(f"job {job.index}: the beats drained before the flip were stray")
+        if job.close[0] < job.late_flip_at:
+            raise ScenarioError(f"job {job.index}: the flip may land after its last pass closed")
+
     def _results(self, job):
         if job.invalid != INVALID_NONE:
             job.results = {NO_GEN: no_data(k.INVALID)}
@@ -784,7 +840,9 @@ class Scenario:
             job.results = {}
             return
         for gen in job.candidates:
-            job.results[gen] = job_result(job, self.gens[gen], job.framing_error, job.image)
+            job.results[gen] = job_result(
+                job, self.gens[gen], job.framing_error, job.image, late_flip=job.late_flip_at is not None
+            )
 
     def _job_certain(self, job):
         if job.abort_state != ABORT_NONE or job.tag_uncertain:
@@ -793,7 +851,7 @@ class Scenario:
             return True
         if not job.results:
             return False
-        keys = {(r.status, r.corrected) for r in job.results.values()}
+        keys = {(r.status, r.stage, r.iterations, r.corrected) for r in job.results.values()}
         return len(keys) == 1
 
     def _job_final(self, job):
@@ -809,8 +867,26 @@ class Scenario:
         start = max(i for i, event in enumerate(history) if event[0] == "reset")
         window = history[start + 1:]
         kind = check.kind
-        if kind in (op.TRACK_STATUS, op.TRACK_LIVE, op.TRACK_HISTOGRAM):
+        if kind in (op.TRACK_STATUS, op.TRACK_LIVE):
             self._fixed(check.step, 0)
+            return
+        if kind == op.TRACK_HISTOGRAM:
+            total = 0
+            for event in window:
+                if event[0] == "clear" and event[1] == "histogram" and event[2] == (check.slot, check.index):
+                    if not event[3]:
+                        return
+                    total = 0
+                elif event[0] == "done":
+                    job = self.jobs[event[1]]
+                    if job.slot != check.slot:
+                        continue
+                    if not self._job_certain(job):
+                        return
+                    result = self._job_final(job)
+                    if result.soft and result.has_data and result.iterations == check.index:
+                        total += 1
+            self._fixed(check.step, min(total, k.COUNTER_MAX))
             return
         if kind == op.TRACK_DROP_COUNT:
             # A clear timed against traffic leaves the count to the testbench until a clear
