@@ -5,7 +5,7 @@ Acanthus-FEC design
 Acanthus-FEC sits in the read path of a NAND mass-memory controller, one instance per flash channel, and runs on a
 single 80 MHz clock. The host sends a command, streams one or three read passes of a codeword, and gets back the
 corrected information bits and a completion record. The same block also encodes. This note walks through the units and
-the hard-path pipeline for a new colleague. What the ports and registers do is defined in the interface specification,
+the two decoding paths for a new colleague. What the ports and registers do is defined in the interface specification,
 which this note does not repeat.
 
 Units
@@ -17,18 +17,23 @@ Units
                   |                                            ^
              +----v-----+  admission, profiles, abort     +----+-----+
    command ->| acf_jobq |<------------------------------->| acf_regs |
-             +----+-----+                                 +----+-----+
-                  | dispatch, pass events, verdicts            | register views, events
-                  v                                            v
-   input  +----------+ aligned words +----------+  words +---------+  verdict     +---------+
-   stream | acf_soft |-------------->| acf_mlgd |------->| acf_syn |---> jobq      | acf_out |--> output
-   ------>| ingress  |--+            +----+-----+        +---------+              |         |    stream
-          +----------+  |                 | corrected info                       |         |--> completion
-                        |   +---------+   v                                      |         |
-                        +-->| acf_enc |-> +------------------------------------+ |         |
-                        |   +---------+   | acf_mem: read buffer, hard staging, |<+         |
-                        +---------------->| encoder staging (SRAM macros)       | |         |
-                          raw passes      +------------------------------------+ +---------+
+             | soft     |                                 +----+-----+
+             | scheduler|-- phase slots ---------+             | register views, events
+             +----+-----+                        |             v
+                  | dispatch, pass events,       |        +---------+
+                  | verdicts, load requests      |        | acf_out |--> output stream
+                  v                              v        |         |--> completion
+   input  +----------+ aligned words +----------+  words +---------+  verdicts
+   stream | acf_soft |-------------->| acf_mlgd |------->| acf_syn |---> jobq
+   ------>| ingress, |               +----------+        +---------+
+          | loader   |-- channel LLRs --+                     ^ hard decisions
+          +----------+                  v                     |
+               |      +-----------------------------------------+     +----------+
+               |      | acf_mem: rings of two contexts, ring    |<--->| acf_line |
+               +----->| controller, read buffer, channel LLRs,  |     +----------+
+        raw passes    | hard, encoder and soft staging (SRAM)   |<--->| acf_bund |
+                      +-----------------------------------------+     | acf_vnu  |
+                                                                      +----------+
 
 .. list-table::
    :header-rows: 1
@@ -41,24 +46,34 @@ Units
        words, commit and drain control, live counters per bank, parity injection, abort by tag and the drop count.
    * - acf_jobq
      - Admission and its checks, tag liveness, the 16-entry pending queue, dispatch to four job indices with the
-       profile latch and parity check, the stage decision, and the hard-path completion order.
+       profile latch and parity check, the stage decision, the hard-path completion order, and the soft scheduler:
+       stage start, contexts, load requests, phase slots, verdicts and the soft-path completion order.
    * - acf_soft
-     - The ingress: framing by the first-beat flag, TLAST and the pass length, alignment, routing to the
-       decoder or the encoder, and the read buffer writes. The read combiner and the soft loader join it later.
+     - The ingress (framing by the first-beat flag, TLAST and the pass length, alignment, routing to the decoder
+       or the encoder, and the read buffer writes) and the soft loader, which maps one or three reads to channel
+       LLRs.
    * - acf_enc
      - Systematic encoder, 32 bits per cycle, writing the raw codeword to its staging bank.
    * - acf_syn
-     - Remainder engines: 32 bits per cycle for the hard path, and two 16-bit engines for the iterative path.
+     - Remainder engines: 32 bits per cycle for the hard path, and two 16-bit engines for the iterative path, one
+       for the loader and one for acf_vnu.
    * - acf_mlgd
      - Two-step majority-logic decoder, a three-stage pipeline of one codeword per stage.
+   * - acf_line
+     - 16 line updates a cycle: sign product, the two smallest magnitudes and the index of the smallest, scaled by
+       tau.
+   * - acf_bund
+     - Bundle totals per context, and the super-variable values of the bit phase.
+   * - acf_vnu
+     - 16 bit updates a cycle, lambda, saturation and shortened positions, with the hard decisions to acf_syn and
+       soft staging.
    * - acf_mem
-     - SRAM wrappers over IHP SG13G2 two-port macros, with registered outputs.
+     - SRAM wrappers over IHP SG13G2 two-port macros with registered outputs, the flop rings of the two contexts
+       with their fixed taps, and the ring controller that runs the phase slots.
    * - acf_out
      - Output arbiter, completion port, per-slot counters and the interrupt.
 
-Units talk through SystemVerilog interfaces with modports, defined in ``rtl/if``. The iterative path's boundaries
-(phase control, ring taps, line messages, super-variable values and LLR groups) are defined there already, so that
-the units that join later plug into fixed boundaries.
+Units talk through SystemVerilog interfaces with modports, defined in ``rtl/if``.
 
 Geometry without tables
 =======================
@@ -174,28 +189,38 @@ Phase slots
   ring controller in acf_mem issues the S groups of each active phase in S consecutive cycles, reads the
   channel LLR memory for the bit groups in the same cycles, and counts the groups that come back. The slot is
   done when every issued group has been written back, and the next slot starts the cycle after that, so each
-  context has a full barrier between its phases. The channel LLR word of a bit group arrives at acf_vnu in the
+  context has a full barrier between its phases. The first group of a phase is issued in the start cycle and done
+  follows the last returning group by one cycle, so a slot takes S + latency + 1 cycles. The channel LLR word of a bit group arrives at acf_vnu in the
   cycle its super values do, because acf_bund's latency (``BUND_LATENCY``) equals the memory's.
 Two contexts
   The line unit and the bit unit run on different contexts and swap at every slot: A line with B bit, then A
   bit with B line. A lone job alternates the two units with the other idle. After a bit phase the context's
   next line phase starts in the next slot before the syndrome is known, and when the verdict arrives with a
   zero syndrome the scheduler completes the job and lets the line phase run out unused. A job whose next
-  iteration would pass Kmax gets no line phase, and its context takes the next job.
+  iteration would pass Kmax gets no line phase, and its context takes the next job. A short bit phase beside a
+  long line phase gets its verdict before the slot ends, so the scheduler counts the iteration and expects the
+  verdict from the slot start. An aborted job leaves its context at the end of the slot that runs it, and
+  completes once its last verdict is in, so its index and staging region are never handed on while a phase
+  still writes them.
 Loading
   The scheduler gives a soft job a context once its last pass has closed, its bank has passed the stage-start
   parity check, and the context's channel ring is free. The loader reads one or three passes from the read
   buffer in wire order, turns them into groups of 16 channel LLRs (+15 at shortened positions) and writes them
-  into the channel ring and the channel LLR memory. It sends their hard decisions, with the count of positions
+  into the channel ring and the channel LLR memory, S + 6 cycles from request to last group (70 for (1023,813)).
+  It treats a pass as if s + 1 shortened positions came before wire bit 0, so every 32-bit word of that stream is a
+  funnel shift of two read buffer words by an amount fixed per job, and gives two groups. It sends their hard decisions, with the count of positions
   that differ from read 0, to the load engine of acf_syn, and to soft staging. A zero syndrome ends the job
   after 0 iterations with the staged data. A channel ring is free again when its job's first line phase ends,
-  so the next job of a context loads while the current one iterates.
+  or when the job ends or is aborted before it, so the next job of a context loads while the current one
+  iterates. An aborted load still runs all its groups, so the ring comes home.
 Hard decisions
   acf_vnu sends each group's decisions to the iterative remainder engine with lane 15 in bit 0 (highest degree
   first, the masked lane as a leading zero), and puts the count of positions that differ from read 0 on the
   phase's last word, where the verdict picks it up as the corrected count. In transfer order, lane l of step i
   is wire bit 16 i + 14 - l - s, so a packer with a fixed shift per job turns the groups into 32-bit staging
-  words. The loader and acf_vnu each have one, and the two share the staging write port on alternate cycles.
+  words. The loader and acf_vnu each have one, and the two share the staging write port on alternate cycles. When
+  (s + 1) mod 32 exceeds 16 the packer leaves out the tail word, which then holds at most 15 parity bits that
+  acf_out never reads.
 
 .. list-table::
    :header-rows: 1
@@ -225,7 +250,7 @@ Memories
 
 Each SRAM is a 256 x 32 two-port macro with port A writing and port B reading, behind ``acf_sram_2p``, which registers
 the macro output so that the 5.2 ns clock-to-data time at the slow corner stays inside its own cycle. Each in-flight
-job owns one 32-word region of every memory from dispatch to its completion handshake, so no job ever waits for space
+job owns one region of every memory (32 words, 64 for the channel LLRs) from dispatch to its completion handshake, so no job ever waits for space
 that a younger job holds, and in-order completion cannot deadlock against staging.
 
 .. list-table::
@@ -236,13 +261,19 @@ that a younger job holds, and in-order completion cannot deadlock against stagin
      - Reader
    * - Read buffer, one bank per pass index
      - Ingress, 32 bits a cycle
-     - acf_out (read 0 for UNCORRECTABLE); the soft loader later
+     - Soft loader, and acf_out on bank 0 (read 0 for UNCORRECTABLE), arbitrated
    * - Hard staging
      - acf_mlgd step 2
      - acf_out
    * - Encoder staging
      - acf_enc
      - acf_out
+   * - Soft staging
+     - Soft loader and acf_vnu on alternate cycles
+     - acf_out
+   * - Channel LLRs, 64 words of 96 bits per job over three macros
+     - Soft loader
+     - Ring controller for acf_vnu
 
 Profiles and drain
 ==================

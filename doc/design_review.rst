@@ -4,7 +4,8 @@ Design review
 
 The architecture was reviewed before any RTL was written, by reviewers who had taken no part in it and worked from
 the requirements and the plan alone. They worked concrete cases through the plan and reported only faults they could
-show. A second review of the plan later added three cases, entered below from row 18 on. Each row gives the failing
+show. A second review of the plan later added three cases, entered below from row 18 on, and the design of the
+iterative path (its rings, phase slots and scheduler) had a review of its own, entered from row 21 on. Each row gives the failing
 case, its severity, the fix now in the design, and the test or run that covers it. Tests named ``top_*`` are
 top-level tests and ``unit_*`` are unit benches, all in the simulation test list (``make test``).
 
@@ -37,7 +38,7 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
        its soft staging, so stale data goes out as OK.
      - serious
      - The soft loader writes its hard decisions into the job's soft staging region.
-     - Not built yet: the iterative path. The rule is in the design notes and the test plan.
+     - ``top_soft_already_codeword``, ``unit_soft``, ``unit_mem``
    * - 4
      - An unshortened (1023,813) job full of ones, then s = 812 with one parity error. Only seven words shift into the
        majority-logic ring and 799 stale ones corrupt every line parity.
@@ -50,7 +51,7 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
      - serious
      - A job with three reads and SOFT3 enabled skips SOFT1, so no job runs two soft stages. A one-read job that fails
        with SOFT3 enabled completes with a three-read retry request.
-     - Stage decision in ``unit_jobq``. The lone-latency measurement waits for the iterative path.
+     - Stage decision in ``unit_jobq``, ``top_soft_policies``, ``top_lone_latency`` (``make lone-latency``)
    * - 6
      - Hard staging sized for throughput only: an encoder job and a decoder job take the regions, the older decoder
        job reaches step 2 with none free, and in-order completion hangs.
@@ -61,14 +62,16 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
      - Step 2, the encoder and the bit update all write staging in one cycle, the channel LLR word is wider than a
        macro, and read buffer bank 0 has two readers in one cycle.
      - serious
-     - One writer per SRAM port, staging banked by writer, channel LLRs over two macros, read buffer banked by pass.
-     - Port assertions in the memory checker, on in every test; ``top_mixed_traffic``
+     - One writer per SRAM port, staging banked by writer, channel LLRs with their read 0 bits in 96-bit words over
+       three macros, read buffer banked by pass, and bank 0 shared by the loader and acf_out in turn.
+     - Port assertions in the memory checker, on in every test; ``top_mixed_traffic``, ``top_soft_mixed_traffic``,
+       ``unit_mem``
    * - 8
      - One shared channel ring: when both contexts finish in consecutive phases the second load waits a whole phase,
        385 to 395 cycles per codeword against 400.
      - minor
      - One channel ring per context.
-     - Not built yet: the iterative path.
+     - ``top_iterative_throughput`` (``make iterative-throughput``), ``top_soft_two_contexts``
    * - 9
      - The encoder padded to n - s, so an ENCODE pass of k - s bits did not end on a word boundary and the parity was
        wrong for (63,45) and (1023,813).
@@ -105,7 +108,8 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
        nonzero remainder.
      - minor
      - Groups are visited in descending order, partial group first.
-     - Not built yet: the iterative path. The 16-bit remainder engines take that order in ``unit_syn``.
+     - ``top_awgn_63``, ``top_awgn_255``, ``top_awgn_1023``, ``top_soft_transfer_order``, ``unit_vnu``,
+       ``unit_syn``
    * - 15
      - The hard path holds a job index about 140 cycles against 146 allowed with four in flight.
      - minor
@@ -141,5 +145,34 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
        and with SOFT1 alone the command is INVALID.
      - minor
      - SOFT1 is skipped only when the job has three reads and SOFT3 is enabled.
-     - Stage decision in ``unit_jobq`` and ``top_invalid_commands``. The soft stage itself waits for the iterative
-       path.
+     - Stage decision in ``unit_jobq``, ``top_invalid_commands`` and ``top_soft_policies``
+   * - 21
+     - A clean job is loaded into a context's channel ring behind a job that iterates there and ends after 0
+       iterations, so it never runs the first line phase that would free the ring. Two such jobs hold both rings,
+       the next noisy job waits for a ring forever and the four job indices fill up.
+     - serious
+     - A channel ring is also freed when its job ends or is aborted before its first line phase, and an aborted load
+       still runs all its groups, so the ring comes home.
+     - ``top_awgn_63`` (jobs that end after 0 iterations among noisy ones), ``unit_jobq``
+   * - 22
+     - An aborted soft job completes at once while its context still runs a phase, so its index is reused by a new
+       job while the old bit phase still writes that index's soft staging region and its verdict, by job index,
+       reaches the new job.
+     - serious
+     - An aborted job in a context completes only after the context is released at the end of its slot and its
+       last verdict has arrived.
+     - ``top_soft_abort_interleaved``, ``unit_jobq``
+   * - 23
+     - The last output beat of a job sent from a stored pass (read 0, or soft staging holding parity bits) carries
+       parity bits above the information bits.
+     - minor
+     - No change: the output unit already clears every bit past the job's data in its last beat.
+     - ``top_hard_decode_255``, ``top_awgn_255``
+   * - 24
+     - The order of soft-path completions depends on when a HARD stage ends, which the ports do not show, so a
+       testbench cannot predict it. The time of the stage-start parity check and the jobs that the iteration
+       histogram counts were not defined either.
+     - minor
+     - The interface specification now states the order within each kind of soft-path job and leaves the rest free,
+       says when a parity flip is certainly seen at the stage start, and names the completions the histogram counts.
+     - ``top_awgn_63`` (order checked per kind), ``top_soft_parity_between_stages``, ``top_counters_irq``

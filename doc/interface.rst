@@ -324,7 +324,8 @@ stages stop at the first zero syndrome, checked before every iteration, or after
 
 A soft stage starts no earlier than the cycle after the job's last pass has closed. It reads the bound
 bank again and checks its parity, so a parity flip that lands after dispatch and before the last beat of
-the job's last pass is always seen there, and the job completes as PROFILE_ERROR without decoding. The
+the job's last pass is always seen there, and the job completes as PROFILE_ERROR without decoding. A flip that
+lands later may or may not be seen, because the stage start also waits for the soft-path jobs ahead of it. The
 stage then maps the reads to channel LLRs, and the hard decisions of those LLRs are checked first: a zero
 syndrome ends the job as OK after 0 iterations. Otherwise the stage runs iterations of the arithmetic
 below and checks the hard decisions after each one. The first zero syndrome ends the job as OK after that
@@ -411,7 +412,10 @@ completion's handshake.
 A job completes in the soft path if it entered it and in the hard path otherwise: hard decodes,
 encodes, and jobs that ended before any decoder ran. A job enters the hard path at admission and moves to
 the soft path when its first stage is soft or when its HARD stage fails with a soft stage to follow.
-Completions stay in the order jobs entered each path. The order between the two paths is free; the block
+Completions stay in the order jobs entered each path. Jobs whose first stage is soft enter at dispatch and jobs
+with a failed HARD stage at its verdict, so within each of these two kinds soft completions follow admission order,
+while between a job of one kind and a job of the other the soft-path order depends on when the HARD stage ends and
+is free. The order between the two paths is free; the block
 alternates between them at job boundaries when both have a job ready.
 
 Abort
@@ -583,7 +587,8 @@ effect. Reading a profile word whose parity fails returns the stored data with P
    * - 0x508 + 0x40 s + 4 i
      - ``HISTOGRAM[s][i]``
      - RW
-     - Jobs of slot s that ended in a soft stage after i iterations, i = 0 to 8; any write clears it
+     - OK and UNCORRECTABLE completions of slot s with ``cpl_stage`` SOFT1 or SOFT3 and ``cpl_iterations`` i,
+       i = 0 to 8; any write clears it
 
 A stray beat is counted in ``DROP_COUNT``, and raises ``IRQ_STATUS.DROP``, in the cycle after the beat is
 accepted. A write to ``DROP_COUNT`` clears it in its access cycle, and a clear wins over a count in the same cycle.
