@@ -120,6 +120,7 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in TOP_TESTS + CORNER_TESTS] + [
     unit("unit_rings", "rings", "rings_tb", "rings"),
     unit("unit_line", "line", "line_tb", "line", vectors={"vectors": "vectors.txt"}),
     unit("unit_vnu", "vnu", "vnu_tb", "vnu", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt"),
+    unit("unit_core", "core", "core_tb", "core", vectors={"vectors": "core_vectors.txt"}),
     unit("unit_out", "out", "acf_out_tb", "out"),
     unit("unit_mlgd", "mlgd", "acf_mlgd_tb", "mlgd",
          vectors={"vectors": "vectors.txt", "throughput": "throughput.txt"}),
