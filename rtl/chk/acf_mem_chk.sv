@@ -58,7 +58,19 @@ module acf_mem_chk
   localparam int unsigned PACK_DEADLINE = 3;
 
   // Failures seen, read by unit testbenches
-  int unsigned failures = 0;
+  int unsigned       failures = 0;
+
+  // A reset drops the reads in flight, so read latency is checked only once the first reads after
+  // reset can have returned
+  logic        [1:0] reset_age;
+  logic              reads_settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_age <= '0;
+    else if (reset_age != 2'(SRAM_READ_LATENCY)) reset_age <= reset_age + 1'b1;
+  end
+
+  assign reads_settled = rst_n && reset_age == 2'(SRAM_READ_LATENCY);
 
   function automatic logic [JOB_INDEX_WIDTH-1:0] region_job(logic [REGION_ADDR_WIDTH-1:0] addr);
     return JOB_INDEX_WIDTH'(addr >> WORD_INDEX_WIDTH);
@@ -135,7 +147,7 @@ module acf_mem_chk
 
   // Bank 0 data goes back to the reader that was granted
   a_read0_data_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) read0_rd.rvalid == $past(
+  assert property (@(posedge clk) disable iff (!reads_settled) read0_rd.rvalid == $past(
       read0_read, SRAM_READ_LATENCY
   ) && load0_rd.rvalid == $past(
       load0_read, SRAM_READ_LATENCY
@@ -146,7 +158,7 @@ module acf_mem_chk
   end
 
   a_load12_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) load1_rd.rvalid == $past(
+  assert property (@(posedge clk) disable iff (!reads_settled) load1_rd.rvalid == $past(
       load1_read, SRAM_READ_LATENCY
   ) && load2_rd.rvalid == $past(
       load2_read, SRAM_READ_LATENCY
@@ -347,7 +359,7 @@ module acf_mem_chk
 
   // Channel words line up with the group that asked for them
   a_chan_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) vnu_chan.valid == $past(
+  assert property (@(posedge clk) disable iff (!reads_settled) vnu_chan.valid == $past(
       chan_read, SRAM_READ_LATENCY
   ))
   else begin
@@ -356,7 +368,7 @@ module acf_mem_chk
   end
 
   a_chan_group :
-  assert property (@(posedge clk) disable iff (!rst_n) vnu_chan.valid |-> vnu_chan.group == $past(
+  assert property (@(posedge clk) disable iff (!reads_settled) vnu_chan.valid |-> vnu_chan.group == $past(
       chan_rd_group, SRAM_READ_LATENCY
   ))
   else begin
@@ -366,7 +378,7 @@ module acf_mem_chk
 
   // Staging read latency
   a_hard_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) hard_read_valid == $past(
+  assert property (@(posedge clk) disable iff (!reads_settled) hard_read_valid == $past(
       hard_read, SRAM_READ_LATENCY
   ))
   else begin
@@ -375,7 +387,7 @@ module acf_mem_chk
   end
 
   a_enc_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_read_valid == $past(
+  assert property (@(posedge clk) disable iff (!reads_settled) enc_read_valid == $past(
       enc_read, SRAM_READ_LATENCY
   ))
   else begin
@@ -384,7 +396,7 @@ module acf_mem_chk
   end
 
   a_soft_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_read_valid == $past(
+  assert property (@(posedge clk) disable iff (!reads_settled) soft_read_valid == $past(
       soft_read, SRAM_READ_LATENCY
   ))
   else begin
@@ -393,7 +405,7 @@ module acf_mem_chk
   end
 
   a_bank_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) read_buffer_bank_valid == $past(
+  assert property (@(posedge clk) disable iff (!reads_settled) read_buffer_bank_valid == $past(
       read_buffer_bank_read, SRAM_READ_LATENCY
   ))
   else begin
