@@ -469,7 +469,7 @@ module acf_tb;
   endfunction
 
   task automatic do_reset(input int cycles, input int job, input int read_addr,
-                          input int read_value);
+                          input int read_value, input int first_item);
     logic [31:0] data;
     logic error;
     @(posedge clk);
@@ -479,6 +479,10 @@ module acf_tb;
       u_cmd.push_after_reset(job, 8'(u_sb.j_tag[job]), 3'(u_sb.j_slot[job]), 2'(u_sb.j_reads[job]),
                              2'(u_sb.j_op[job]));
       u_sb.expect_first_cycle_command(job);
+    end
+    if (first_item != NONE) begin
+      u_flash.present_after_reset(first_item);
+      u_sb.expect_first_cycle_beat(first_item);
     end
     if (read_addr != 'hFFF) u_apb.setup(12'(read_addr), 1'b0, '0, '0);
     @(posedge clk);
@@ -757,7 +761,7 @@ module acf_tb;
       STEP_WRITE: do_write(a, b, c, d, e);
       STEP_READ: do_read(a, b, c, d, e);
       STEP_DELAY: repeat (a) @(posedge clk);
-      STEP_RESET: do_reset(a, b, c, d);
+      STEP_RESET: do_reset(a, b, c, d, e);
       STEP_KNOBS: begin
         in_gap = a;
         out_stall = b;

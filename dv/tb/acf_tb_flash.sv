@@ -47,6 +47,7 @@ module acf_tb_flash #(
   int next_item;
   int next_beat;
   int errors;
+  int after_reset_item;
 
   function automatic void load(input string dir);
     int fd;
@@ -106,8 +107,17 @@ module acf_tb_flash #(
     if (last + 1 > released) released = last + 1;
   endfunction
 
+  // Item whose first beat goes on the stream in the first cycle after the reset being applied.
+  // It is presented ahead of its command's handshake, so it bypasses the gate.
+  function automatic void present_after_reset(input int item);
+    if (item != released || item >= item_count) begin
+      $fatal(1, "first beat after reset names item %0d, but the next item is %0d", item, released);
+    end
+    after_reset_item = item;
+  endfunction
+
   function automatic logic idle();
-    return next_item >= released && !tvalid;
+    return next_item >= released && !tvalid && after_reset_item == NONE;
   endfunction
 
   // Read r of the image: codeword xor error pattern r; beats past the image carry junk
@@ -130,6 +140,7 @@ module acf_tb_flash #(
     next_item = 0;
     next_beat = 0;
     errors = 0;
+    after_reset_item = NONE;
     tvalid = 1'b0;
     tdata = '0;
     tlast = 1'b0;
@@ -139,6 +150,25 @@ module acf_tb_flash #(
     beat_stray = 1'b0;
   end
 
+  task automatic present_beat();
+    tvalid <= 1'b1;
+    tdata  <= pass_word(next_item, item_offset[next_item] + next_beat);
+    tlast  <= next_beat == item_tlast_at[next_item];
+    if (next_beat == 0 && item_first[next_item] != 0) begin
+      tuser <= 11'(item_tuser[next_item]);
+    end else begin
+      tuser <= {1'b0, 10'($urandom())};
+    end
+    beat_item  <= next_item;
+    beat_index <= next_beat;
+    beat_stray <= next_beat >= item_stray_from[next_item];
+    next_beat++;
+    if (next_beat == item_beats[next_item]) begin
+      next_item++;
+      next_beat = 0;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       // Passes released before the reset are never sent
@@ -146,7 +176,16 @@ module acf_tb_flash #(
       next_beat = 0;
       tvalid <= 1'b0;
       beat_item <= -1;
+
+      // Presented again at every reset edge after the request, which may be made before or after
+      // this block runs at an edge. The beat is then on the port in the first cycle after reset.
+      if (after_reset_item != NONE) begin
+        release_items(after_reset_item);
+        next_item = after_reset_item;
+        present_beat();
+      end
     end else begin
+      after_reset_item = NONE;
       if (!tvalid || tready) begin
         tvalid <= 1'b0;
         beat_item <= -1;
@@ -158,22 +197,7 @@ module acf_tb_flash #(
             next_item++;
             next_beat = 0;
           end else if ($urandom_range(99) >= gap_percent) begin
-            tvalid <= 1'b1;
-            tdata  <= pass_word(next_item, item_offset[next_item] + next_beat);
-            tlast  <= next_beat == item_tlast_at[next_item];
-            if (next_beat == 0 && item_first[next_item] != 0) begin
-              tuser <= 11'(item_tuser[next_item]);
-            end else begin
-              tuser <= {1'b0, 10'($urandom())};
-            end
-            beat_item  <= next_item;
-            beat_index <= next_beat;
-            beat_stray <= next_beat >= item_stray_from[next_item];
-            next_beat++;
-            if (next_beat == item_beats[next_item]) begin
-              next_item++;
-              next_beat = 0;
-            end
+            present_beat();
           end
         end
       end

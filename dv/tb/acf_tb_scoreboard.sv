@@ -227,6 +227,7 @@ module acf_tb_scoreboard #(
   logic marking;
   logic first_after_reset;
   int first_cycle_job;
+  int first_cycle_item;
 
   function automatic void fail(input string message);
     errors++;
@@ -423,6 +424,10 @@ module acf_tb_scoreboard #(
     first_cycle_job = job;
   endfunction
 
+  function automatic void expect_first_cycle_beat(input int item);
+    first_cycle_item = item;
+  endfunction
+
   // Block state after reset
   function automatic void reset_view();
     foreach (owner[tag]) owner[tag] = -1;
@@ -482,6 +487,7 @@ module acf_tb_scoreboard #(
     marking = 1'b0;
     first_after_reset = 1'b0;
     first_cycle_job = -1;
+    first_cycle_item = -1;
     foreach (tally_status[i]) tally_status[i] = 0;
     foreach (tally_stage[i]) tally_stage[i] = 0;
     foreach (tally_iterations[i]) tally_iterations[i] = 0;
@@ -556,6 +562,12 @@ module acf_tb_scoreboard #(
           check(cmd_fire && cmd_job == first_cycle_job,
                 "the command presented in the first cycle after reset was not accepted");
           first_cycle_job = -1;
+        end
+        if (first_cycle_item >= 0) begin
+          check(s_axis_tvalid && beat_item == first_cycle_item && beat_index == 0, $sformatf(
+                "the first beat of item %0d was not presented in the first cycle after reset",
+                first_cycle_item));
+          first_cycle_item = -1;
         end
         first_after_reset = 1'b0;
       end

@@ -1,7 +1,6 @@
 """Soft-path corner cases and the hard decoder's weight limit, run by gen_cases.py."""
 
 import contextlib
-import inspect
 
 import numpy as np
 
@@ -9,6 +8,9 @@ import acftxn
 import gen_cases
 from acfmodel import bits, codes, minsum
 from acftxn import constants as k
+from acftxn.outcome import job_result
+from acftxn.profile import RESET
+from acftxn.scenario import Job
 from gen_cases import HARD, SOFT1, SOFT3, Tags, odd_shortening, t_max
 
 OK = k.OK
@@ -398,14 +400,6 @@ def _split_last_pass(sc, job, reads):
     return beats
 
 
-def inject_after_last_stage(sc, job, slot, bank, word):
-    """Flip a parity bit of the bound bank once the job's last stage has started. The model
-    takes every flip after dispatch as one the next stage start sees, so the job's own result
-    is put back; later jobs on the bank still see the flip."""
-    sc.inject(slot, bank, word)
-    job.late_flip_at = None
-
-
 def soft_parity_between_stages(sc):
     sc.knobs(in_gap=5, out_stall=5, cpl_stall=5)
     tags = Tags()
@@ -464,7 +458,7 @@ def soft_parity_between_stages(sc):
             job = sc.command(tags(), slot, reads=reads, image=image)
             sc.wait_input()
             sc.delay(400)
-            inject_after_last_stage(sc, job, slot, bank, word)
+            sc.inject(slot, bank, word, after_last_stage=[job])
             sc.wait_idle()
             sc.read(k.bank_addr(slot, bank, word))
             sc.decode(tags(), slot, 2, 0, [1], reads=reads)
@@ -578,24 +572,47 @@ def soft_mixed_traffic(sc):
 
 
 # Reset under soft traffic
+def reset_profile_image(sc, reads):
+    """A (1023,813) word whose HARD stage fails under the reset profile, so that the job after
+    a reset runs its soft stage."""
+    for ebn0 in (3.5, 3.0, 4.0):
+        for _ in range(200):
+            trial = sc.awgn_image(2, 0, ebn0, reads, register=False)
+            probe = Job(-1, sc.epoch, 0, 0, reads, k.OP_DECODE, trial)
+            if job_result(probe, RESET, False, trial).path == k.PATH_SOFT_AFTER_HARD:
+                return sc.image(trial.codeword, trial.errors[:reads])
+    raise acftxn.ScenarioError(f"{sc.name}: no word that HARD fails under the reset profile")
+
+
 def soft_reset_traffic(sc):
     sc.knobs(in_gap=10, out_stall=20, cpl_stall=20)
     tags = Tags()
-    if "first_beat" not in inspect.signature(sc.reset).parameters:
-        raise acftxn.ScenarioError("the testbench cannot present an input beat in the first cycle after reset")
     for round_index in range(6):
         layout = _soft_layout(sc)
+        layout[0] = [2, 0, SOFT1]
         for slot, (code, shortening, policy) in enumerate(layout):
-            sc.profile(slot, code, shortening, policy, map1=RESET_MAP1, map3=RESET_MAP3)
+            sc.profile(slot, code, shortening, policy, kmax=8 if slot == 0 else 5, map1=RESET_MAP1,
+                       map3=RESET_MAP3)
         sc.write(k.REG_IRQ_ENABLE, k.IRQ_MASK)
+
+        # Three (1023,813) jobs that run all eight iterations. The first two iterate in the two
+        # contexts, and the third loads into the first context once its first line phase has
+        # ended, roughly 70 to 220 cycles after the last beat, which the reset is spread over.
+        for _ in range(3):
+            image, _ = awgn_accept(sc, 0, 2, 0, (3.5, 3.0, 4.0), lambda r: r.soft and r.iterations == 8)
+            sc.command(tags(), 0, image=image)
+        sc.wait_input()
         for _ in range(int(sc.rng.integers(6, 16))):
             _random_soft_job(sc, tags(), layout)
-        sc.delay(int(sc.rng.integers(100, 2500)))
-        # The command after reset binds the reset profile, (1023,813) unshortened
-        image = sc.decode_image(2, 0, [2])
+        sc.delay(70 + 25 * round_index + int(sc.rng.integers(0, 20)))
+
+        # The command after reset binds the reset profile, (1023,813) with HARD, SOFT1 and SOFT3
+        reads = 1 if round_index % 2 == 0 else 3
+        cycles = 1 if round_index % 3 == 0 else int(sc.rng.integers(2, 7))
         read_addr = (k.REG_ID, k.staging_addr(0, 0), k.REG_STATUS)[round_index % 3]
-        sc.reset(cycles=int(sc.rng.integers(1, 6)), first_read=read_addr, first_beat=True,
-                 first_job_args=dict(tag=tags(), slot=1, reads=1, opcode=k.OP_DECODE, image=image))
+        sc.reset(cycles=cycles, first_read=read_addr, first_beat=True,
+                 first_job_args=dict(tag=tags(), slot=1, reads=reads, opcode=k.OP_DECODE,
+                                     image=reset_profile_image(sc, reads)))
         sc.wait_idle()
         sc.read(k.REG_STATUS)
         sc.read(k.REG_COMMIT_STATUS)

@@ -889,7 +889,8 @@ def reset_traffic(sc):
         sc.delay(int(sc.rng.integers(5, 1500)))
         image = sc.decode_image(2, 0, [3])
         read_addr = k.REG_ID if round_index % 2 == 0 else k.staging_addr(0, 0)
-        sc.reset(cycles=int(sc.rng.integers(1, 6)), first_read=read_addr,
+        cycles = 1 if round_index % 2 == 0 else int(sc.rng.integers(2, 6))
+        sc.reset(cycles=cycles, first_read=read_addr, first_beat=True,
                  first_job_args=dict(tag=tags(), slot=0, reads=1, opcode=k.OP_DECODE, image=image))
         sc.wait_idle()
         sc.read(k.staging_addr(0, 0))

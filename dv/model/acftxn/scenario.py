@@ -53,6 +53,7 @@ class Job:
     framing_error: bool = None
     late_flip_at: int = None
     drained_item: int = None
+    stage_flip_drained: int = None
 
     @property
     def expects_passes(self):
@@ -552,8 +553,14 @@ class Scenario:
         self.send()
         return job
 
-    def inject(self, slot, store, word, strb=0xF):
+    def inject(self, slot, store, word, strb=0xF, after_last_stage=()):
+        """Flip the parity of one word. A job that has read its bank at dispatch sees the flip
+        at its next stage start. Jobs in after_last_stage are ones the test knows to have
+        started their last stage when the flip lands, so the flip has no effect on them."""
         value = k.inject_value(slot, store, word)
+        settled = {job.index for job in after_last_stage}
+        if settled and (strb != 0xF or store not in (k.STORE_BANK0, k.STORE_BANK1)):
+            raise ScenarioError("only a flip that lands on a bank can follow a last stage start")
         if strb != 0xF or store == 3:
             self.steps.append([op.INJECT, value, NO_GEN, 0, op.ERR_YES, strb])
             return
@@ -584,9 +591,15 @@ class Scenario:
                 raise ScenarioError(f"job {job.index} may or may not have read its bank already")
         if rebind and late:
             raise ScenarioError("a flip that some jobs see at dispatch and others only later")
+        if not settled <= {job.index for job in late}:
+            raise ScenarioError("a flip after the last stage start names a job that is not known "
+                                "to be dispatched on that bank")
         # Jobs past dispatch keep their version and see the flip at a later stage start
         for job in late:
-            job.late_flip_at = self.released
+            if job.index in settled:
+                job.stage_flip_drained = self.input_drained
+            else:
+                job.late_flip_at = self.released
         self.steps.append([op.INJECT, value, gen, rebind, op.ERR_NO, strb])
 
     def _known_dispatched(self, job):
@@ -743,12 +756,15 @@ class Scenario:
             raise ScenarioError("the window needs at least two jobs")
         self.steps.append([op.ITERATIVE_THROUGHPUT, first.index, last.index, iterations, limit, 0])
 
-    def reset(self, cycles=3, first_job_args=None, first_read=None):
+    def reset(self, cycles=3, first_job_args=None, first_read=None, first_beat=False):
         """Reset in mid-traffic; optionally a command (the arguments of command()) and an APB
-        read in the first cycle after."""
+        read in the first cycle after. With first_beat the first beat of that command's pass 0
+        is presented in the same cycle and held until it is accepted."""
+        if first_beat and first_job_args is None:
+            raise ScenarioError("a first beat after reset needs the command it belongs to")
         self.epoch += 1
         self._power_on()
-        step = [op.RESET, cycles, op.NO_JOB, 0xFFF, 0, 0]
+        step = [op.RESET, cycles, op.NO_JOB, 0xFFF, 0, op.NO_ITEM]
         self.steps.append(step)
         job = None
         if first_read is not None:
@@ -758,6 +774,12 @@ class Scenario:
             job = self.command(send=False, **first_job_args)
             self.steps.pop()
             step[2] = job.index
+            if first_beat:
+                if not job.expects_passes or not job.items or job.items[0].pass_index != 0:
+                    raise ScenarioError("the command after reset must be valid and have its pass 0 written")
+                if job.items[0].index != self.released:
+                    raise ScenarioError("pass 0 of the command after reset must be the next item to release")
+                step[5] = job.items[0].index
             self.send()
         return job
 
@@ -824,6 +846,9 @@ class Scenario:
                 job.close = outcome.close[job.index]
 
     def _check_late_flip(self, job):
+        if job.stage_flip_drained is not None and (job.close is None or job.close[0] >= job.stage_flip_drained):
+            raise ScenarioError(f"job {job.index}: a flip after the last stage start needs its last pass "
+                                "taken before it")
         if job.late_flip_at is None or job.close is None:
             return
         if self.items[job.drained_item].stray_from == 0:

@@ -81,6 +81,7 @@ TRACK_HISTOGRAM = 8
 TRACK_STATUS = 9
 
 NO_JOB = 0xFFFF
+NO_ITEM = 0xFFFF
 
 # Windows of the input stream whose lost cycles are measured
 WINDOW_BASELINE = 0
