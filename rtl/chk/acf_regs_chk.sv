@@ -162,10 +162,20 @@ module acf_regs_chk
     logic flipped;
     assign flipped = admission_bank[slot] != admission_bank_q[slot];
 
-    // Commit and drain
-    flip_only_when_drained_a :
-    assert property (@(posedge clk) disable iff (!settled) !other_drained |=> !flipped)
-    else fail($sformatf("flip_only_when_drained_a slot %0d", slot));
+    // Commit and drain. A bank may flip only when the bank it turns to had no live job in the cycle
+    // before. We check that on values read inside a clocked block, because one simulator samples the
+    // drain flag after the flip when the rule is a concurrent assertion.
+    logic drained_before;
+
+    always_ff @(posedge clk) begin
+      drained_before <= other_drained;
+    end
+
+    always @(posedge clk) begin
+      if (settled && flipped && !drained_before) begin
+        fail($sformatf("flip_only_when_drained_a slot %0d", slot));
+      end
+    end
 
     flip_requested_a :
     assert property (@(posedge clk) disable iff (!settled)
