@@ -9,7 +9,7 @@ include tools/acf_tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study throughput \
         iterative-throughput lone-latency \
-        mutants verilator-build verilator-test formal clean
+        mutants verilator-build verilator-test coverage formal clean
 
 all: lint test elab
 
@@ -68,6 +68,21 @@ verilator-build:
 
 verilator-test: verilator-build
 	$(PYTHON) dv/tests/run_verilated.py --binary $(VERILATOR_BUILD)/obj/Vacf_tb --build $(VERILATOR_BUILD)/test
+
+# Line and branch coverage of the RTL from every top-level test on a coverage build of the testbench.
+# The model is compiled at -O1 because -Os spends minutes on its largest file once the points are in.
+COVERAGE_BUILD := build/coverage
+COVERAGE_JOBS ?= 0
+
+coverage:
+	@mkdir -p $(COVERAGE_BUILD)/obj
+	$(VERILATOR) --binary --timing --assert --coverage-line -j 0 --top-module acf_tb -Mdir $(COVERAGE_BUILD)/obj \
+	  -MAKEFLAGS "OPT_FAST=-O1" -F rtl/acf_sim.f -F dv/tb/acf_tb.f dv/tb/acf_tb_lint.vlt > $(COVERAGE_BUILD)/build.log 2>&1 || \
+	  { tail -n 30 $(COVERAGE_BUILD)/build.log; echo "RESULT coverage FAIL"; exit 1; }
+	rm -rf $(COVERAGE_BUILD)/test
+	-$(PYTHON) dv/tests/run_verilated.py --binary $(COVERAGE_BUILD)/obj/Vacf_tb --build $(COVERAGE_BUILD)/test \
+	  --coverage --jobs $(COVERAGE_JOBS)
+	$(PYTHON) dv/coverage/report.py --tests $(COVERAGE_BUILD)/test --out $(COVERAGE_BUILD)
 
 # SymbiYosys proofs of job tracking and bank drain on the (63,45) code
 formal:

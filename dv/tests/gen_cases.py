@@ -2,6 +2,7 @@
 """Write the stimulus and expected files of one top-level test."""
 
 import argparse
+import importlib
 import os
 import sys
 
@@ -1456,21 +1457,17 @@ COVER = {
 }
 
 
-# Tests of corner_cases.py, when it is present. It defines CASES = {name: function(sc)} and may
-# define COVER like ours; it can import this module by name for the Builder and helpers.
+# Tests of corner_cases.py and coverage_cases.py. Each defines CASES = {name: function(sc)} and may
+# define COVER like ours; they import this module by name for the Builder and helpers.
 sys.modules.setdefault("gen_cases", sys.modules[__name__])
 sys.path.insert(0, HERE)
-try:
-    import corner_cases  # noqa: E402
-except ModuleNotFoundError as error:
-    if error.name != "corner_cases":
-        raise
-else:
-    for _name, _function in corner_cases.CASES.items():
+for _module_name in ("corner_cases", "coverage_cases"):
+    _module = importlib.import_module(_module_name)
+    for _name, _function in _module.CASES.items():
         if TESTS.get(_name, _function) is not _function:
-            raise ValueError(f"corner_cases.py defines test {_name} again")
+            raise ValueError(f"{_module_name}.py defines test {_name} again")
         TESTS[_name] = _function
-    COVER.update(getattr(corner_cases, "COVER", {}))
+    COVER.update(getattr(_module, "COVER", {}))
 
 
 def build(name, seed):

@@ -103,14 +103,19 @@ def dict_literal(path, name):
 CORNER_FILE = Path(__file__).resolve().parent / "corner_cases.py"
 CORNER_TESTS = list(dict_literal(CORNER_FILE, "CASES"))
 
-# Seeds other than 1, ours and those of corner_cases.py
+# Tests of coverage_cases.py, which reach design behaviour that the other tests leave out
+COVERAGE_FILE = Path(__file__).resolve().parent / "coverage_cases.py"
+COVERAGE_TESTS = list(dict_literal(COVERAGE_FILE, "CASES"))
+
+# Seeds other than 1, ours and those of corner_cases.py and coverage_cases.py
 SEEDS = {}
 SEEDS.update(dict_literal(CORNER_FILE, "SEEDS"))
+SEEDS.update(dict_literal(COVERAGE_FILE, "SEEDS"))
 
 # Runs that start the design from a random two-state value in every register
 RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit"]
 
-TESTS = [top(name, SEEDS.get(name, 1)) for name in TOP_TESTS + CORNER_TESTS] + [
+TESTS = [top(name, SEEDS.get(name, 1)) for name in TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS] + [
     top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS
 ] + [
     unit("unit_regs", "regs", "acf_regs_tb", "acf_regs"),

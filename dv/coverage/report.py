@@ -1,0 +1,354 @@
+#!/usr/bin/env python3
+"""Merge the Verilator coverage of the top-level tests and check it against the sign-off figures."""
+
+import argparse
+import ast
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+KINDS = ("line", "branch")
+
+# Files measured: the design under rtl/, without the bound checkers and the SRAM simulation model
+MEASURED = re.compile(r"^rtl/")
+NOT_MEASURED = re.compile(r"^rtl/(chk|mem/sim)/")
+
+# Outcome bins that the testbench prints at the end of every run, and the bins that must be seen
+OUTCOME_LINES = ("COMPLETIONS", "COMPLETION_STAGES", "SOFT_ITERATIONS")
+OUTCOME_BINS = (
+    [("COMPLETIONS", status) for status in ("OK", "UNCORRECTABLE", "PROFILE_ERROR", "FRAMING_ERROR", "INVALID",
+                                            "ABORTED")]
+    + [("COMPLETION_STAGES", stage) for stage in ("HARD", "SOFT1", "SOFT3")]
+    + [("SOFT_ITERATIONS", str(count)) for count in range(9)]
+)
+
+
+class Failure(Exception):
+    pass
+
+
+def relative(path):
+    file = Path(path)
+    if file.is_absolute():
+        try:
+            return file.resolve().relative_to(ROOT).as_posix()
+        except ValueError:
+            return file.as_posix()
+    return file.as_posix()
+
+
+# Coverage data
+def read_points(path):
+    """Points of a Verilator coverage file as (fields, count)."""
+    points = []
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not text or text.startswith("#"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            raise Failure(f"{path}:{number}: line not understood")
+        fields = {}
+        for pair in match.group(1).split("\x01"):
+            if pair:
+                key, _, value = pair.partition("\x02")
+                fields[key] = value
+        for key in ("f", "l", "t"):
+            if key not in fields:
+                raise Failure(f"{path}:{number}: point without '{key}'")
+        fields["f"] = relative(fields["f"])
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def write_points(path, points):
+    with open(path, "w") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for fields, count in points:
+            key = "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
+            out.write(f"C '{key}' {count}\n")
+
+
+def source_points(points):
+    """Design points merged over instances and parameter sets: a point of the source is reached
+    when any instance of its module reaches it."""
+    merged = {}
+    for fields, count in points:
+        if fields["t"] not in KINDS or not MEASURED.match(fields["f"]) or NOT_MEASURED.match(fields["f"]):
+            continue
+        key = (fields["f"], int(fields["l"]), fields.get("n"), fields["t"], fields.get("o"))
+        if key in merged:
+            merged[key][1] += count
+        else:
+            kept = dict(fields)
+            kept["page"] = re.sub(r"__\w+$", "", kept.get("page", ""))
+            kept.pop("h", None)
+            merged[key] = [kept, count]
+    return [tuple(point) for _, point in sorted(merged.items())]
+
+
+# Exclusions
+class Exclusion:
+    def __init__(self, where, file, text, arms, reason, lines):
+        self.where = where
+        self.file = file
+        self.text = text
+        self.arms = arms
+        self.reason = reason
+        self.lines = lines
+        self.used = 0
+
+    def covers(self, fields):
+        if fields["f"] != self.file or int(fields["l"]) not in self.lines:
+            return False
+        return bool({"all", "function"} & self.arms) or fields["t"] in self.arms or fields.get("o") in self.arms
+
+
+def read_exclusions(path):
+    """One exclusion a line: file | text of the point's line | arms | reason. The arms are point
+    kinds (line, branch), Verilator's point names (if, else, cond_then, cond_else, case, block,
+    elsif), all, or function for every point from that line to its endfunction."""
+    exclusions = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.lstrip().startswith("#"):
+            continue
+        where = f"{path.name}:{number}"
+        parts = [part.strip() for part in text.split(" | ")]
+        if len(parts) != 4 or not all(parts):
+            raise Failure(f"{where}: an exclusion needs file, text, arms and reason")
+        file, match, arms, reason = parts
+        arms = set(arms.split(","))
+        source = ROOT / file
+        if not source.exists():
+            raise Failure(f"{where}: no file {file}")
+        lines = source.read_text().splitlines()
+        found = [index for index, line in enumerate(lines, 1) if match in line]
+        if len(found) != 1:
+            raise Failure(f"{where}: '{match}' is on {len(found)} lines of {file}, it must name one")
+        first = last = found[0]
+        if "function" in arms:
+            ends = [index for index in range(first + 1, len(lines) + 1)
+                    if lines[index - 1].strip().startswith("endfunction")]
+            if not ends:
+                raise Failure(f"{where}: no endfunction after line {first} of {file}")
+            last = ends[0]
+        exclusions.append(Exclusion(where, file, match, arms, reason, range(first, last + 1)))
+    return exclusions
+
+
+# Cover points
+def dict_literal(path, name):
+    """Literal dict named name at the top level of a Python file, without running it."""
+    found = {}
+    if not path.exists():
+        return found
+    for node in ast.parse(path.read_text()).body:
+        if not isinstance(node, ast.Assign):
+            continue
+        for target in node.targets:
+            if isinstance(target, ast.Name) and target.id == name and isinstance(node.value, ast.Dict):
+                found.update(ast.literal_eval(node.value))
+            elif isinstance(target, ast.Subscript) and getattr(target.value, "id", None) == name:
+                found[ast.literal_eval(target.slice)] = ast.literal_eval(node.value)
+    return found
+
+
+def scoreboard_points(path):
+    points = {}
+    for name, bit in re.findall(r"localparam\s+int\s+COVER_(\w+)\s*=\s*(\d+)\s*;", path.read_text()):
+        points[int(bit)] = name
+    if not points:
+        raise Failure(f"no COVER_ points in {relative(path)}")
+    return points
+
+
+def run_outcomes(log_text):
+    bins = {}
+    for line in log_text.splitlines():
+        words = line.split()
+        if words and words[0] in OUTCOME_LINES:
+            for word in words[1:]:
+                key, _, value = word.partition("=" if "=" in word else ":")
+                if not value.isdigit():
+                    raise Failure(f"outcome line not understood: {line}")
+                bins[(words[0], key)] = int(value)
+    return bins
+
+
+# Report
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def figure(hit, total):
+    return f"{percent(hit, total):6.2f}% {hit:>5}/{total:<5}"
+
+
+def unit_of(file):
+    parts = file.split("/")
+    return parts[1] if len(parts) > 2 else file
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tests", default="build/coverage/test", help="folder with one folder per test run")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--cases", nargs="+",
+                        default=["dv/tests/gen_cases.py", "dv/tests/corner_cases.py", "dv/tests/coverage_cases.py"],
+                        help="test sources whose COVER dicts name the cover points each test must reach")
+    parser.add_argument("--scoreboard", default="dv/tb/acf_tb_scoreboard.sv")
+    parser.add_argument("--tool", default="verilator_coverage")
+    args = parser.parse_args()
+
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    failures = []
+
+    # Runs: only a passing run that left its coverage file is credited
+    tests = Path(args.tests)
+    runs = sorted(path for path in tests.iterdir() if (path / "run.log").exists()) if tests.is_dir() else []
+    if not runs:
+        raise Failure(f"no test runs in {args.tests}")
+    passed = {run.name for run in runs if (run / "coverage.dat").exists()
+              and "TEST PASSED" in (run / "run.log").read_text(errors="replace")}
+    data = [run / "coverage.dat" for run in runs if run.name in passed]
+    print(f"test runs: {len(runs)}, credited: {len(data)}")
+    for run in runs:
+        if run.name not in passed:
+            print(f"not credited: {run.name} (failed, or run without coverage)")
+    if not data:
+        raise Failure("no coverage data")
+
+    merged = out / "merged.dat"
+    subprocess.run([args.tool, "--write", str(merged), *map(str, data)], check=True, stdout=subprocess.DEVNULL)
+
+    # Design points, with the exclusions taken off
+    exclusions = read_exclusions(ROOT / args.exclusions)
+    design = []
+    excluded = []
+    for fields, count in source_points(read_points(merged)):
+        rule = next((rule for rule in exclusions if rule.covers(fields)), None)
+        if rule:
+            rule.used += 1
+            excluded.append((fields, count, rule))
+        else:
+            design.append((fields, count))
+    if not design:
+        raise Failure("no design points in the coverage data")
+    write_points(out / "design.dat", design)
+    for rule in exclusions:
+        if not rule.used:
+            failures.append(f"{rule.where}: exclusion matches no point ({rule.file}: {rule.text})")
+    for fields, count, rule in excluded:
+        if count:
+            failures.append(f"{rule.where}: excluded point was reached {count} times "
+                            f"({fields['f']}:{fields['l']} {fields.get('o', '')})")
+
+    # Figures per unit and per file
+    totals = defaultdict(lambda: [0, 0])
+    for fields, count in design:
+        for scope in ("design", "unit:" + unit_of(fields["f"]), "file:" + fields["f"]):
+            entry = totals[(scope, fields["t"])]
+            entry[0] += count > 0
+            entry[1] += 1
+
+    def row(scope, label):
+        line = totals[(scope, "line")]
+        branch = totals[(scope, "branch")]
+        return f"{label:<36} {figure(*line)}  {figure(*branch)}"
+
+    header = f"{'':<36} {'line points':<20}  {'branch points':<20}"
+    units = sorted({scope[5:] for scope, _ in totals if scope.startswith("unit:")})
+    files = sorted({scope[5:] for scope, _ in totals if scope.startswith("file:")})
+    report = [header] + [row("unit:" + unit, "rtl/" + unit) for unit in units] + [row("design", "design")]
+    detail = [header] + [row("file:" + file, file) for file in files]
+    pointless = sorted(relative(path) for path in (ROOT / "rtl").rglob("*.sv")
+                       if not NOT_MEASURED.match(relative(path)) and relative(path) not in files
+                       and all(relative(path) != fields["f"] for fields, _, _ in excluded))
+    detail += [f"{file:<36} no points" for file in pointless]
+    print("\n".join(report))
+    print(f"RTL files without points (packages, interfaces, wiring): {len(pointless)}")
+    (out / "files.txt").write_text("\n".join(detail) + "\n")
+
+    # Unreached points, with their source line, for closing the gap
+    sources = {}
+    unreached = []
+    for fields, count in sorted(design, key=lambda point: (point[0]["f"], int(point[0]["l"]))):
+        if count:
+            continue
+        if fields["f"] not in sources:
+            sources[fields["f"]] = (ROOT / fields["f"]).read_text(errors="replace").splitlines()
+        text = sources[fields["f"]][int(fields["l"]) - 1].strip()
+        unreached.append(f"{fields['f']}:{fields['l']} {fields['t']} {fields.get('o', '')}  {text}")
+    (out / "unreached.txt").write_text("\n".join(unreached) + "\n")
+    (out / "excluded.txt").write_text("".join(
+        f"{fields['f']}:{fields['l']} {fields['t']} {fields.get('o', '')} ({rule.where})  {rule.reason}\n"
+        for fields, _, rule in excluded))
+    print(f"excluded points: {len(excluded)} by {len(exclusions)} exclusions; "
+          f"unreached points: {len(unreached)} (list in {out / 'unreached.txt'})")
+    subprocess.run([args.tool, "--annotate", str(out / "annotated"), "--annotate-all", "--annotate-min", "1",
+                    "--annotate-points", str(out / "design.dat")],
+                   check=True, stdout=subprocess.DEVNULL, cwd=ROOT)
+
+    # The totals must agree with the coverage tool's own summary of the same points
+    summary = subprocess.run([args.tool, "--report", "summary", str(out / "design.dat")], check=True,
+                             capture_output=True, text=True).stdout
+    for kind in KINDS:
+        match = re.search(rf"^\s*{kind}\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", summary, re.MULTILINE)
+        if not match:
+            raise Failure(f"no {kind} figure in the summary of {args.tool}")
+        if (int(match.group(1)), int(match.group(2))) != tuple(totals[("design", kind)]):
+            raise Failure(f"{kind} points {match.group(1)}/{match.group(2)} in the summary of {args.tool} "
+                          f"differ from the count here")
+
+    for kind in KINDS:
+        hit, total = totals[("design", kind)]
+        if percent(hit, total) < args.target:
+            failures.append(f"{kind} coverage {percent(hit, total):.2f}% is below {args.target:g}%")
+
+    # Cover points of the scoreboard: each demanded by some test and reached by a passing one
+    names = scoreboard_points(ROOT / args.scoreboard)
+    demands = {}
+    for source in args.cases:
+        demands.update(dict_literal(ROOT / source, "COVER"))
+    for bit, name in sorted(names.items()):
+        demanding = sorted(test for test, mask in demands.items() if mask >> bit & 1)
+        reached = [test for test in demanding if f"top_{test}" in passed]
+        state = "hit" if reached else "MISSED"
+        print(f"cover {name:<18} {state:<7} demanded by {', '.join(demanding) or 'no test'}")
+        if not reached:
+            failures.append(f"cover point {name} is not reached by a passing test that demands it")
+
+    # Outcome bins of the completion port over every passing run
+    outcomes = defaultdict(int)
+    for run in runs:
+        if run.name in passed:
+            for key, value in run_outcomes((run / "run.log").read_text(errors="replace")).items():
+                outcomes[key] += value
+    for key in OUTCOME_BINS:
+        if key not in outcomes:
+            failures.append(f"no run printed the outcome bin {key[0]} {key[1]}")
+        elif not outcomes[key]:
+            failures.append(f"outcome bin {key[0]} {key[1]} was never seen")
+    print("outcomes " + " ".join(f"{line}.{name}={outcomes.get((line, name), 0)}" for line, name in OUTCOME_BINS))
+
+    for failure in failures:
+        print(f"coverage: {failure}")
+    line = totals[("design", "line")]
+    branch = totals[("design", "branch")]
+    print(f"COVERAGE line={percent(*line):.2f}% branch={percent(*branch):.2f}%")
+    print(f"RESULT coverage {'FAIL' if failures else 'PASS'}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (Failure, OSError, subprocess.CalledProcessError) as error:
+        print(f"coverage: {error}")
+        print("RESULT coverage FAIL")
+        sys.exit(1)
