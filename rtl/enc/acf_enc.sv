@@ -5,7 +5,6 @@
 // unfinished last information beat. The input is held off only while that tail is written.
 module acf_enc
   import acf_pkg::*;
-  import acf_code_tables_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -53,9 +52,6 @@ module acf_enc
   logic       [           MAX_PARITY-1:0] remainder;
   logic       [           MAX_PARITY-1:0] seed;
   logic       [           MAX_PARITY-1:0] next_remainder;
-  logic       [            PARITY_63-1:0] next_63;
-  logic       [           PARITY_255-1:0] next_255;
-  logic       [          PARITY_1023-1:0] next_1023;
 
   // Tail writer
   logic                                   tail_active;
@@ -138,47 +134,15 @@ module acf_enc
   // Division by g(X), premultiplied by X^(n-k)
   assign seed        = entry_first ? '0 : remainder;
 
-  acf_div_step #(
-      .PARITY     (PARITY_63),
-      .GEN_POLY   (GEN_POLY_63),
+  acf_div_codes #(
       .STEP_WIDTH (WORD_WIDTH),
       .PREMULTIPLY(1'b1)
-  ) u_step_63 (
-      .remainder     (seed[PARITY_63-1:0]),
+  ) u_divide (
+      .code          (entry_meta.code),
+      .remainder     (seed),
       .word          (entry_data),
-      .next_remainder(next_63)
+      .next_remainder(next_remainder)
   );
-
-  acf_div_step #(
-      .PARITY     (PARITY_255),
-      .GEN_POLY   (GEN_POLY_255),
-      .STEP_WIDTH (WORD_WIDTH),
-      .PREMULTIPLY(1'b1)
-  ) u_step_255 (
-      .remainder     (seed[PARITY_255-1:0]),
-      .word          (entry_data),
-      .next_remainder(next_255)
-  );
-
-  acf_div_step #(
-      .PARITY     (PARITY_1023),
-      .GEN_POLY   (GEN_POLY_1023),
-      .STEP_WIDTH (WORD_WIDTH),
-      .PREMULTIPLY(1'b1)
-  ) u_step_1023 (
-      .remainder     (seed[PARITY_1023-1:0]),
-      .word          (entry_data),
-      .next_remainder(next_1023)
-  );
-
-  always_comb begin
-    case (entry_meta.code)
-      CODE_63_45:    next_remainder = MAX_PARITY'(next_63);
-      CODE_255_191:  next_remainder = MAX_PARITY'(next_255);
-      CODE_1023_813: next_remainder = next_1023;
-      default:       next_remainder = '0;
-    endcase
-  end
 
   always_ff @(posedge clk) begin
     if (entry_valid) remainder <= next_remainder;

@@ -26,12 +26,46 @@ module acf_out_regs
   localparam logic [APB_ADDR_WIDTH-1:0] COUNTER_END =
       REG_COUNTER_BASE + APB_ADDR_WIDTH'(SLOT_COUNT * COUNTER_SLOT_STRIDE);
 
-  typedef logic [WORD_WIDTH-1:0] counter_t;
+  // Counter halves. The carry out of the low half is kept in its own bit and added to the high half
+  // in the next cycle, so no adder spans the whole counter. Reads and saturation take the carry in.
+  localparam int unsigned LOW_WIDTH = WORD_WIDTH / 2;
+  localparam int unsigned HIGH_WIDTH = WORD_WIDTH - LOW_WIDTH;
 
-  function automatic counter_t saturating_add(counter_t value, logic [BIT_COUNT_WIDTH-1:0] amount);
-    logic [WORD_WIDTH:0] sum;
-    sum = {1'b0, value} + (WORD_WIDTH + 1)'(amount);
-    return sum[WORD_WIDTH] ? '1 : sum[WORD_WIDTH-1:0];
+  typedef logic [WORD_WIDTH-1:0] counter_t;
+  typedef logic [BIT_COUNT_WIDTH-1:0] amount_t;
+
+  typedef struct packed {
+    logic     carry;
+    counter_t value;
+  } counter_state_t;
+
+  if (BIT_COUNT_WIDTH > LOW_WIDTH) begin : g_amount_check
+    $error("an amount must fit the low half of a counter");
+  end
+
+  // One cycle of a counter: the pending carry goes into the high half and the amount into the low
+  // half. A carry into a full high half saturates the counter.
+  function automatic counter_state_t counter_step(counter_t value, logic carry, amount_t amount,
+                                                  logic clear);
+    logic [LOW_WIDTH:0] low_sum;
+    logic [HIGH_WIDTH-1:0] high;
+    counter_state_t next;
+    low_sum = {1'b0, value[LOW_WIDTH-1:0]} + (LOW_WIDTH + 1)'(amount);
+    high = value[WORD_WIDTH-1:LOW_WIDTH] + HIGH_WIDTH'(carry);
+    if (clear) begin
+      next = '0;
+    end else if (carry && &value[WORD_WIDTH-1:LOW_WIDTH]) begin
+      next = '{carry: 1'b0, value: '1};
+    end else begin
+      next = '{carry: low_sum[LOW_WIDTH], value: {high, low_sum[LOW_WIDTH-1:0]}};
+    end
+    return next;
+  endfunction
+
+  // The value that software sees
+  function automatic counter_t counter_value(counter_t value, logic carry);
+    if (carry && &value[WORD_WIDTH-1:LOW_WIDTH]) return '1;
+    return {value[WORD_WIDTH-1:LOW_WIDTH] + HIGH_WIDTH'(carry), value[LOW_WIDTH-1:0]};
   endfunction
 
   // Address decode
@@ -59,6 +93,9 @@ module acf_out_regs
   counter_t [     SLOT_COUNT-1:0]                     corrected_count;
   counter_t [     SLOT_COUNT-1:0]                     uncorrectable_count;
   counter_t [     SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] histogram_count;
+  logic     [     SLOT_COUNT-1:0]                     corrected_carry;
+  logic     [     SLOT_COUNT-1:0]                     uncorrectable_carry;
+  logic     [     SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] histogram_carry;
   logic                                               count_corrected;
   logic                                               count_uncorrectable;
   logic                                               count_histogram;
@@ -98,38 +135,65 @@ module acf_out_regs
   assign count_uncorrectable = event_valid && event_uncorrectable;
   assign count_histogram = event_valid && event_histogram;
 
-  // A clear written in the same cycle as an update wins
+  // A clear written in the same cycle as an update wins, and drops a pending carry with it
+  logic           [SLOT_COUNT-1:0]                     clear_corrected;
+  logic           [SLOT_COUNT-1:0]                     clear_uncorrectable;
+  logic           [SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] clear_histogram;
+  amount_t        [SLOT_COUNT-1:0]                     add_corrected;
+  amount_t        [SLOT_COUNT-1:0]                     add_uncorrectable;
+  amount_t        [SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] add_histogram;
+  counter_state_t [SLOT_COUNT-1:0]                     next_corrected;
+  counter_state_t [SLOT_COUNT-1:0]                     next_uncorrectable;
+  counter_state_t [SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] next_histogram;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
+      clear_corrected[slot] = access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
+          counter_word == COUNTER_WORD_WIDTH'(CORRECTED_WORD);
+      clear_uncorrectable[slot] = access_write && counter_hit &&
+          counter_slot == SLOT_WIDTH'(slot) &&
+          counter_word == COUNTER_WORD_WIDTH'(UNCORRECTABLE_WORD);
+      add_corrected[slot] = (count_corrected && event_slot == SLOT_WIDTH'(slot)) ?
+          event_amount : '0;
+      add_uncorrectable[slot] = amount_t'(count_uncorrectable && event_slot == SLOT_WIDTH'(slot));
+      next_corrected[slot] = counter_step(corrected_count[slot], corrected_carry[slot],
+                                          add_corrected[slot], clear_corrected[slot]);
+      next_uncorrectable[slot] = counter_step(
+        uncorrectable_count[slot],
+        uncorrectable_carry[slot],
+        add_uncorrectable[slot],
+        clear_uncorrectable[slot]
+      );
+      for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
+        clear_histogram[slot][bin] = access_write && counter_hit &&
+            counter_slot == SLOT_WIDTH'(slot) &&
+            counter_word == COUNTER_WORD_WIDTH'(HISTOGRAM_WORD + bin);
+        add_histogram[slot][bin] = amount_t'(count_histogram && event_slot == SLOT_WIDTH'(slot) &&
+                                             event_iterations == ITER_WIDTH'(bin));
+        next_histogram[slot][bin] = counter_step(
+          histogram_count[slot][bin],
+          histogram_carry[slot][bin],
+          add_histogram[slot][bin],
+          clear_histogram[slot][bin]
+        );
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       corrected_count <= '0;
       uncorrectable_count <= '0;
       histogram_count <= '0;
+      corrected_carry <= '0;
+      uncorrectable_carry <= '0;
+      histogram_carry <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
-        if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
-            counter_word == COUNTER_WORD_WIDTH'(CORRECTED_WORD)) begin
-          corrected_count[slot] <= '0;
-        end else if (count_corrected && event_slot == SLOT_WIDTH'(slot)) begin
-          corrected_count[slot] <= saturating_add(corrected_count[slot], event_amount);
-        end
-
-        if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
-            counter_word == COUNTER_WORD_WIDTH'(UNCORRECTABLE_WORD)) begin
-          uncorrectable_count[slot] <= '0;
-        end else if (count_uncorrectable && event_slot == SLOT_WIDTH'(slot)) begin
-          uncorrectable_count[slot] <=
-              saturating_add(uncorrectable_count[slot], BIT_COUNT_WIDTH'(1));
-        end
-
+        {corrected_carry[slot], corrected_count[slot]} <= next_corrected[slot];
+        {uncorrectable_carry[slot], uncorrectable_count[slot]} <= next_uncorrectable[slot];
         for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
-          if (access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
-              counter_word == COUNTER_WORD_WIDTH'(HISTOGRAM_WORD + bin)) begin
-            histogram_count[slot][bin] <= '0;
-          end else if (count_histogram && event_slot == SLOT_WIDTH'(slot) &&
-                       event_iterations == ITER_WIDTH'(bin)) begin
-            histogram_count[slot][bin] <=
-                saturating_add(histogram_count[slot][bin], BIT_COUNT_WIDTH'(1));
-          end
+          {histogram_carry[slot][bin], histogram_count[slot][bin]} <= next_histogram[slot][bin];
         end
       end
     end
@@ -173,26 +237,36 @@ module acf_out_regs
   logic unused_write_bits;
   assign unused_write_bits = ^{stat.wdata[WORD_WIDTH-1:IRQ_WIDTH], stat.strb[STRB_WIDTH-1:1]};
 
-  // Register read, answered in the next cycle
-  logic [WORD_WIDTH-1:0] read_value;
+  // Counter read, with the pending carry added after the mux
+  counter_t                  read_count;
+  logic                      read_carry;
+  logic     [WORD_WIDTH-1:0] read_value;
 
+  always_comb begin
+    read_count = '0;
+    read_carry = 1'b0;
+    if (counter_word == COUNTER_WORD_WIDTH'(CORRECTED_WORD)) begin
+      read_count = corrected_count[counter_slot];
+      read_carry = corrected_carry[counter_slot];
+    end
+    if (counter_word == COUNTER_WORD_WIDTH'(UNCORRECTABLE_WORD)) begin
+      read_count = uncorrectable_count[counter_slot];
+      read_carry = uncorrectable_carry[counter_slot];
+    end
+    for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
+      if (counter_word == COUNTER_WORD_WIDTH'(HISTOGRAM_WORD + bin)) begin
+        read_count = histogram_count[counter_slot][bin];
+        read_carry = histogram_carry[counter_slot][bin];
+      end
+    end
+  end
+
+  // Register read, answered in the next cycle
   always_comb begin
     read_value = '0;
     if (irq_status_hit) read_value = WORD_WIDTH'(irq_status);
     if (irq_enable_hit) read_value = WORD_WIDTH'(irq_enable);
-    if (counter_hit) begin
-      if (counter_word == COUNTER_WORD_WIDTH'(CORRECTED_WORD)) begin
-        read_value = corrected_count[counter_slot];
-      end
-      if (counter_word == COUNTER_WORD_WIDTH'(UNCORRECTABLE_WORD)) begin
-        read_value = uncorrectable_count[counter_slot];
-      end
-      for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
-        if (counter_word == COUNTER_WORD_WIDTH'(HISTOGRAM_WORD + bin)) begin
-          read_value = histogram_count[counter_slot][bin];
-        end
-      end
-    end
+    if (counter_hit) read_value = counter_value(read_count, read_carry);
   end
 
   always_ff @(posedge clk) begin

@@ -84,9 +84,13 @@ module acf_regs
   logic                                    stat_req;
 
   // Decoded request
-  target_e                                 target;
+  target_e                                 decode_target;
   int unsigned                             profile_region;
   logic           [    APB_ADDR_WIDTH-1:0] profile_offset;
+  logic           [        SLOT_WIDTH-1:0] decode_slot;
+  logic                                    decode_bank;
+  logic           [PROFILE_WORD_WIDTH-1:0] decode_word;
+  target_e                                 target;
   logic           [        SLOT_WIDTH-1:0] target_slot;
   logic                                    target_bank;
   logic           [PROFILE_WORD_WIDTH-1:0] target_word;
@@ -152,44 +156,52 @@ module acf_regs
       .stat_error   (stat.error)
   );
 
-  // Address decode
-  assign profile_offset = request_addr - REG_PROFILE_BASE;
+  // Address decode. It works on the pins and is registered beside the request, so that the access
+  // phase starts from a decoded target and the error answer stays short.
+  assign profile_offset = paddr - REG_PROFILE_BASE;
   assign profile_region = 32'(profile_offset[PROFILE_SLOT_LSB-1:PROFILE_STORE_LSB]) <<
       PROFILE_STORE_LSB;
 
   always_comb begin
-    target      = TARGET_NONE;
-    target_slot = profile_offset[PROFILE_SLOT_LSB+:SLOT_WIDTH];
-    target_bank = 1'b0;
-    target_word = request_addr[WORD_ADDR_LSB+:PROFILE_WORD_WIDTH];
+    decode_target = TARGET_NONE;
+    decode_slot   = profile_offset[PROFILE_SLOT_LSB+:SLOT_WIDTH];
+    decode_bank   = 1'b0;
+    decode_word   = paddr[WORD_ADDR_LSB+:PROFILE_WORD_WIDTH];
 
-    case (request_addr)
-      REG_ID:            target = TARGET_ID;
-      REG_STATUS:        target = TARGET_STATUS;
-      REG_ABORT:         target = TARGET_ABORT;
-      REG_COMMIT:        target = TARGET_COMMIT;
-      REG_COMMIT_STATUS: target = TARGET_COMMIT_STATUS;
-      REG_PARITY_INJECT: target = TARGET_PARITY_INJECT;
-      REG_DROP_COUNT:    target = TARGET_DROP_COUNT;
-      default:           target = TARGET_NONE;
+    case (paddr)
+      REG_ID:            decode_target = TARGET_ID;
+      REG_STATUS:        decode_target = TARGET_STATUS;
+      REG_ABORT:         decode_target = TARGET_ABORT;
+      REG_COMMIT:        decode_target = TARGET_COMMIT;
+      REG_COMMIT_STATUS: decode_target = TARGET_COMMIT_STATUS;
+      REG_PARITY_INJECT: decode_target = TARGET_PARITY_INJECT;
+      REG_DROP_COUNT:    decode_target = TARGET_DROP_COUNT;
+      default:           decode_target = TARGET_NONE;
     endcase
 
-    if (request_addr[WORD_ADDR_LSB-1:0] == '0) begin
-      if (request_addr[APB_ADDR_WIDTH-1:LIVE_RANGE_LSB] ==
+    if (paddr[WORD_ADDR_LSB-1:0] == '0) begin
+      if (paddr[APB_ADDR_WIDTH-1:LIVE_RANGE_LSB] ==
           REG_LIVE_BASE[APB_ADDR_WIDTH-1:LIVE_RANGE_LSB]) begin
-        target      = TARGET_LIVE;
-        target_slot = request_addr[WORD_ADDR_LSB+:SLOT_WIDTH];
+        decode_target = TARGET_LIVE;
+        decode_slot   = paddr[WORD_ADDR_LSB+:SLOT_WIDTH];
       end
       if (32'(profile_offset) < PROFILE_RANGE) begin
         if (profile_region == PROFILE_STAGING_OFFSET) begin
-          target = TARGET_STAGING;
+          decode_target = TARGET_STAGING;
         end else if (profile_region == PROFILE_BANK0_OFFSET ||
                      profile_region == PROFILE_BANK1_OFFSET) begin
-          target      = TARGET_BANK;
-          target_bank = profile_region == PROFILE_BANK1_OFFSET;
+          decode_target = TARGET_BANK;
+          decode_bank   = profile_region == PROFILE_BANK1_OFFSET;
         end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    target      <= decode_target;
+    target_slot <= decode_slot;
+    target_bank <= decode_bank;
+    target_word <= decode_word;
   end
 
   // Request fields
@@ -258,10 +270,15 @@ module acf_regs
     endcase
   end
 
-  assign abort_write = write && target == TARGET_ABORT && !local_error;
-  assign commit_write = write && target == TARGET_COMMIT && !local_error;
-  assign inject_write = write && target == TARGET_PARITY_INJECT && !local_error;
-  assign staging_write = write && target == TARGET_STAGING && !local_error;
+  // Each write enable repeats only its own target's error terms, so that a commit or a parity
+  // injection does not wait for the profile word check.
+  assign abort_write = write && target == TARGET_ABORT && strobe_full;
+  assign commit_write = write && target == TARGET_COMMIT && strobe_full &&
+      !commit_pending[commit_slot];
+  assign inject_write = write && target == TARGET_PARITY_INJECT && strobe_full &&
+      inject_store != STORE_NONE;
+  assign staging_write = write && target == TARGET_STAGING && !commit_pending[target_slot] &&
+      merged_valid;
   assign drop_clear = write && target == TARGET_DROP_COUNT;
 
   // Commit and drain

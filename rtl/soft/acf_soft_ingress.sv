@@ -57,7 +57,6 @@ module acf_soft_ingress
   job_entry_t   [     FLIGHT_COUNT-1:0] queue;
   job_entry_t   [     FLIGHT_COUNT-1:0] queue_shifted;
   logic         [QUEUE_COUNT_WIDTH-1:0] queue_count;
-  logic         [QUEUE_COUNT_WIDTH-1:0] write_entry;
   logic                                 queue_take;
   logic                                 queue_pop;
   job_entry_t                           dispatched_entry;
@@ -65,7 +64,9 @@ module acf_soft_ingress
   job_entry_t                           head;
   logic                                 head_valid;
   logic                                 next_valid;
-  logic         [        TAG_WIDTH-1:0] next_tag;
+  logic                                 next_match;
+  logic         [     FLIGHT_COUNT-1:0] write_kept;
+  logic         [     FLIGHT_COUNT-1:0] write_popped;
 
   // Pass tracking
   pass_state_e                          pass_state;
@@ -130,23 +131,36 @@ module acf_soft_ingress
   assign dispatch.ready = queue_count != QUEUE_COUNT_WIDTH'(FLIGHT_COUNT);
   assign queue_take = dispatch.valid && dispatch.ready;
   assign queue_pop = close_now && expect_pass == head.last_pass;
-  assign write_entry = queue_count - QUEUE_COUNT_WIDTH'(queue_pop);
   assign queue_shifted = queue >> JOB_ENTRY_WIDTH;
+
+  // Entry writes for both outcomes of the pop, which is picked last because it settles late
+  always_comb begin
+    for (int unsigned entry = 0; entry < FLIGHT_COUNT; entry++) begin
+      write_kept[entry]   = queue_take && queue_count == QUEUE_COUNT_WIDTH'(entry);
+      write_popped[entry] = queue_take && queue_count == QUEUE_COUNT_WIDTH'(entry + 1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_count <= '0;
     end else begin
-      queue_count <= queue_count + QUEUE_COUNT_WIDTH'(queue_take) - QUEUE_COUNT_WIDTH'(queue_pop);
+      case ({
+        queue_take, queue_pop
+      })
+        2'b10:   queue_count <= queue_count + 1'b1;
+        2'b01:   queue_count <= queue_count - 1'b1;
+        default: ;
+      endcase
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < FLIGHT_COUNT; entry++) begin
-      if (queue_take && write_entry == QUEUE_COUNT_WIDTH'(entry)) begin
+      if (queue_pop) begin
+        queue[entry] <= write_popped[entry] ? dispatched_entry : queue_shifted[entry];
+      end else if (write_kept[entry]) begin
         queue[entry] <= dispatched_entry;
-      end else if (queue_pop) begin
-        queue[entry] <= queue_shifted[entry];
       end
     end
   end
@@ -154,17 +168,18 @@ module acf_soft_ingress
   assign head = queue[0];
   assign head_valid = queue_count != '0;
 
-  // The job after the head may not be dispatched yet
+  // The job after the head may not be dispatched yet. The beat's tag is compared with each source
+  // before the pick, because the dispatch side arrives late in the cycle.
   always_comb begin
     if (queue_count > QUEUE_COUNT_WIDTH'(1'b1)) begin
       next_valid = 1'b1;
-      next_tag   = queue[1].tag;
+      next_match = beat_tag == queue[1].tag;
     end else if (dispatch.valid) begin
       next_valid = 1'b1;
-      next_tag   = dispatch.tag;
+      next_match = beat_tag == dispatch.tag;
     end else begin
       next_valid = dispatch.upcoming_valid;
-      next_tag   = dispatch.upcoming_tag;
+      next_match = beat_tag == dispatch.upcoming_tag;
     end
   end
 
@@ -183,7 +198,7 @@ module acf_soft_ingress
   assign names_expected = beat_tag == head.tag && beat_pass == expect_pass;
   assign names_later = beat_tag == head.tag && beat_pass > expect_pass
       && beat_pass <= head.last_pass;
-  assign names_next = beat_pass == '0 && next_valid && beat_tag == next_tag;
+  assign names_next = beat_pass == '0 && next_valid && next_match;
 
   assign beat_data = (pass_state == PASS_OPEN && !beat_first)
       || (pass_state == PASS_IDLE && beat_first && names_expected);
@@ -199,7 +214,8 @@ module acf_soft_ingress
 
   // Word datapath
   assign at_last_word = word_index == head.last_word;
-  assign data_word = beat_accept && beat_data;
+  // The same as beat_accept && beat_data, without the wait for the stray check
+  assign data_word = rst_n && head_valid && s_axis_tvalid && beat_data && stream_room;
   assign fill_word = pass_state == PASS_FILL && stream_room;
 
   assign raw_mask = at_last_word ? {WORD_WIDTH{1'b1}} >> head.pad : {WORD_WIDTH{1'b1}};

@@ -6,7 +6,6 @@
 // stalls its source.
 module acf_syn_engine
   import acf_pkg::*;
-  import acf_code_tables_pkg::*;
 #(
     parameter int unsigned STEP_WIDTH = WORD_WIDTH
 ) (
@@ -30,10 +29,6 @@ module acf_syn_engine
     output logic [BIT_COUNT_WIDTH-1:0] verdict_corrected
 );
 
-  localparam int unsigned PARITY_63 = code_parity(CODE_63_45);
-  localparam int unsigned PARITY_255 = code_parity(CODE_255_191);
-  localparam int unsigned PARITY_1023 = code_parity(CODE_1023_813);
-
   // Entry stage
   logic                        entry_valid;
   logic  [     STEP_WIDTH-1:0] entry_data;
@@ -47,9 +42,6 @@ module acf_syn_engine
   logic  [     MAX_PARITY-1:0] remainder;
   logic  [     MAX_PARITY-1:0] seed;
   logic  [     MAX_PARITY-1:0] next_remainder;
-  logic  [      PARITY_63-1:0] next_63;
-  logic  [     PARITY_255-1:0] next_255;
-  logic  [    PARITY_1023-1:0] next_1023;
 
   // Check stage
   logic                        check_valid;
@@ -81,45 +73,14 @@ module acf_syn_engine
   // Division step per code
   assign seed = entry_first ? '0 : remainder;
 
-  acf_div_step #(
-      .PARITY    (PARITY_63),
-      .GEN_POLY  (GEN_POLY_63),
+  acf_div_codes #(
       .STEP_WIDTH(STEP_WIDTH)
-  ) u_step_63 (
-      .remainder     (seed[PARITY_63-1:0]),
+  ) u_divide (
+      .code          (entry_code),
+      .remainder     (seed),
       .word          (entry_data),
-      .next_remainder(next_63)
+      .next_remainder(next_remainder)
   );
-
-  acf_div_step #(
-      .PARITY    (PARITY_255),
-      .GEN_POLY  (GEN_POLY_255),
-      .STEP_WIDTH(STEP_WIDTH)
-  ) u_step_255 (
-      .remainder     (seed[PARITY_255-1:0]),
-      .word          (entry_data),
-      .next_remainder(next_255)
-  );
-
-  acf_div_step #(
-      .PARITY    (PARITY_1023),
-      .GEN_POLY  (GEN_POLY_1023),
-      .STEP_WIDTH(STEP_WIDTH)
-  ) u_step_1023 (
-      .remainder     (seed[PARITY_1023-1:0]),
-      .word          (entry_data),
-      .next_remainder(next_1023)
-  );
-
-  // The smaller codes leave the upper remainder bits at zero, so one zero check serves all three
-  always_comb begin
-    case (entry_code)
-      CODE_63_45:    next_remainder = MAX_PARITY'(next_63);
-      CODE_255_191:  next_remainder = MAX_PARITY'(next_255);
-      CODE_1023_813: next_remainder = next_1023;
-      default:       next_remainder = '0;
-    endcase
-  end
 
   always_ff @(posedge clk) begin
     if (entry_valid) remainder <= next_remainder;

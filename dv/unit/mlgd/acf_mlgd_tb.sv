@@ -5,9 +5,14 @@ module acf_mlgd_tb;
 
   localparam int unsigned VECTOR_INDEX_WIDTH = 10;
   localparam int unsigned MAX_VECTORS = 2 ** VECTOR_INDEX_WIDTH;
-  localparam longint unsigned CYCLE_LIMIT = 400000;
+  localparam longint unsigned CYCLE_LIMIT = 2000000;
   localparam int unsigned DRAIN_CYCLES = 40;
   localparam real MIN_BITS_PER_CYCLE = 28.0;
+
+  // Every weight-3 pattern of the (63,45) code
+  localparam int unsigned SWEEP_N = 63;
+  localparam int unsigned SWEEP_WEIGHT = 3;
+  localparam int unsigned SWEEP_PATTERNS = SWEEP_N * (SWEEP_N - 1) * (SWEEP_N - 2) / 6;
 
   typedef logic [VECTOR_INDEX_WIDTH-1:0] vector_index_t;
   typedef logic [JOB_INDEX_WIDTH-1:0] job_t;
@@ -70,15 +75,11 @@ module acf_mlgd_tb;
     forever #5 clk = ~clk;
   end
 
-  function automatic int unsigned load_vectors(string path, int unsigned base);
-    int                             fd;
+  // One section of a vector file: a count, then the vectors
+  function automatic int unsigned load_section(int fd, string path, int unsigned base);
     int unsigned                    count;
     logic          [CODE_WIDTH-1:0] code;
     vector_index_t                  index;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $fatal(1, "cannot open %s", path);
-    end
     if ($fscanf(fd, "%d", count) != 1 || base + count > MAX_VECTORS) begin
       $fatal(1, "bad vector count in %s", path);
     end
@@ -111,8 +112,16 @@ module acf_mlgd_tb;
         end
       end
     end
-    $fclose(fd);
     return count;
+  endfunction
+
+  function automatic int open_vectors(string path);
+    int fd;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    return fd;
   endfunction
 
   function automatic word_meta_t meta_of(vector_index_t v, job_t job);
@@ -124,7 +133,7 @@ module acf_mlgd_tb;
   endfunction
 
   // Expected words and staging writes of one vector
-  function automatic void expect_vector(vector_index_t v, job_t job);
+  function automatic void expect_vector(vector_index_t v, job_t job, int unsigned flips);
     out_word_t    word;
     stage_write_t write;
     for (int unsigned w = 0; w < vec_words[v]; w++) begin
@@ -132,7 +141,7 @@ module acf_mlgd_tb;
       word.first = w == 0;
       word.last  = w == vec_words[v] - 1;
       word.meta  = meta_of(v, job);
-      word.count = BIT_COUNT_WIDTH'(vec_flips[v]);
+      word.count = BIT_COUNT_WIDTH'(flips);
       expect_out.push_back(word);
       words_due[job]++;
     end
@@ -156,6 +165,13 @@ module acf_mlgd_tb;
 
   // Job indices are reused only once the previous job's words and writes are all out
   task automatic drive_vector(vector_index_t v, bit gaps);
+    drive_errors(v, gaps, '{default: '0}, '{default: '0}, vec_flips[v]);
+  endtask
+
+  // A vector with extra bit errors (masks over its aligned and raw words) and the flips they cost
+  task automatic drive_errors(
+      vector_index_t v, bit gaps, input logic [WORD_WIDTH-1:0] error_in[MAX_WORDS],
+      input logic [WORD_WIDTH-1:0] error_raw[MAX_WORDS], int unsigned flips);
     job_t job;
     job = next_job;
     next_job++;
@@ -163,7 +179,7 @@ module acf_mlgd_tb;
       @(posedge clk);
       #1;
     end
-    expect_vector(v, job);
+    expect_vector(v, job, flips);
     for (int unsigned w = 0; w < vec_words[v]; w++) begin
       if (gaps && $urandom_range(0, 3) == 0) begin
         idle_inputs();
@@ -171,8 +187,8 @@ module acf_mlgd_tb;
         #1;
       end
       words.valid = 1'b1;
-      words.data  = vec_in[v][w];
-      words.raw   = vec_raw[v][w];
+      words.data  = vec_in[v][w] ^ error_in[w];
+      words.raw   = vec_raw[v][w] ^ error_raw[w];
       words.first = w == 0;
       words.last  = w == vec_words[v] - 1;
       words.meta  = meta_of(v, job);
@@ -259,6 +275,34 @@ module acf_mlgd_tb;
     end
   end
 
+  // Every weight-3 pattern on the sweep codewords in turn, which must all decode to the codeword with
+  // three flips
+  task automatic sweep_weight_3(int unsigned base, int unsigned count,
+                                output int unsigned patterns);
+    logic          [WORD_WIDTH-1:0] error_in [   MAX_WORDS];
+    logic          [WORD_WIDTH-1:0] error_raw[   MAX_WORDS];
+    int unsigned                    positions[SWEEP_WEIGHT];
+    int unsigned                    pad;
+    vector_index_t                  v;
+    patterns = 0;
+    for (positions[0] = 0; positions[0] < SWEEP_N; positions[0]++) begin
+      for (positions[1] = positions[0] + 1; positions[1] < SWEEP_N; positions[1]++) begin
+        for (positions[2] = positions[1] + 1; positions[2] < SWEEP_N; positions[2]++) begin
+          v = vector_index_t'(base + patterns % count);
+          pad = vec_words[v] * WORD_WIDTH - SWEEP_N;
+          error_in = '{default: '0};
+          error_raw = '{default: '0};
+          foreach (positions[e]) begin
+            error_in[(positions[e]+pad)/WORD_WIDTH][(positions[e]+pad)%WORD_WIDTH] = 1'b1;
+            error_raw[positions[e]/WORD_WIDTH][positions[e]%WORD_WIDTH] = 1'b1;
+          end
+          drive_errors(v, 1'b0, error_in, error_raw, SWEEP_WEIGHT);
+          patterns++;
+        end
+      end
+    end
+  endtask
+
   task automatic drain();
     while (expect_out.size() != 0 || expect_stage.size() != 0) begin
       @(posedge clk);
@@ -268,13 +312,19 @@ module acf_mlgd_tb;
   endtask
 
   initial begin
-    string vector_path;
-    string stream_path;
+    string       vector_path;
+    string       stream_path;
     int unsigned stream_base;
     int unsigned stream_count;
+    int unsigned sweep_base;
+    int unsigned sweep_count;
+    int unsigned sweep_patterns;
+    int unsigned checks_before;
+    int unsigned errors_before;
+    int          fd;
     int unsigned run_errors;
-    real cycles_per_word;
-    real bits_per_cycle;
+    real         cycles_per_word;
+    real         bits_per_cycle;
 
     run_errors = 0;
     next_job = '0;
@@ -289,9 +339,23 @@ module acf_mlgd_tb;
     if (!$value$plusargs("throughput=%s", stream_path)) begin
       $fatal(1, "give +throughput=FILE from gen_vectors.py");
     end
-    vector_count = load_vectors(vector_path, 0);
-    stream_base  = vector_count;
-    stream_count = load_vectors(stream_path, stream_base);
+    fd = open_vectors(vector_path);
+    vector_count = load_section(fd, vector_path, 0);
+    sweep_base = vector_count;
+    sweep_count = load_section(fd, vector_path, sweep_base);
+    $fclose(fd);
+    fd = open_vectors(stream_path);
+    stream_base = sweep_base + sweep_count;
+    stream_count = load_section(fd, stream_path, stream_base);
+    $fclose(fd);
+    if (sweep_count == 0) begin
+      $fatal(1, "%s holds no codewords for the weight-3 sweep", vector_path);
+    end
+    for (int unsigned v = sweep_base; v < sweep_base + sweep_count; v++) begin
+      if (vec_code[v] != CODE_63_45 || vec_shortening[v] != '0 || vec_flips[v] != 0) begin
+        $fatal(1, "sweep codeword %0d is not an unshortened (63,45) codeword", v - sweep_base);
+      end
+    end
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -301,6 +365,26 @@ module acf_mlgd_tb;
     end
     drain();
     $display("functional: %0d vectors, %0d checks, %0d errors", vector_count, checks, errors);
+
+    // Weight floor(J1/2) exhaustively, with the sink always ready
+    random_ready  = 1'b0;
+    checks_before = checks;
+    errors_before = errors;
+    sweep_weight_3(sweep_base, sweep_count, sweep_patterns);
+    drain();
+    random_ready = 1'b1;
+    $display("weight 3 on (63,45): %0d patterns over %0d codewords, %0d checks, %0d errors",
+             sweep_patterns, sweep_count, checks - checks_before, errors - errors_before);
+    if (sweep_patterns != SWEEP_PATTERNS) begin
+      $error("weight-3 sweep ran %0d patterns, expected %0d", sweep_patterns, SWEEP_PATTERNS);
+      run_errors++;
+    end
+    if (checks - checks_before !=
+        sweep_patterns * (vec_words[sweep_base] + vec_info_words[sweep_base])) begin
+      $error("weight-3 sweep made %0d checks for %0d patterns", checks - checks_before,
+             sweep_patterns);
+      run_errors++;
+    end
 
     // Reset while a word is decoded, then the stream starts clean
     drive_vector('0, 1'b0);

@@ -2,6 +2,7 @@
 """Vectors for the acf_mlgd unit testbench, with expected results from the reference model."""
 
 import argparse
+import itertools
 import pathlib
 import sys
 
@@ -63,8 +64,8 @@ class VectorSet:
         received[self.rng.choice(pool, size=weight, replace=False)] ^= 1
         return received
 
-    def write(self, path):
-        with open(path, "w") as out:
+    def write(self, path, mode="w"):
+        with open(path, mode) as out:
             out.write(f"{len(self.records)}\n")
             for rec in self.records:
                 out.write(
@@ -147,6 +148,25 @@ def functional(rng):
     return vs
 
 
+def sweep_codewords(rng, count):
+    """Codewords for the bench's sweep of every weight-floor(J1/2) pattern of (63,45). The bench
+    expects each pattern to decode to its codeword with floor(J1/2) flips, and we check here that
+    the model does the same."""
+    vs = VectorSet(rng)
+    code = codes.CODES[0]
+    weight = code.j1 // 2
+    patterns = np.array(list(itertools.combinations(range(code.n), weight)))
+    errors = np.zeros((len(patterns), code.n), dtype=np.uint8)
+    errors[np.arange(len(patterns))[:, None], patterns] = 1
+    for _ in range(count):
+        word = vs.codeword(0, 0)
+        decoded, flips = mlgd.decode_batch(0, 0, errors ^ word)
+        if not (decoded == word).all() or not (flips == weight).all():
+            raise RuntimeError("model left a weight-floor(J1/2) pattern of (63,45) uncorrected")
+        vs.add(0, 0, word, "sweep codeword", word)
+    return vs, len(patterns)
+
+
 def throughput(rng, count):
     vs = VectorSet(rng)
     for _ in range(count):
@@ -160,16 +180,20 @@ def main():
     parser.add_argument("--out", required=True, type=pathlib.Path, help="output folder")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--throughput-words", type=int, default=24)
+    parser.add_argument("--sweep-words", type=int, default=5)
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
 
     vectors = functional(rng)
+    sweep, patterns = sweep_codewords(rng, args.sweep_words)
     vectors.write(args.out / "vectors.txt")
+    sweep.write(args.out / "vectors.txt", mode="a")
     stream = throughput(rng, args.throughput_words)
     stream.write(args.out / "throughput.txt")
     for kind, count in vectors.tally.items():
         print(f"{kind}: {count}")
+    print(f"{patterns} weight-3 patterns of (63,45) checked in the model over {len(sweep.records)} codewords")
     print(f"{len(vectors.records)} vectors, {len(stream.records)} back-to-back words in {args.out}")
 
 
