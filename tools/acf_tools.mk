@@ -48,3 +48,22 @@ synth:
 	  if [ $$status -ne 0 ]; then echo "RESULT synth FAIL"; exit 1; fi
 	$(PYTHON) tools/synth_summary.py $(SYNTH_BUILD)
 	@echo "RESULT synth PASS"
+
+# Synthesis of one unit alone, with the same script and constraints, for example
+# make synth-unit UNIT=acf_line. UNIT_LIST may name a smaller file list that holds the unit.
+UNIT_LIST ?= rtl/acf_rtl.f
+UNIT_BUILD = build/synth-unit/$(UNIT)
+
+.PHONY: synth-unit
+synth-unit:
+	@if [ -z "$(UNIT)" ]; then echo "give the module to synthesize as UNIT=name"; exit 1; fi
+	rm -rf $(UNIT_BUILD)
+	@mkdir -p $(UNIT_BUILD)
+	$(SYNTH) tools/acf_synth.tcl -out $(UNIT_BUILD) -top $(UNIT) -sdc syn/acf_top.sdc \
+	  -filelist $(UNIT_LIST) -macro $(SRAM_PORTS) -blackbox $(SRAM_MACRO) \
+	  $(foreach lib,$(SLOW_LIBS),-lib $(lib)) $(foreach lef,$(TECH_LEFS),-lef $(lef)) \
+	  -threads $(SYNTH_THREADS) > $(UNIT_BUILD)/synth.log 2>&1; status=$$?; \
+	  grep -v "BASE-009" $(UNIT_BUILD)/synth.log | tail -n 20; \
+	  if [ $$status -ne 0 ]; then echo "RESULT synth-unit $(UNIT) FAIL"; exit 1; fi
+	$(PYTHON) tools/synth_summary.py $(UNIT_BUILD)
+	@echo "RESULT synth-unit $(UNIT) PASS"
