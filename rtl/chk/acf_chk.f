@@ -11,3 +11,4 @@ acf_line_chk.sv
 acf_bund_chk.sv
 acf_vnu_chk.sv
 acf_mem_rings_chk.sv
+acf_sram_chk.sv

@@ -13,5 +13,6 @@
 ../../../rtl/mem/acf_mem.sv
 ../../../rtl/mem/sim/RM_IHPSG13_2P_256x32_c2_bm_bist.sv
 ../../../rtl/chk/acf_mem_chk.sv
+../../../rtl/chk/acf_sram_chk.sv
 mem_tb_rings.sv
 mem_tb.sv
