@@ -1,7 +1,7 @@
 // Bit update of the iterative path, 16 bits a cycle. Each bit sums its q terms and its channel
-// LLR into U over three register stages, and the output stage applies lambda, pins shortened
-// positions to +63 and sends the hard decisions to the remainder engine, with the number of
-// positions that differ from read 0 on the phase's last word. The latency is fixed, so the ring
+// LLR into U over three register stages and scales U by lambda in a fourth. The output stage pins
+// shortened positions to +63 and sends the hard decisions to the remainder engine, with the number
+// of positions that differ from read 0 on the phase's last word. The latency is fixed, so the ring
 // controller only counts the groups that come back.
 module acf_vnu
   import acf_pkg::*;
@@ -24,36 +24,34 @@ module acf_vnu
   logic term_valid_q;
   logic partial_valid_q;
   logic update_valid_q;
+  logic scale_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       term_valid_q    <= 1'b0;
       partial_valid_q <= 1'b0;
       update_valid_q  <= 1'b0;
+      scale_valid_q   <= 1'b0;
       llr.valid       <= 1'b0;
     end else begin
       term_valid_q    <= svar.valid;
       partial_valid_q <= term_valid_q;
       update_valid_q  <= partial_valid_q;
-      llr.valid       <= update_valid_q;
+      scale_valid_q   <= update_valid_q;
+      llr.valid       <= scale_valid_q;
     end
   end
 
-  // Slot fields taken through registers. They hold from start to done, and a group reaches
-  // this unit BUND_LATENCY cycles after start at the earliest, so the copies are in time.
-  logic    [POSITION_WIDTH-1:0] wire_end_q;
-  logic    [   SCALE_WIDTH-1:0] lambda8_q;
-  update_t                      limit_q;
+  // End of the wire positions, taken through a register. The slot fields hold from start to
+  // done, and a group reaches this unit BUND_LATENCY cycles after start at the earliest, so the
+  // copy is in time.
+  logic [POSITION_WIDTH-1:0] wire_end_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wire_end_q <= '0;
-      lambda8_q  <= '0;
-      limit_q    <= '0;
     end else begin
       wire_end_q <= POSITION_WIDTH'(code_n(phase.bit_code)) - POSITION_WIDTH'(phase.bit_shortening);
-      lambda8_q <= phase.bit_lambda8;
-      limit_q <= hard_limit(phase.bit_lambda8);
     end
   end
 
@@ -68,12 +66,15 @@ module acf_vnu
   group_t                  term_group_q;
   group_t                  partial_group_q;
   group_t                  update_group_q;
+  group_t                  scale_group_q;
   logic   [LANE_COUNT-1:0] term_shortened_q;
   logic   [LANE_COUNT-1:0] partial_shortened_q;
   logic   [LANE_COUNT-1:0] update_shortened_q;
+  logic   [LANE_COUNT-1:0] scale_shortened_q;
   logic   [LANE_COUNT-1:0] term_read0_q;
   logic   [LANE_COUNT-1:0] partial_read0_q;
   logic   [LANE_COUNT-1:0] update_read0_q;
+  logic   [LANE_COUNT-1:0] scale_read0_q;
 
   always_ff @(posedge clk) begin
     if (svar.valid) begin
@@ -91,10 +92,15 @@ module acf_vnu
       update_shortened_q <= partial_shortened_q;
       update_read0_q     <= partial_read0_q;
     end
+    if (update_valid_q) begin
+      scale_group_q     <= update_group_q;
+      scale_shortened_q <= update_shortened_q;
+      scale_read0_q     <= update_read0_q;
+    end
   end
 
   // Lanes
-  update_t [LANE_COUNT-1:0] update;
+  scaled_llr_t [LANE_COUNT-1:0] scaled_llr;
 
   for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_lane
     acf_vnu_lane u_lane (
@@ -102,11 +108,13 @@ module acf_vnu
         .term_load   (svar.valid),
         .partial_load(term_valid_q),
         .update_load (partial_valid_q),
+        .scale_load  (update_valid_q),
         .tau8        (phase.bit_tau8),
+        .lambda8     (phase.bit_lambda8),
         .own_sign    (svar.own_sign[lane]),
         .svar        (svar.svar[lane]),
         .chan_llr    (chan.llr[lane]),
-        .update      (update[lane])
+        .scaled_llr  (scaled_llr[lane])
     );
   end
 
@@ -118,20 +126,20 @@ module acf_vnu
   for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_output
     logic counted;
 
-    assign counted = update_group_q.lane_valid[lane] && !update_shortened_q[lane];
+    assign counted = scale_group_q.lane_valid[lane] && !scale_shortened_q[lane];
 
     always_comb begin
-      if (!update_group_q.lane_valid[lane]) begin
+      if (!scale_group_q.lane_valid[lane]) begin
         llr_next[lane] = '0;
-      end else if (update_shortened_q[lane]) begin
+      end else if (scale_shortened_q[lane]) begin
         llr_next[lane] = LLR_MAX;
       end else begin
-        llr_next[lane] = new_llr(update[lane], lambda8_q);
+        llr_next[lane] = signed_llr(scaled_llr[lane]);
       end
     end
 
-    assign hard_next[lane] = counted && update[lane] <= -limit_q;
-    assign differs[lane]   = counted && hard_next[lane] != update_read0_q[lane];
+    assign hard_next[lane] = counted && hard_decision(scaled_llr[lane]);
+    assign differs[lane]   = counted && hard_next[lane] != scale_read0_q[lane];
   end
 
   // Differences from read 0 over the phase
@@ -146,27 +154,27 @@ module acf_vnu
     end
   end
 
-  assign phase_differences = (update_group_q.first ? '0 : differences_q) +
+  assign phase_differences = (scale_group_q.first ? '0 : differences_q) +
       BIT_COUNT_WIDTH'(group_differences);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       differences_q <= '0;
-    end else if (update_valid_q) begin
+    end else if (scale_valid_q) begin
       differences_q <= phase_differences;
     end
   end
 
   // Output register
   always_ff @(posedge clk) begin
-    if (update_valid_q) begin
-      llr.group           <= update_group_q;
+    if (scale_valid_q) begin
+      llr.group           <= scale_group_q;
       llr.meta.job        <= phase.bit_job;
       llr.meta.code       <= phase.bit_code;
       llr.meta.shortening <= phase.bit_shortening;
       llr.llr             <= llr_next;
       llr.hard            <= hard_next;
-      syn_words.count     <= update_group_q.last ? phase_differences : '0;
+      syn_words.count     <= scale_group_q.last ? phase_differences : '0;
     end
   end
 

@@ -1,4 +1,4 @@
-// Bit update of one lane: the parts of q terms, four partial sums of eight, then the channel term
+// Bit update of one lane: q term parts, four partial sums of eight, the channel term, then lambda
 module acf_vnu_lane
   import acf_pkg::*;
   import acf_vnu_pkg::*;
@@ -7,20 +7,26 @@ module acf_vnu_lane
     input  logic                             term_load,
     input  logic                             partial_load,
     input  logic                             update_load,
+    input  logic                             scale_load,
     input  logic        [   SCALE_WIDTH-1:0] tau8,
+    input  logic        [   SCALE_WIDTH-1:0] lambda8,
     input  logic                             own_sign,
     input  svar_t       [         MAX_Q-1:0] svar,
     input  logic signed [CHAN_LLR_WIDTH-1:0] chan_llr,
-    output update_t                          update
+    output scaled_llr_t                      scaled_llr
 );
 
-  // Local copy of tau. The slot fields hold from start to done and the first group arrives
-  // BUND_LATENCY cycles after start, so the copy is in time, and it keeps the wide fan-out of
-  // tau inside the lane.
+  // Local copies of tau and lambda. The slot fields hold from start to done and the first group
+  // arrives BUND_LATENCY cycles after start, so the copies are in time. They keep the wide fan-out
+  // of both factors inside the lane, and keep stops synthesis from joining the copies of all lanes.
+  (* keep *)
   logic [SCALE_WIDTH-1:0] tau8_q;
+  (* keep *)
+  logic [SCALE_WIDTH-1:0] lambda8_q;
 
   always_ff @(posedge clk) begin
-    tau8_q <= tau8;
+    tau8_q    <= tau8;
+    lambda8_q <= lambda8;
   end
 
   // Term parts
@@ -60,6 +66,7 @@ module acf_vnu_lane
   // U = 4 c + the terms. It never exceeds 60 + 32 x 63 = 2076, so the saturation at 4095
   // cannot act and is left out.
   update_t sum;
+  update_t update_q;
 
   always_comb begin
     sum = update_t'(chan_partial_q) <<< LLR_FRAC_BITS;
@@ -70,7 +77,14 @@ module acf_vnu_lane
 
   always_ff @(posedge clk) begin
     if (update_load) begin
-      update <= sum;
+      update_q <= sum;
+    end
+  end
+
+  // Lambda and the cap at 63
+  always_ff @(posedge clk) begin
+    if (scale_load) begin
+      scaled_llr <= scale_update(update_q, lambda8_q);
     end
   end
 

@@ -58,30 +58,35 @@ package acf_vnu_pkg;
     return parts.negative ? -term_t'({1'b0, magnitude}) : term_t'({1'b0, magnitude});
   endfunction
 
-  // New working LLR: min(63, scale(|U|, lambda)) with the sign of U
-  function automatic llr_t new_llr(update_t update, logic [SCALE_WIDTH-1:0] lambda8);
-    logic                            negative;
-    logic [    UPDATE_MAG_WIDTH-1:0] ones;
-    logic [UPDATE_PRODUCT_WIDTH-1:0] product;
-    logic [UPDATE_PRODUCT_WIDTH-1:0] scaled;
-    logic [       MSG_MAG_WIDTH-1:0] magnitude;
-    negative = update[UPDATE_SUM_WIDTH-1];
-    ones = negative ? ~update[UPDATE_MAG_WIDTH-1:0] : update[UPDATE_MAG_WIDTH-1:0];
+  // Magnitude of the new working LLR, min(63, scale(|U|, lambda)), and the sign of U
+  typedef struct packed {
+    logic                     negative;
+    logic [MSG_MAG_WIDTH-1:0] magnitude;
+  } scaled_llr_t;
+
+  function automatic scaled_llr_t scale_update(update_t update, logic [SCALE_WIDTH-1:0] lambda8);
+    scaled_llr_t                            scaled_llr;
+    logic        [    UPDATE_MAG_WIDTH-1:0] ones;
+    logic        [UPDATE_PRODUCT_WIDTH-1:0] product;
+    logic        [UPDATE_PRODUCT_WIDTH-1:0] scaled;
+    scaled_llr.negative = update[UPDATE_SUM_WIDTH-1];
+    ones = scaled_llr.negative ? ~update[UPDATE_MAG_WIDTH-1:0] : update[UPDATE_MAG_WIDTH-1:0];
     product = UPDATE_PRODUCT_WIDTH'(ones) * UPDATE_PRODUCT_WIDTH'(lambda8) +
-        (negative ? UPDATE_PRODUCT_WIDTH'(lambda8) : '0) + UPDATE_PRODUCT_WIDTH'(SCALE_ROUND);
+        (scaled_llr.negative ? UPDATE_PRODUCT_WIDTH'(lambda8) : '0) +
+        UPDATE_PRODUCT_WIDTH'(SCALE_ROUND);
     scaled = product >> SCALE_SHIFT;
-    magnitude = scaled > UPDATE_PRODUCT_WIDTH'(MSG_MAG_MAX) ? MSG_MAG_MAX : MSG_MAG_WIDTH'(scaled);
-    return negative ? -llr_t'({1'b0, magnitude}) : llr_t'({1'b0, magnitude});
+    scaled_llr.magnitude = scaled > UPDATE_PRODUCT_WIDTH'(MSG_MAG_MAX) ?
+        MSG_MAG_MAX : MSG_MAG_WIDTH'(scaled);
+    return scaled_llr;
   endfunction
 
-  // Smallest |U| whose scaled magnitude is not zero, that is |U| lambda >= 4. The hard decision
-  // compares U against it, which keeps the multiplier off the path of the difference count.
-  function automatic update_t hard_limit(logic [SCALE_WIDTH-1:0] lambda8);
-    case (lambda8)
-      SCALE_WIDTH'(0): return update_t'((1 << (UPDATE_SUM_WIDTH - 1)) - 1);
-      SCALE_WIDTH'(1): return update_t'(4);
-      SCALE_WIDTH'(2), SCALE_WIDTH'(3): return update_t'(2);
-      default: return update_t'(1);
-    endcase
+  function automatic llr_t signed_llr(scaled_llr_t scaled_llr);
+    return scaled_llr.negative ? -llr_t'({1'b0, scaled_llr.magnitude}) :
+        llr_t'({1'b0, scaled_llr.magnitude});
+  endfunction
+
+  // The hard decision is the sign of the new LLR, so a negative U that scales to zero reads as 0
+  function automatic logic hard_decision(scaled_llr_t scaled_llr);
+    return scaled_llr.negative && scaled_llr.magnitude != '0;
   endfunction
 endpackage
