@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draws one-line RTL faults with shuf and appends them to the mutant table.
 # usage: draw_mutants.sh TABLE COUNT UNIT:TEST [UNIT:TEST ...]
+# UNIT is a folder of rtl/ (every file in it) or a folder and a file pattern such as mem/acf_mem_ring*
 set -euo pipefail
 
 table=$1
@@ -31,9 +32,15 @@ control_words='valid|ready|state|pending|count|live|hold|first|last|full|empty|a
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 for pair in "$@"; do
-  unit=${pair%%:*}
+  source=${pair%%:*}
   test=${pair#*:}
-  for file in rtl/"$unit"/*.sv; do
+  unit=${source%%/*}
+  if [[ $source == */* ]]; then
+    files=(rtl/$source.sv)
+  else
+    files=(rtl/"$unit"/*.sv)
+  fi
+  for file in "${files[@]}"; do
     # Generate loop headers are skipped: a moved bound adds an instance past the end of a range, which lint rejects
     grep -n . "$file" | grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`|for \(genvar)' |
       while IFS= read -r numbered; do
