@@ -49,6 +49,8 @@ module acf_jobq_chk
     input route_e                       dispatch_route,
     input code_e                        dispatch_code,
     input logic   [      POS_WIDTH-1:0] dispatch_shortening,
+    input logic                         upcoming_valid,
+    input logic   [      TAG_WIDTH-1:0] upcoming_tag,
     input logic                         close_valid,
     input logic   [JOB_INDEX_WIDTH-1:0] close_job,
     input logic   [     PASS_WIDTH-1:0] close_pass,
@@ -75,7 +77,45 @@ module acf_jobq_chk
     input pending_t                       head_entry,
     // verilator lint_on UNUSEDSIGNAL
     input logic                           close_framing_error,
-    input logic     [BIT_COUNT_WIDTH-1:0] hard_verdict_corrected
+    input logic     [BIT_COUNT_WIDTH-1:0] hard_verdict_corrected,
+
+    // Soft entry and scheduler state
+    input logic                                              verdict_enter,
+    input logic        [JOB_INDEX_WIDTH-1:0]                 verdict_enter_job,
+    input logic                                              dispatch_enter,
+    input logic        [   FLIGHT_COUNT-1:0]                 job_closed,
+    input soft_state_e [   FLIGHT_COUNT-1:0]                 soft_state,
+    input logic        [   FLIGHT_COUNT-1:0]                 verdict_due,
+    input logic        [   FLIGHT_COUNT-1:0][ITER_WIDTH-1:0] iteration,
+
+    // Loader and soft verdicts
+    input logic                       load_valid,
+    input logic                       load_ready,
+    input logic [JOB_INDEX_WIDTH-1:0] load_job,
+    input logic [  CONTEXT_WIDTH-1:0] load_context,
+    input logic                       load_verdict_valid,
+    input logic [JOB_INDEX_WIDTH-1:0] load_verdict_job,
+    input logic                       load_verdict_zero,
+    input logic [BIT_COUNT_WIDTH-1:0] load_verdict_corrected,
+    input logic                       soft_verdict_valid,
+    input logic [JOB_INDEX_WIDTH-1:0] soft_verdict_job,
+    input logic                       soft_verdict_zero,
+    input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected,
+
+    // Phase slots
+    input logic                       phase_start,
+    input logic                       phase_line_active,
+    input logic [  CONTEXT_WIDTH-1:0] phase_line_context,
+    input logic                       phase_line_first,
+    input logic                       phase_bit_active,
+    input logic [  CONTEXT_WIDTH-1:0] phase_bit_context,
+    input logic [JOB_INDEX_WIDTH-1:0] phase_bit_job,
+    input logic                       phase_done,
+
+    // Soft records
+    input logic  soft_done_valid,
+    input logic  soft_done_ready,
+    input done_t soft_done_rec
 );
 
   // Failures, counted for the testbench summary
@@ -140,6 +180,9 @@ module acf_jobq_chk
       end
       if (done_valid && done_ready && done_rec.bound) begin
         handed[done_rec.job] <= 1'b1;
+      end
+      if (soft_done_valid && soft_done_ready) begin
+        handed[soft_done_rec.job] <= 1'b1;
       end
       if (complete_valid && complete_rec.bound) begin
         busy[complete_rec.job] <= 1'b0;
@@ -228,6 +271,16 @@ module acf_jobq_chk
     dispatch_valid |-> dispatch_pass_count == PASSES_ONE ||
         (dispatch_pass_count == PASSES_THREE && dispatch_op == OP_DECODE))
   else failed("a_dispatch_passes");
+  // The offer is a register, loaded a cycle ahead from the job indices and the completion order
+  a_dispatch_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dispatch_valid |-> head_valid && !head_entry.invalid && !job_busy[dispatch_job] && !order_full)
+  else failed("a_dispatch_room");
+  // The ingress takes the offered job as the next one only through the upcoming tag
+  a_dispatch_upcoming :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dispatch_valid |-> upcoming_valid && upcoming_tag == dispatch_tag)
+  else failed("a_dispatch_upcoming");
 
   // Pass close events in pass order
   a_close_busy :
@@ -299,7 +352,7 @@ module acf_jobq_chk
   else failed("a_complete_once");
   a_complete_handed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hard_complete_valid && hard_complete_rec.bound |-> handed[hard_complete_rec.job])
+    complete_valid && complete_rec.bound |-> handed[complete_rec.job])
   else failed("a_complete_handed");
   a_release :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -374,6 +427,231 @@ module acf_jobq_chk
   a_dispatch_offer :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_due |-> ##[0:4] dispatch_valid)
   else failed("a_dispatch_offer");
+
+  // Soft path shadow: entry order, load, bit phases and verdicts per job index
+  localparam int unsigned COUNT_WIDTH = ITER_WIDTH + 1;
+
+  logic        [ FLIGHT_COUNT-1:0]                      soft_entered;
+  int unsigned                                          soft_rank        [FLIGHT_COUNT];
+  int unsigned                                          soft_entries;
+  int unsigned                                          soft_handed_rank;
+  logic        [ FLIGHT_COUNT-1:0]                      loaded;
+  logic        [ FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] loaded_context;
+  logic        [ FLIGHT_COUNT-1:0]                      load_seen;
+  logic        [ FLIGHT_COUNT-1:0]                      load_zero;
+  logic        [ FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] load_corrected;
+  logic        [ FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] bit_phases;
+  logic        [ FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] soft_verdicts;
+  logic        [ FLIGHT_COUNT-1:0]                      soft_zero;
+  logic        [ FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] soft_corrected;
+  logic        [CONTEXT_COUNT-1:0]                      ring_loading;
+  logic        [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] ring_loading_job;
+  logic                                                 slot_running;
+  logic                                                 slot_on;
+  logic                                                 load_take;
+  logic                                                 soft_hold;
+  logic                                                 soft_hit;
+  done_t                                                soft_previous;
+
+  assign load_take = load_valid && load_ready;
+  assign slot_on   = phase_start || slot_running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_entered <= '0;
+      soft_entries <= 0;
+      soft_handed_rank <= 0;
+      ring_loading <= '0;
+      slot_running <= 1'b0;
+      soft_hold <= 1'b0;
+    end else begin
+      // A verdict entry goes ahead of a dispatch entry in the same cycle
+      if (verdict_enter) begin
+        soft_entered[verdict_enter_job] <= 1'b1;
+        soft_rank[verdict_enter_job] <= soft_entries + 1;
+      end
+      if (dispatch_valid && dispatch_ready) begin
+        soft_entered[dispatch_job] <= dispatch_enter;
+        soft_rank[dispatch_job] <= soft_entries + 1 + 32'(verdict_enter);
+      end
+      soft_entries <= soft_entries + 32'(verdict_enter) + 32'(dispatch_enter);
+      if (soft_done_valid && soft_done_ready) begin
+        soft_handed_rank <= soft_rank[soft_done_rec.job];
+      end
+
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (load_verdict_valid && ring_loading_job[index] == load_verdict_job) begin
+          ring_loading[index] <= 1'b0;
+        end
+      end
+      if (load_take) begin
+        ring_loading[load_context] <= 1'b1;
+        ring_loading_job[load_context] <= load_job;
+      end
+
+      if (phase_start) begin
+        slot_running <= 1'b1;
+      end else if (phase_done) begin
+        slot_running <= 1'b0;
+      end
+
+      soft_hold <= soft_done_valid && !soft_done_ready;
+    end
+    soft_hit <= abort_valid && soft_done_rec.owner && soft_done_rec.tag == abort_tag;
+    soft_previous <= soft_done_rec;
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_take) begin
+      loaded[load_job] <= 1'b1;
+      loaded_context[load_job] <= load_context;
+    end
+    if (load_verdict_valid) begin
+      load_seen[load_verdict_job] <= 1'b1;
+      load_zero[load_verdict_job] <= load_verdict_zero;
+      load_corrected[load_verdict_job] <= load_verdict_corrected;
+    end
+    if (phase_start && phase_bit_active) begin
+      bit_phases[phase_bit_job] <= bit_phases[phase_bit_job] + 1'b1;
+    end
+    if (soft_verdict_valid) begin
+      soft_verdicts[soft_verdict_job] <= soft_verdicts[soft_verdict_job] + 1'b1;
+      if (soft_verdict_zero) begin
+        soft_zero[soft_verdict_job] <= 1'b1;
+        soft_corrected[soft_verdict_job] <= soft_verdict_corrected;
+      end
+    end
+    if (dispatch_valid && dispatch_ready) begin
+      loaded[dispatch_job] <= 1'b0;
+      load_seen[dispatch_job] <= 1'b0;
+      load_zero[dispatch_job] <= 1'b0;
+      bit_phases[dispatch_job] <= '0;
+      soft_verdicts[dispatch_job] <= '0;
+      soft_zero[dispatch_job] <= 1'b0;
+    end
+  end
+
+  // Jobs that sit in each context, and how many of them iterate
+  logic [CONTEXT_COUNT-1:0][2:0] context_jobs;
+  logic [CONTEXT_COUNT-1:0][2:0] context_iterating;
+
+  always_comb begin
+    context_jobs = '0;
+    context_iterating = '0;
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      if (busy[job] && loaded[job] && soft_state[job] inside {SOFT_LOAD, SOFT_HELD}) begin
+        context_jobs[loaded_context[job]] = context_jobs[loaded_context[job]] + 1'b1;
+        if (bit_phases[job] != '0) begin
+          context_iterating[loaded_context[job]] = context_iterating[loaded_context[job]] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Soft entry
+  a_soft_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    verdict_enter |-> hard_verdict_valid && hard_verdict_job == verdict_enter_job &&
+        !hard_verdict_zero && busy[verdict_enter_job] &&
+        job_route[verdict_enter_job] == ROUTE_HARD && !soft_entered[verdict_enter_job])
+  else failed("a_soft_entry");
+
+  // Load requests: once per job, after its last pass, into a ring that nothing else uses
+  a_load_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_valid && !load_ready |=> load_valid && $stable(
+      {load_job, load_context}
+  ))
+  else failed("a_load_stable");
+  a_load_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_take |-> busy[load_job] && soft_entered[load_job] && !loaded[load_job] &&
+        job_closed[load_job] && soft_state[load_job] == SOFT_READY &&
+        !ring_loading[load_context] &&
+        !(slot_on && phase_line_active && phase_line_first && phase_line_context == load_context))
+  else failed("a_load_request");
+  a_ring_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_on && phase_line_active && phase_line_first |-> !ring_loading[phase_line_context])
+  else failed("a_ring_load");
+
+  // Contexts: one iterating job and one loaded job at most, and the two phases of a slot on
+  // different contexts
+  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_context
+    a_context_jobs :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      context_jobs[index] <= 3'd2 && context_iterating[index] <= 3'd1)
+    else failed("a_context_jobs");
+  end
+  a_phase_contexts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_on && phase_line_active && phase_bit_active |-> phase_line_context != phase_bit_context)
+  else failed("a_phase_contexts");
+  a_bit_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phase_start && phase_bit_active |-> busy[phase_bit_job] && soft_entered[phase_bit_job] &&
+        loaded[phase_bit_job] && loaded_context[phase_bit_job] == phase_bit_context &&
+        load_seen[phase_bit_job] && !load_zero[phase_bit_job] &&
+        soft_state[phase_bit_job] == SOFT_HELD && !soft_zero[phase_bit_job] &&
+        soft_verdicts[phase_bit_job] == bit_phases[phase_bit_job] &&
+        COUNT_WIDTH'(iteration[phase_bit_job]) == bit_phases[phase_bit_job] + 1'b1)
+  else failed("a_bit_phase");
+
+  // Verdicts reach the job that expects them
+  a_load_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_verdict_valid |-> busy[load_verdict_job] && loaded[load_verdict_job] &&
+        !load_seen[load_verdict_job] && soft_state[load_verdict_job] == SOFT_LOAD)
+  else failed("a_load_verdict");
+  a_soft_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_verdict_valid |-> busy[soft_verdict_job] && soft_entered[soft_verdict_job] &&
+        verdict_due[soft_verdict_job] &&
+        soft_verdicts[soft_verdict_job] < bit_phases[soft_verdict_job])
+  else failed("a_soft_verdict");
+
+  // Soft records: each job that entered, once, in entry order, after all of its verdicts
+  a_soft_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid |-> soft_done_rec.bound && soft_done_rec.owner &&
+        busy[soft_done_rec.job] && soft_entered[soft_done_rec.job] &&
+        !handed[soft_done_rec.job] && job_tag[soft_done_rec.job] == soft_done_rec.tag &&
+        next_pass[soft_done_rec.job] == job_passes[soft_done_rec.job] &&
+        (!loaded[soft_done_rec.job] || load_seen[soft_done_rec.job]) &&
+        soft_verdicts[soft_done_rec.job] == bit_phases[soft_done_rec.job] &&
+        soft_state[soft_done_rec.job] == SOFT_DONE)
+  else failed("a_soft_record");
+  a_soft_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid && soft_done_rec.status == STATUS_OK |-> !framing_seen[soft_done_rec.job] &&
+        ((load_zero[soft_done_rec.job] && soft_done_rec.iterations == '0 &&
+          soft_done_rec.corrected == load_corrected[soft_done_rec.job]) ||
+         (soft_zero[soft_done_rec.job] &&
+          COUNT_WIDTH'(soft_done_rec.iterations) == bit_phases[soft_done_rec.job] &&
+          soft_done_rec.corrected == soft_corrected[soft_done_rec.job])))
+  else failed("a_soft_ok");
+  a_soft_failed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid && soft_done_rec.status == STATUS_UNCORRECTABLE |->
+        load_seen[soft_done_rec.job] && !load_zero[soft_done_rec.job] &&
+        !soft_zero[soft_done_rec.job] &&
+        COUNT_WIDTH'(soft_done_rec.iterations) == bit_phases[soft_done_rec.job])
+  else failed("a_soft_failed");
+  a_hard_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_rec.bound |-> !soft_entered[done_rec.job])
+  else failed("a_hard_path");
+  a_soft_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid && soft_done_ready |-> soft_rank[soft_done_rec.job] > soft_handed_rank)
+  else failed("a_soft_order");
+  a_soft_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_hold |-> soft_done_valid &&
+        (soft_done_rec == soft_previous || (soft_hit && soft_done_rec == aborted_record(
+      soft_previous
+  ))))
+  else failed("a_soft_stable");
 
 endmodule
 

@@ -146,6 +146,11 @@ module acf_soft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dispatch_take |-> dispatch.pass_count != '0 && !holding[dispatch.job]);
 
+  // Framing finds the next job by the upcoming tag alone, so an offer must also be named there
+  a_dispatch_upcoming :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch.valid |-> dispatch.upcoming_valid && dispatch.upcoming_tag == dispatch.tag);
+
   // Close events, one per pass in order
   a_close_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) pass.close_valid |-> held != '0);

@@ -371,6 +371,8 @@ module acf_jobq
       .dispatch_code        (dispatch_code),
       .dispatch_shortening  (dispatch_shortening),
       .job_busy             (job_busy),
+      .job_free_valid       (job_free_valid),
+      .job_free             (job_free),
       .job_write            (job_write),
       .job_write_info       (job_write_info),
       .job_write_aborted    (job_write_aborted),

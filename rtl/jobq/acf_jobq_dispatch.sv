@@ -6,7 +6,9 @@
 // was read at most two cycles earlier. INVALID commands skip the ingress and go straight into
 // the completion order, and jobs whose first stage is soft go to the soft path instead.
 // A soft stage start may take the profile port for a cycle. The plan is then dropped, so that
-// an offer never carries parity older than two cycles.
+// an offer never carries parity older than two cycles. The offer and its job index come from
+// registers, loaded from the stage, the job indices and the completion order as they will stand
+// in the next cycle.
 module acf_jobq_dispatch
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -44,10 +46,12 @@ module acf_jobq_dispatch
     output logic   [      POS_WIDTH-1:0] dispatch_shortening,
 
     // Job table
-    input  logic      [FLIGHT_COUNT-1:0] job_busy,
-    output logic                         job_write,
-    output job_info_t                    job_write_info,
-    output logic                         job_write_aborted,
+    input  logic      [FLIGHT_COUNT-1:0]                      job_busy,
+    input  logic      [  PATH_COUNT-1:0]                      job_free_valid,
+    input  logic      [  PATH_COUNT-1:0][JOB_INDEX_WIDTH-1:0] job_free,
+    output logic                                              job_write,
+    output job_info_t                                         job_write_info,
+    output logic                                              job_write_aborted,
 
     // Completion order
     input  logic   order_full,
@@ -56,6 +60,7 @@ module acf_jobq_dispatch
 );
 
   logic                               stage_valid;
+  logic                               stage_valid_next;
   plan_t                              stage_plan;
   plan_t                              next_plan;
   // Kmax, tau and lambda are for the soft stages
@@ -63,18 +68,33 @@ module acf_jobq_dispatch
   profile_cfg_t                       rsp_cfg;
   // verilator lint_on UNUSEDSIGNAL
   logic                               offer_hold;
+  logic                               offer_next;
   logic         [JOB_INDEX_WIDTH-1:0] offer_job;
+  logic         [   FLIGHT_COUNT-1:0] busy_next;
   logic         [JOB_INDEX_WIDTH-1:0] free_job;
   logic                               any_free;
   logic                               take;
   logic                               skip_invalid;
+
+  // Job indices in the next cycle
+  always_comb begin
+    busy_next = job_busy;
+    if (take) begin
+      busy_next[dispatch_job] = 1'b1;
+    end
+    for (int unsigned path = 0; path < PATH_COUNT; path++) begin
+      if (job_free_valid[path]) begin
+        busy_next[job_free[path]] = 1'b0;
+      end
+    end
+  end
 
   // Lowest free job index
   always_comb begin
     free_job = '0;
     any_free = 1'b0;
     for (int unsigned index = FLIGHT_COUNT; index > 0; index--) begin
-      if (!job_busy[index-1]) begin
+      if (!busy_next[index-1]) begin
         free_job = JOB_INDEX_WIDTH'(index - 1);
         any_free = 1'b1;
       end
@@ -82,13 +102,18 @@ module acf_jobq_dispatch
   end
 
   // Offer to the ingress
-  assign dispatch_valid = stage_valid && any_free && !order_full;
+  assign dispatch_valid = offer_hold;
   assign take = dispatch_valid && dispatch_ready;
   assign skip_invalid = head_valid && head_entry.invalid && !order_full;
   assign pop = take || skip_invalid;
+  assign dispatch_job = offer_job;
 
-  // Hold the offered index, because a lower one may free while the offer waits
-  assign dispatch_job = offer_hold ? offer_job : free_job;
+  // Only dispatch pushes into the completion order, and a cycle that pushes also ends the stage,
+  // so an order with room now still has room in the next cycle. A full order that frees an
+  // entry therefore delays the offer by one cycle.
+  assign offer_next = stage_valid_next && any_free && !order_full;
+
+  // The pending head stays in place while it is offered
   assign dispatch_tag = head_entry.tag;
   assign dispatch_pass_count = pass_total(head_entry.encode, head_entry.three_reads);
   assign dispatch_op = head_entry.encode ? OP_ENCODE : OP_DECODE;
@@ -110,27 +135,34 @@ module acf_jobq_dispatch
       profile_rsp_parity_ok
   );
 
+  // Stage decision of the head
+  always_comb begin
+    stage_valid_next = stage_valid;
+    if (take) begin
+      stage_valid_next = 1'b0;
+    end else if (profile_rsp_valid && !dispatch_valid) begin
+      stage_valid_next = 1'b1;
+    end else if (profile_req_valid && !profile_req_grant) begin
+      stage_valid_next = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
       offer_hold  <= 1'b0;
     end else begin
-      offer_hold <= dispatch_valid && !dispatch_ready;
-      if (take) begin
-        stage_valid <= 1'b0;
-      end else if (profile_rsp_valid && !dispatch_valid) begin
-        stage_valid <= 1'b1;
-      end else if (profile_req_valid && !profile_req_grant) begin
-        stage_valid <= 1'b0;
-      end
+      stage_valid <= stage_valid_next;
+      offer_hold  <= offer_next;
     end
   end
 
+  // Hold the offered index, because a lower one may free while the offer waits
   always_ff @(posedge clk) begin
     if (profile_rsp_valid && !dispatch_valid) begin
       stage_plan <= next_plan;
     end
-    if (!offer_hold) begin
+    if (!offer_hold || take) begin
       offer_job <= free_job;
     end
   end

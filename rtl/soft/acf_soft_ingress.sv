@@ -168,15 +168,12 @@ module acf_soft_ingress
   assign head = queue[0];
   assign head_valid = queue_count != '0;
 
-  // The job after the head may not be dispatched yet. The beat's tag is compared with each source
-  // before the pick, because the dispatch side arrives late in the cycle.
+  // The job after the head may not be dispatched yet. Job tracking names it as the upcoming job
+  // whenever it offers a dispatch, so the offer itself is not looked at here.
   always_comb begin
     if (queue_count > QUEUE_COUNT_WIDTH'(1'b1)) begin
       next_valid = 1'b1;
       next_match = beat_tag == queue[1].tag;
-    end else if (dispatch.valid) begin
-      next_valid = 1'b1;
-      next_match = beat_tag == dispatch.tag;
     end else begin
       next_valid = dispatch.upcoming_valid;
       next_match = beat_tag == dispatch.upcoming_tag;
