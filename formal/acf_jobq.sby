@@ -2,6 +2,9 @@
 safety
 progress
 cover
+soft
+soft_progress
+soft_cover
 
 [options]
 safety: mode prove
@@ -10,18 +13,33 @@ cover: mode cover
 cover: depth 24
 safety: depth 2
 progress: depth 17
+soft: mode prove
+soft: depth 2
+soft_progress: mode prove
+soft_progress: depth 20
+soft_cover: mode cover
+soft_cover: depth 26
+soft_cover: vcd off
 
 [engines]
 safety: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 cover: smtbmc yices
+soft: smtbmc bitwuzla
+soft_progress: smtbmc bitwuzla
+soft_cover: smtbmc bitwuzla
 
 [script]
 safety: read_slang --top acf_jobq_formal -F jobq.f
 progress: read_slang --top acf_jobq_formal -G PROGRESS=1 -F jobq.f
 cover: read_slang --top acf_jobq_formal -F jobq.f
+soft: read_slang --top acf_jobq_formal -G SOFT=1 -F jobq.f
+soft_progress: read_slang --top acf_jobq_formal -G SOFT=1 -G PROGRESS=1 -F jobq.f
+soft_cover: read_slang --top acf_jobq_formal -G SOFT=1 -F jobq.f
 prep -top acf_jobq_formal
 progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* %d
+soft_progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* acf_jobq_formal/g_soft_progress.* %u %d
+soft_cover: chformal -assert -remove
 
 [file jobq.f]
 acf_pkg.sv

@@ -6,17 +6,21 @@
 // models is a port of this module. We watch two host tags through admission, hand-over and
 // completion, and keep a shadow of each job index. With PROGRESS set, every model answers within
 // FAIR_LIMIT idle cycles, and each stage of the unit must answer within a bound.
-// The proof covers the hard path only. The profile never enables a soft stage, so no job enters
-// the soft path, and the loader, the ring controller and the soft verdict sources stay idle. The
-// soft scheduler's own rules are checked in simulation by the unit bench and the bound checker.
+// Without SOFT the profile never enables a soft stage and the soft neighbours stay idle, which
+// keeps the induction of the hard path small. With SOFT a loader, a ring controller and an
+// iterative remainder engine answer the soft scheduler, and the soft rules are checked as well.
 module acf_jobq_formal
   import acf_pkg::*;
   import acf_jobq_pkg::*;
 #(
-    parameter bit          PROGRESS         = 1'b0,
-    parameter int unsigned FAIR_LIMIT       = 1,
-    parameter int unsigned TAG_SPAN         = 5,
-    parameter int unsigned COMPLETION_BOUND = 14
+    parameter bit          PROGRESS            = 1'b0,
+    parameter bit          SOFT                = 1'b0,
+    parameter int unsigned FAIR_LIMIT          = 1,
+    parameter int unsigned TAG_SPAN            = 5,
+    parameter int unsigned COMPLETION_BOUND    = 14,
+    parameter int unsigned SOFT_SLOT_BOUND     = 12,
+    parameter int unsigned SOFT_OFFER_LIMIT    = 6,
+    parameter int unsigned SOFT_DISPATCH_DELAY = 6
 ) (
     input logic clk,
     input logic reset_request,
@@ -48,17 +52,28 @@ module acf_jobq_formal
     input logic                       complete_go,
     input logic                       complete_aborted,
 
+    // Loader, ring controller and iterative remainder engine
+    input logic                       load_go,
+    input logic                       load_verdict_go,
+    input logic                       load_zero,
+    input logic [BIT_COUNT_WIDTH-1:0] load_corrected,
+    input logic                       ring_go,
+    input logic                       soft_go,
+    input logic                       soft_zero,
+    input logic [BIT_COUNT_WIDTH-1:0] soft_corrected,
+
     // Watched tags, held constant
     input logic [TAG_SPAN-1:0] watch_tag_low,
     input logic [TAG_SPAN-1:0] later_tag_low
 );
 
-  localparam int unsigned DISPATCH_BOUND = 2 + FAIR_LIMIT;
-  localparam int unsigned OFFER_BOUND = 2 * FAIR_LIMIT;
+  localparam int unsigned DISPATCH_BOUND = 2 + FAIR_LIMIT + (SOFT ? SOFT_DISPATCH_DELAY : 0);
+  localparam int unsigned OFFER_BOUND = SOFT ? 4 * FAIR_LIMIT + 2 : 2 * FAIR_LIMIT;
   localparam int unsigned RECORD_BOUND = OFFER_BOUND;
   localparam int unsigned AGE_WIDTH = $clog2(DISPATCH_BOUND + OFFER_BOUND + 1) + 1;
   localparam int unsigned QUIET_WIDTH = 6;
   localparam int unsigned FAIR_WIDTH = $clog2(FAIR_LIMIT + 1) + 1;
+  localparam int unsigned SOFT_AGE_WIDTH = 5;
 
   // Reset in the first cycle, and whenever the environment asks
   logic started = 1'b0;
@@ -251,25 +266,43 @@ module acf_jobq_formal
   assign enc_verdict.zero = 1'b1;
   assign enc_verdict.corrected = '0;
 
-  // Output unit: takes a record when idle or in its completion handshake
+  // Output unit: takes a record when idle or in its completion handshake, and alternates
+  // between the two paths when both offer one, as acf_out does
   logic  out_busy;
+  logic  out_soft;
+  logic  last_soft;
   done_t out_rec;
   logic  complete_now;
+  done_t complete_rec;
+  logic  intake;
+  logic  pick_soft;
+  logic  hard_handover;
+  logic  soft_handover;
   logic  handover;
+  done_t handover_rec;
 
   assign complete_now = rst_n && out_busy && complete_go;
-  assign hard_done.ready = rst_n && accept_go && (!out_busy || complete_now);
-  assign handover = hard_done.valid && hard_done.ready;
-  assign hard_done.complete_valid = complete_now;
-  assign hard_done.complete_rec = complete_aborted && out_rec.owner ? aborted_record(
-      out_rec
-  ) : out_rec;
+  assign complete_rec = complete_aborted && out_rec.owner ? aborted_record(out_rec) : out_rec;
+  assign intake = rst_n && accept_go && (!out_busy || complete_now);
+  assign pick_soft = soft_done.valid && (!hard_done.valid || !last_soft);
+  assign hard_done.ready = intake && !pick_soft;
+  assign soft_done.ready = intake && pick_soft;
+  assign hard_handover = hard_done.valid && hard_done.ready;
+  assign soft_handover = soft_done.valid && soft_done.ready;
+  assign handover = hard_handover || soft_handover;
+  assign handover_rec = pick_soft ? soft_done.rec : hard_done.rec;
+  assign hard_done.complete_valid = complete_now && !out_soft;
+  assign hard_done.complete_rec = complete_rec;
+  assign soft_done.complete_valid = complete_now && out_soft;
+  assign soft_done.complete_rec = complete_rec;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_busy <= 1'b0;
+      out_busy  <= 1'b0;
+      last_soft <= 1'b1;
     end else if (handover) begin
-      out_busy <= 1'b1;
+      out_busy  <= 1'b1;
+      last_soft <= pick_soft;
     end else if (complete_now) begin
       out_busy <= 1'b0;
     end
@@ -277,24 +310,115 @@ module acf_jobq_formal
 
   always_ff @(posedge clk) begin
     if (handover) begin
-      out_rec <= hard_done.rec;
+      out_rec  <= handover_rec;
+      out_soft <= pick_soft;
     end
   end
 
-  // Soft path idle: no soft stage is enabled, see the assumption on the policy below
-  assign soft_done.ready = rst_n && accept_go;
-  assign soft_done.complete_valid = 1'b0;
-  assign soft_done.complete_rec = '0;
-  assign load.ready = 1'b0;
-  assign load_verdict.valid = 1'b0;
-  assign load_verdict.job = '0;
-  assign load_verdict.zero = 1'b0;
-  assign load_verdict.corrected = '0;
-  assign soft_verdict.valid = 1'b0;
-  assign soft_verdict.job = '0;
-  assign soft_verdict.zero = 1'b0;
-  assign soft_verdict.corrected = '0;
-  assign phase.done = 1'b0;
+  // Loader: takes a request when it chooses and gives the load verdicts in request order, at
+  // the earliest one cycle after the request. Loading a channel ring ends before its verdict.
+  logic load_take;
+  logic load_empty;
+  logic load_full;
+  logic [JOB_INDEX_WIDTH-1:0] load_head;
+  logic [CONTEXT_COUNT-1:0] ring_loading;
+  logic [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] ring_loading_job;
+
+  assign load.ready = SOFT && rst_n && load_go;
+  assign load_take  = load.valid && load.ready;
+
+  acf_formal_fifo #(
+      .WIDTH(JOB_INDEX_WIDTH),
+      .DEPTH(FLIGHT_COUNT)
+  ) u_load (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (load_take),
+      .push_data(load.job),
+      .pop      (load_verdict.valid),
+      .empty    (load_empty),
+      .full     (load_full),
+      .head     (load_head),
+      .count    ()
+  );
+
+  assign load_verdict.valid = SOFT && rst_n && !load_empty && load_verdict_go;
+  assign load_verdict.job = load_head;
+  assign load_verdict.zero = load_zero;
+  assign load_verdict.corrected = load_corrected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_loading <= '0;
+    end else begin
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (load_verdict.valid && ring_loading_job[index] == load_verdict.job) begin
+          ring_loading[index] <= 1'b0;
+        end
+      end
+      if (load_take) begin
+        ring_loading[load.context_id] <= 1'b1;
+        ring_loading_job[load.context_id] <= load.job;
+      end
+    end
+  end
+
+  // Ring controller: a slot is done at the earliest one cycle after its start
+  logic ring_running;
+
+  assign phase.done = SOFT && rst_n && ring_running && ring_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_running <= 1'b0;
+    end else if (phase.start) begin
+      ring_running <= 1'b1;
+    end else if (phase.done) begin
+      ring_running <= 1'b0;
+    end
+  end
+
+  // Iterative remainder engine: one verdict per bit phase, in slot order, from the cycle after
+  // the slot start. The verdict may come before or after the slot is done.
+  logic bit_push;
+  logic bit_empty;
+  logic bit_full;
+  logic [JOB_INDEX_WIDTH-1:0] bit_head;
+  logic [$clog2(FLIGHT_COUNT):0] bit_count;
+  logic bit_running;
+
+  assign bit_push = phase.start && phase.bit_active;
+
+  acf_formal_fifo #(
+      .WIDTH(JOB_INDEX_WIDTH),
+      .DEPTH(FLIGHT_COUNT)
+  ) u_bit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (bit_push),
+      .push_data(phase.bit_job),
+      .pop      (soft_verdict.valid),
+      .empty    (bit_empty),
+      .full     (bit_full),
+      .head     (bit_head),
+      .count    (bit_count)
+  );
+
+  assign soft_verdict.valid = SOFT && rst_n && !bit_empty && soft_go;
+  assign soft_verdict.job = bit_head;
+  assign soft_verdict.zero = soft_zero;
+  assign soft_verdict.corrected = soft_corrected;
+
+  // The bit phase of the running slot has not given its verdict yet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bit_running <= 1'b0;
+    end else if (bit_push) begin
+      bit_running <= 1'b1;
+    end else if (phase.done || (soft_verdict.valid && bit_count == 1)) begin
+      bit_running <= 1'b0;
+    end
+  end
 
   // Job index shadow
   always_ff @(posedge clk) begin
@@ -302,11 +426,11 @@ module acf_jobq_formal
       held <= '0;
       held_handed <= '0;
     end else begin
-      if (hard_done.complete_valid && hard_done.complete_rec.bound) begin
-        held[hard_done.complete_rec.job] <= 1'b0;
+      if (complete_now && complete_rec.bound) begin
+        held[complete_rec.job] <= 1'b0;
       end
-      if (handover && hard_done.rec.bound) begin
-        held_handed[hard_done.rec.job] <= 1'b1;
+      if (handover && handover_rec.bound) begin
+        held_handed[handover_rec.job] <= 1'b1;
       end
       if (dispatch_take) begin
         held[dispatch.job] <= 1'b1;
@@ -362,13 +486,11 @@ module acf_jobq_formal
   logic [TAG_SPAN-1:0] later_tag_previous;
 
   assign watch_admit = admit.admit_valid && cmd_tag == watch_tag;
-  assign watch_handover = handover && hard_done.rec.owner && hard_done.rec.tag == watch_tag;
-  assign watch_complete = hard_done.complete_valid && hard_done.complete_rec.owner &&
-      hard_done.complete_rec.tag == watch_tag;
+  assign watch_handover = handover && handover_rec.owner && handover_rec.tag == watch_tag;
+  assign watch_complete = complete_now && complete_rec.owner && complete_rec.tag == watch_tag;
   assign later_admit = admit.admit_valid && cmd_tag == later_tag;
-  assign later_handover = handover && hard_done.rec.owner && hard_done.rec.tag == later_tag;
-  assign later_complete = hard_done.complete_valid && hard_done.complete_rec.owner &&
-      hard_done.complete_rec.tag == later_tag;
+  assign later_handover = handover && handover_rec.owner && handover_rec.tag == later_tag;
+  assign later_complete = complete_now && complete_rec.owner && complete_rec.tag == later_tag;
 
   always_ff @(posedge clk) begin
     watch_tag_previous <= watch_tag_low;
@@ -461,7 +583,12 @@ module acf_jobq_formal
       assume (cmd_valid && cmd_payload == cmd_payload_previous);
     end
     assume (32'(profile_cfg[CFG_SHORTEN_LSB+:POS_WIDTH]) < code_k(CODE_63_45));
-    assume (!profile_cfg[CFG_POLICY_LSB+POLICY_SOFT1] && !profile_cfg[CFG_POLICY_LSB+POLICY_SOFT3]);
+    if (!SOFT) begin
+      assume (!profile_cfg[CFG_POLICY_LSB+POLICY_SOFT1] &&
+              !profile_cfg[CFG_POLICY_LSB+POLICY_SOFT3]);
+    end
+    assume (profile_cfg[CFG_KMAX_LSB+:ITER_WIDTH] != '0 &&
+            profile_cfg[CFG_KMAX_LSB+:ITER_WIDTH] <= ITER_WIDTH'(MAX_ITERATIONS));
     if (abort_previous) begin
       assume (!abort_request);
     end
@@ -495,6 +622,10 @@ module acf_jobq_formal
   logic [ORDER_INDEX_WIDTH-1:0] order_write;
   logic [ORDER_INDEX_WIDTH:0] order_count;
   logic [ORDER_DEPTH-1:0] order_valid;
+  logic [ORDER_DEPTH-1:0] order_dropped;
+  logic [JOB_INDEX_WIDTH-1:0] soft_entries[FLIGHT_COUNT];
+  logic [SOFT_POINTER_WIDTH-1:0] soft_read;
+  logic [SOFT_POINTER_WIDTH-1:0] soft_fill;
   logic [TAG_COUNT-1:0] tag_live;
   logic [FLIGHT_COUNT-1:0] job_busy;
   logic [FLIGHT_COUNT-1:0] job_closed;
@@ -523,6 +654,10 @@ module acf_jobq_formal
   assign job_info = u_jobq.u_table.job_info;
   assign job_result = u_jobq.u_table.job_result;
   assign job_corrected = u_jobq.u_table.job_corrected;
+  assign order_dropped = u_jobq.u_order.dropped;
+  assign soft_entries = u_jobq.u_soft.u_order.entries;
+  assign soft_read = u_jobq.u_soft.u_order.read_pointer;
+  assign soft_fill = u_jobq.u_soft.u_order.write_pointer - soft_read;
   assign done_valid = hard_done.valid;
   assign done_rec = hard_done.rec;
   assign head_valid = u_jobq.head_valid;
@@ -560,10 +695,19 @@ module acf_jobq_formal
 
     for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
       for (int unsigned index = 0; index < ORDER_DEPTH; index++) begin
-        if (order_valid[index] && order_entries[index].bound &&
+        if (order_valid[index] && order_entries[index].bound && !order_dropped[index] &&
             order_entries[index].job == JOB_INDEX_WIDTH'(job)) begin
           index_places[job] = index_places[job] + 1'b1;
         end
+      end
+      for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
+        if (SOFT_POINTER_WIDTH'(index) < soft_fill &&
+            soft_entries[JOB_INDEX_WIDTH'(soft_read + index)] == JOB_INDEX_WIDTH'(job)) begin
+          index_places[job] = index_places[job] + 1'b1;
+        end
+      end
+      if (soft_done.valid && soft_done.rec.job == JOB_INDEX_WIDTH'(job)) begin
+        index_places[job] = index_places[job] + 1'b1;
       end
       if (done_valid && done_rec.bound && done_rec.job == JOB_INDEX_WIDTH'(job)) begin
         index_places[job] = index_places[job] + 1'b1;
@@ -637,7 +781,7 @@ module acf_jobq_formal
     end
   end
 
-  // Soft side empty, and the hard order never drops an entry
+  // Without SOFT: soft side empty, and the hard order never drops an entry
   logic soft_empty;
 
   always_comb begin
@@ -646,7 +790,8 @@ module acf_jobq_formal
         !u_jobq.phase_start && u_jobq.u_soft.current_valid == '0 &&
         u_jobq.u_soft.queued_valid == '0 && u_jobq.u_order.dropped == '0 &&
         u_jobq.u_soft.u_order.start_pointer == u_jobq.u_soft.u_order.write_pointer &&
-        u_jobq.u_soft.u_order.load_pointer == u_jobq.u_soft.u_order.write_pointer;
+        u_jobq.u_soft.u_order.load_pointer == u_jobq.u_soft.u_order.write_pointer &&
+        (!out_busy || !out_soft);
     soft_empty = soft_empty && (!u_jobq.u_dispatch.stage_valid ||
         (!u_jobq.u_dispatch.stage_plan.soft_next && u_jobq.u_dispatch.stage_plan.route != ROUTE_SOFT));
     for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
@@ -657,7 +802,7 @@ module acf_jobq_formal
   end
 
   a_soft_empty :
-  assert property (@(posedge clk) !rst_n || soft_empty);
+  assert property (@(posedge clk) !rst_n || SOFT || soft_empty);
 
   // Queue shapes
   a_pending_shape :
@@ -687,8 +832,11 @@ module acf_jobq_formal
   assert property (@(posedge clk) !rst_n || !u_jobq.u_dispatch.stage_valid ||
       (head_valid && !head_entry.invalid && stage_matches));
   a_response_head :
-  assert property (@(posedge clk) !rst_n || !profile.rsp_valid ||
+  assert property (@(posedge clk) !rst_n || !profile.rsp_valid || u_jobq.u_soft.read_pending ||
       (head_valid && !head_entry.invalid));
+  a_response_owner :
+  assert property (@(posedge clk) !rst_n || !u_jobq.dispatch_rsp_expected ||
+      (profile.rsp_valid && !u_jobq.u_soft.read_pending && head_valid && !head_entry.invalid));
   a_offer_held :
   assert property (@(posedge clk) !rst_n || !u_jobq.u_dispatch.offer_hold ||
       (u_jobq.u_dispatch.stage_valid && !job_busy[u_jobq.u_dispatch.offer_job] &&
@@ -758,7 +906,8 @@ module acf_jobq_formal
     end
     for (int unsigned place = 0; place < ORDER_DEPTH; place++) begin
       order_queue_bound[place] = place < order_count &&
-          order_entries[ORDER_INDEX_WIDTH'(order_read + place)].bound;
+          order_entries[ORDER_INDEX_WIDTH'(order_read + place)].bound &&
+          !order_dropped[ORDER_INDEX_WIDTH'(order_read + place)];
       order_queue_job[place] = order_entries[ORDER_INDEX_WIDTH'(order_read+place)].job;
     end
 
@@ -796,12 +945,12 @@ module acf_jobq_formal
         if (done_valid && done_rec.bound) begin
           order_kept = order_kept && held_older[done_rec.job][order_queue_job[behind]];
         end
-        if (out_busy && out_rec.bound) begin
+        if (out_busy && out_rec.bound && !out_soft) begin
           order_kept = order_kept && held_older[out_rec.job][order_queue_job[behind]];
         end
       end
     end
-    if (out_busy && out_rec.bound && done_valid && done_rec.bound) begin
+    if (out_busy && out_rec.bound && !out_soft && done_valid && done_rec.bound) begin
       order_kept = order_kept && held_older[out_rec.job][done_rec.job];
     end
   end
@@ -824,7 +973,7 @@ module acf_jobq_formal
       watch_handed == (out_busy && out_rec.owner && out_rec.tag == watch_tag) &&
       watch_dispatched == watch_held));
   a_order_ranks :
-  assert property (@(posedge clk) !rst_n ||
+  assert property (@(posedge clk) !rst_n || SOFT ||
       ((!later_behind_handover || (watch_live && !watch_handed && tag_live[later_tag] &&
         watch_rank < later_rank)) &&
        (!later_behind_complete || (watch_live && tag_live[later_tag] &&
@@ -857,9 +1006,9 @@ module acf_jobq_formal
 
   // Hard path order
   a_order_handover :
-  assert property (@(posedge clk) !rst_n || !later_handover || !later_behind_handover);
+  assert property (@(posedge clk) !rst_n || SOFT || !later_handover || !later_behind_handover);
   a_order_complete :
-  assert property (@(posedge clk) !rst_n || !later_complete || !later_behind_complete);
+  assert property (@(posedge clk) !rst_n || SOFT || !later_complete || !later_behind_complete);
 
   // An OK record needs a zero verdict of its own job
   done_t offered;
@@ -917,7 +1066,8 @@ module acf_jobq_formal
         close_wait <= !ingress_empty && !close_go ? close_wait + 1'b1 : '0;
         hard_wait <= !hard_empty && !hard_go ? hard_wait + 1'b1 : '0;
         enc_wait <= !enc_empty && !enc_go ? enc_wait + 1'b1 : '0;
-        accept_wait <= hard_done.valid && (!out_busy || complete_now) && !accept_go ?
+        accept_wait <= (hard_done.valid || soft_done.valid) && (!out_busy || complete_now) &&
+            !accept_go ?
             accept_wait + 1'b1 : '0;
         complete_wait <= out_busy && !complete_go ? complete_wait + 1'b1 : '0;
       end
@@ -952,7 +1102,8 @@ module acf_jobq_formal
         offer_age <= '0;
       end else begin
         dispatch_age <= dispatch_due && !dispatch_take ? dispatch_age + 1'b1 : '0;
-        record_age <= u_jobq.u_order.head_ready && !u_jobq.u_order.load ? record_age + 1'b1 : '0;
+        record_age <= u_jobq.u_order.head_ready && !u_jobq.u_order.head_dropped &&
+            !u_jobq.u_order.load ? record_age + 1'b1 : '0;
         offer_age <= hard_done.valid && !hard_done.ready ? offer_age + 1'b1 : '0;
       end
     end
@@ -977,31 +1128,748 @@ module acf_jobq_formal
       if (!rst_n) begin
         quiet_age <= '0;
       end else begin
-        quiet_age <= outstanding && !hard_done.complete_valid ? quiet_age + 1'b1 : '0;
+        quiet_age <= outstanding && !complete_now ? quiet_age + 1'b1 : '0;
       end
     end
 
     a_completion_progress :
-    assert property (@(posedge clk) !rst_n || quiet_age <= QUIET_WIDTH'(COMPLETION_BOUND));
+    assert property (@(posedge clk) !rst_n || SOFT || quiet_age <= QUIET_WIDTH'(COMPLETION_BOUND));
   end
 
-  // Reachability of the cases above
-  c_hard_ok :
-  cover property (@(posedge clk) rst_n && watch_complete &&
-      hard_done.complete_rec.source == SOURCE_HARD_STAGING);
-  c_encode_ok :
-  cover property (@(posedge clk) rst_n && watch_complete &&
-      hard_done.complete_rec.source == SOURCE_ENC_STAGING);
-  c_aborted :
-  cover property (@(posedge clk) rst_n && watch_handover && offered.status == STATUS_ABORTED);
-  c_order :
-  cover property (@(posedge clk) rst_n && watch_complete && later_behind_complete);
-  c_all_busy :
-  cover property (@(posedge clk) rst_n && held == '1);
-  c_queues_full :
-  cover property (@(posedge clk) rst_n && held == '1 && u_jobq.pending_full &&
-      pending_entries[0].invalid == 1'b0 && pending_entries[15].invalid == 1'b0);
-  c_invalid_record :
-  cover property (@(posedge clk) rst_n && handover && !hard_done.rec.bound);
+  // Soft path. A shadow per job index follows the job through soft entry, stage start, load,
+  // line and bit phases and verdicts. The slot pick, the stage start and the contexts are read
+  // from inside the unit, because no port shows them.
+  if (SOFT) begin : g_soft
+    localparam int unsigned COUNT_WIDTH = ITER_WIDTH + 1;
+
+    logic                                                   verdict_enter;
+    logic        [JOB_INDEX_WIDTH-1:0]                      verdict_job;
+    logic                                                   dispatch_enter;
+    logic                                                   stage_read;
+    logic        [JOB_INDEX_WIDTH-1:0]                      stage_job;
+    logic                                                   launch;
+    logic                                                   launch_line;
+    logic                                                   launch_bit;
+    logic        [  CONTEXT_WIDTH-1:0]                      line_context;
+    logic        [  CONTEXT_WIDTH-1:0]                      bit_context;
+    logic        [JOB_INDEX_WIDTH-1:0]                      line_job;
+    logic        [JOB_INDEX_WIDTH-1:0]                      bit_job;
+    logic        [  CONTEXT_COUNT-1:0]                      current_valid;
+    logic        [  CONTEXT_COUNT-1:0]                      queued_valid;
+    logic        [  CONTEXT_COUNT-1:0]                      current_loading;
+    logic        [  CONTEXT_COUNT-1:0]                      queued_loading;
+    logic        [  CONTEXT_COUNT-1:0]                      current_first;
+    logic        [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] current_job;
+    logic        [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] queued_job;
+    soft_state_e [   FLIGHT_COUNT-1:0]                      soft_state;
+    logic        [   FLIGHT_COUNT-1:0]                      verdict_due;
+    logic                                                   slot_active;
+    logic        [   FLIGHT_COUNT-1:0][     ITER_WIDTH-1:0] iteration;
+
+    assign verdict_enter = u_jobq.verdict_enter;
+    assign verdict_job = u_jobq.verdict_enter_job;
+    assign dispatch_enter = dispatch_take && dispatch.route == ROUTE_SOFT;
+    assign stage_read = u_jobq.u_soft.read_pending;
+    assign stage_job = u_jobq.u_soft.start_job;
+    assign launch = u_jobq.u_soft.launch;
+    assign launch_line = u_jobq.u_soft.launch_line;
+    assign launch_bit = u_jobq.u_soft.launch_bit;
+    assign line_context = u_jobq.u_soft.launch_line_context;
+    assign bit_context = u_jobq.u_soft.launch_bit_context;
+    assign current_valid = u_jobq.u_soft.current_valid;
+    assign queued_valid = u_jobq.u_soft.queued_valid;
+    assign current_loading = u_jobq.u_soft.current_loading;
+    assign queued_loading = u_jobq.u_soft.queued_loading;
+    assign current_first = u_jobq.u_soft.current_first;
+    assign current_job = u_jobq.u_soft.current_job;
+    assign queued_job = u_jobq.u_soft.queued_job;
+    assign soft_state = u_jobq.soft_state;
+    assign verdict_due = u_jobq.verdict_due;
+    assign slot_active = u_jobq.u_soft.slot_active;
+    assign iteration = u_jobq.iteration;
+    assign line_job = current_job[line_context];
+    assign bit_job = current_job[bit_context];
+
+    // Shadow per job index
+    logic [FLIGHT_COUNT-1:0]                      entered;
+    logic [FLIGHT_COUNT-1:0][   FLIGHT_COUNT-1:0] entered_older;
+    logic [FLIGHT_COUNT-1:0]                      staged;
+    logic [FLIGHT_COUNT-1:0]                      stage_ok;
+    logic [FLIGHT_COUNT-1:0][     ITER_WIDTH-1:0] kmax;
+    logic [FLIGHT_COUNT-1:0]                      loaded;
+    logic [FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] loaded_context;
+    logic [FLIGHT_COUNT-1:0]                      load_seen;
+    logic [FLIGHT_COUNT-1:0]                      load_zero_seen;
+    logic [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] load_corrected_seen;
+    logic [FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] lines;
+    logic [FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] bits;
+    logic [FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] verdicts;
+    logic [FLIGHT_COUNT-1:0]                      soft_zero_seen;
+    logic [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] soft_corrected_seen;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entered <= '0;
+      end else begin
+        if (verdict_enter) begin
+          entered[verdict_job] <= 1'b1;
+          for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+            entered_older[job][verdict_job] <= entered[job];
+            entered_older[verdict_job][job] <= 1'b0;
+          end
+        end
+        // A verdict entry and a dispatch entry in one cycle are left unordered
+        if (dispatch_take) begin
+          entered[dispatch.job] <= dispatch_enter;
+          for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+            entered_older[job][dispatch.job] <= entered[job];
+            entered_older[dispatch.job][job] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_read) begin
+        staged[stage_job] <= 1'b1;
+        stage_ok[stage_job] <= profile.rsp_parity_ok;
+        kmax[stage_job] <= profile_word[CFG_KMAX_LSB+:ITER_WIDTH];
+      end
+      if (load_take) begin
+        loaded[load.job] <= 1'b1;
+        loaded_context[load.job] <= load.context_id;
+      end
+      if (load_verdict.valid) begin
+        load_seen[load_verdict.job] <= 1'b1;
+        load_zero_seen[load_verdict.job] <= load_verdict.zero;
+        load_corrected_seen[load_verdict.job] <= load_verdict.corrected;
+      end
+      if (launch && launch_line) begin
+        lines[line_job] <= lines[line_job] + 1'b1;
+      end
+      if (launch && launch_bit) begin
+        bits[bit_job] <= bits[bit_job] + 1'b1;
+      end
+      if (soft_verdict.valid) begin
+        verdicts[soft_verdict.job] <= verdicts[soft_verdict.job] + 1'b1;
+        if (soft_verdict.zero) begin
+          soft_zero_seen[soft_verdict.job] <= 1'b1;
+          soft_corrected_seen[soft_verdict.job] <= soft_verdict.corrected;
+        end
+      end
+      if (dispatch_take) begin
+        staged[dispatch.job] <= 1'b0;
+        loaded[dispatch.job] <= 1'b0;
+        load_seen[dispatch.job] <= 1'b0;
+        load_zero_seen[dispatch.job] <= 1'b0;
+        lines[dispatch.job] <= '0;
+        bits[dispatch.job] <= '0;
+        verdicts[dispatch.job] <= '0;
+        soft_zero_seen[dispatch.job] <= 1'b0;
+      end
+    end
+
+    // Where each job sits in the contexts
+    logic [FLIGHT_COUNT-1:0][2:0] context_places;
+    logic                         contexts_owned;
+
+    always_comb begin
+      context_places = '0;
+      contexts_owned = 1'b1;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (current_valid[index]) begin
+          context_places[current_job[index]] = context_places[current_job[index]] + 1'b1;
+        end
+        if (queued_valid[index]) begin
+          context_places[queued_job[index]] = context_places[queued_job[index]] + 1'b1;
+        end
+      end
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        logic [JOB_INDEX_WIDTH-1:0] job;
+        job = current_job[index];
+        if (current_valid[index]) begin
+          contexts_owned = contexts_owned && held[job] && entered[job] && loaded[job] &&
+              loaded_context[job] == CONTEXT_WIDTH'(index) && !held_handed[job] &&
+              current_loading[index] == !load_seen[job] && !load_zero_seen[job] &&
+              !soft_zero_seen[job];
+        end
+        job = queued_job[index];
+        if (queued_valid[index]) begin
+          contexts_owned = contexts_owned && current_valid[index] && held[job] && entered[job] &&
+              loaded[job] && loaded_context[job] == CONTEXT_WIDTH'(index) && !held_handed[job] &&
+              queued_loading[index] == !load_seen[job] && !load_zero_seen[job] &&
+              lines[job] == '0;
+        end
+      end
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        contexts_owned = contexts_owned && context_places[job] ==
+            3'(held[job] && (soft_state[job] == SOFT_LOAD || soft_state[job] == SOFT_HELD));
+      end
+    end
+
+    // Exclusive ownership: one iterating and one loaded job per context, no job in two places,
+    // the two phases of a slot on different contexts, and no load into a channel ring that a
+    // first line phase reads
+    a_context_owner :
+    assert property (@(posedge clk) !rst_n || contexts_owned);
+    a_phase_contexts :
+    assert property (@(posedge clk) !rst_n || !(slot_active && phase.line_active &&
+        phase.bit_active && phase.line_context == phase.bit_context));
+    for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_ring
+      logic first_read;
+
+      assign first_read = slot_active && phase.line_active && phase.line_first &&
+          phase.line_context == CONTEXT_WIDTH'(index);
+
+      a_ring_load :
+      assert property (@(posedge clk) !rst_n || !(ring_loading[index] && first_read) &&
+          !(load_take && load.context_id == CONTEXT_WIDTH'(index) &&
+          (ring_loading[index] || first_read)));
+    end
+
+    // Soft entry, stage start and load follow the job's own history
+    a_soft_entry :
+    assert property (@(posedge clk) !rst_n || !verdict_enter ||
+        (hard_verdict.valid && hard_verdict.job == verdict_job && !hard_verdict.zero &&
+         held[verdict_job] && held_route[verdict_job] == ROUTE_HARD && !entered[verdict_job]));
+    a_load_request :
+    assert property (@(posedge clk) !rst_n || !load_take ||
+        (held[load.job] && entered[load.job] && !loaded[load.job] && staged[load.job] &&
+         stage_ok[load.job] && !held_handed[load.job] &&
+         held_closed[load.job] == held_passes[load.job] && !load_full));
+
+    // Phases: line and bit alternate, only the first line phase reads the channel ring, no
+    // phase passes Kmax and none follows a zero verdict
+    a_line_launch :
+    assert property (@(posedge clk) !rst_n || !(launch && launch_line) ||
+        (current_valid[line_context] && load_seen[line_job] && !load_zero_seen[line_job] &&
+         lines[line_job] == bits[line_job] && bits[line_job] < COUNT_WIDTH'(kmax[line_job]) &&
+         !soft_zero_seen[line_job] && current_first[line_context] == (lines[line_job] == '0)));
+    a_bit_launch :
+    assert property (@(posedge clk) !rst_n || !(launch && launch_bit) ||
+        (current_valid[bit_context] && load_seen[bit_job] && !load_zero_seen[bit_job] &&
+         lines[bit_job] == bits[bit_job] + 1'b1 && verdicts[bit_job] == bits[bit_job] &&
+         bits[bit_job] < COUNT_WIDTH'(kmax[bit_job]) && !soft_zero_seen[bit_job]));
+
+    logic                       launch_previous;
+    logic                       launch_bit_previous;
+    logic [JOB_INDEX_WIDTH-1:0] bit_job_previous;
+
+    always_ff @(posedge clk) begin
+      launch_previous <= rst_n && launch;
+      launch_bit_previous <= launch_bit;
+      bit_job_previous <= bit_job;
+    end
+
+    a_phase_start :
+    assert property (@(posedge clk) !rst_n || (phase.start == launch_previous &&
+        (!phase.start || (phase.bit_active == launch_bit_previous &&
+        (!phase.bit_active || phase.bit_job == bit_job_previous)))));
+
+    // Every verdict is expected by the job it names
+    a_load_verdict :
+    assert property (@(posedge clk) !rst_n || !load_verdict.valid ||
+        (held[load_verdict.job] && loaded[load_verdict.job] && !load_seen[load_verdict.job] &&
+         soft_state[load_verdict.job] == SOFT_LOAD));
+    a_soft_verdict :
+    assert property (@(posedge clk) !rst_n || !soft_verdict.valid ||
+        (held[soft_verdict.job] && entered[soft_verdict.job] &&
+         verdicts[soft_verdict.job] < bits[soft_verdict.job] && verdict_due[soft_verdict.job]));
+
+    // Soft records: one per job that entered, once every verdict is in and the job has left
+    // its context, with an OK status only from a zero verdict of its own
+    done_t                       soft_offer;
+    logic  [JOB_INDEX_WIDTH-1:0] soft_offer_job;
+    logic                        soft_ok;
+    logic                        soft_failed;
+
+    assign soft_offer = soft_done.rec;
+    assign soft_offer_job = soft_offer.job;
+    assign soft_ok = !held_framing[soft_offer_job] && stage_ok[soft_offer_job] &&
+        ((load_zero_seen[soft_offer_job] && soft_offer.iterations == '0 &&
+          soft_offer.corrected == load_corrected_seen[soft_offer_job]) ||
+         (soft_zero_seen[soft_offer_job] &&
+          COUNT_WIDTH'(soft_offer.iterations) == bits[soft_offer_job] &&
+          soft_offer.corrected == soft_corrected_seen[soft_offer_job]));
+    assign soft_failed = load_seen[soft_offer_job] && !load_zero_seen[soft_offer_job] &&
+        !soft_zero_seen[soft_offer_job] &&
+        bits[soft_offer_job] == COUNT_WIDTH'(kmax[soft_offer_job]) &&
+        COUNT_WIDTH'(soft_offer.iterations) == bits[soft_offer_job];
+
+    a_soft_record :
+    assert property (@(posedge clk) !rst_n || !soft_done.valid ||
+        (soft_offer.bound && soft_offer.owner && held[soft_offer_job] && entered[soft_offer_job] &&
+         !held_handed[soft_offer_job] && soft_offer.tag == held_tag[soft_offer_job] &&
+         held_closed[soft_offer_job] == held_passes[soft_offer_job] &&
+         (!loaded[soft_offer_job] || load_seen[soft_offer_job]) &&
+         verdicts[soft_offer_job] == bits[soft_offer_job] && context_places[soft_offer_job] == '0 &&
+         (soft_offer.status != STATUS_OK || soft_ok) &&
+         (soft_offer.status != STATUS_UNCORRECTABLE || soft_failed)));
+    a_hard_record_path :
+    assert property (@(posedge clk) !rst_n || !(hard_done.valid && hard_done.rec.bound) ||
+        !entered[hard_done.rec.job]);
+
+    // Order within each path
+    logic soft_order_kept;
+    logic hard_order_kept;
+
+    always_comb begin
+      soft_order_kept = 1'b1;
+      hard_order_kept = 1'b1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        if (held[job] && !held_handed[job] && entered[job] &&
+            entered_older[job][soft_offer_job] && JOB_INDEX_WIDTH'(job) != soft_offer_job) begin
+          soft_order_kept = 1'b0;
+        end
+        if (held[job] && !held_handed[job] && !entered[job] &&
+            held_older[job][hard_done.rec.job] && JOB_INDEX_WIDTH'(job) != hard_done.rec.job) begin
+          hard_order_kept = 1'b0;
+        end
+      end
+    end
+
+    a_soft_order :
+    assert property (@(posedge clk) !rst_n || !soft_handover || soft_order_kept);
+    a_hard_order :
+    assert property (@(posedge clk) !rst_n || !(hard_handover && hard_done.rec.bound) ||
+        hard_order_kept);
+
+    // The soft offer holds still until taken, except for an abort
+    logic  soft_waiting;
+    logic  soft_abort_previous;
+    done_t soft_previous;
+
+    always_ff @(posedge clk) begin
+      soft_waiting <= rst_n && soft_done.valid && !soft_done.ready;
+      soft_abort_previous <= abort.valid && soft_offer.owner && soft_offer.tag == abort.tag;
+      soft_previous <= soft_offer;
+    end
+
+    a_soft_stable :
+    assert property (@(posedge clk) !rst_n || !soft_waiting || (soft_done.valid &&
+        (soft_offer == soft_previous ||
+        (soft_abort_previous && soft_offer == aborted_record(
+        soft_previous
+    )))));
+
+    // The models never overflow
+    a_soft_room :
+    assert property (@(posedge clk) !rst_n ||
+        (!(load_take && load_full) && !(bit_push && bit_full)));
+
+    // Invariants that make the soft properties inductive. They tie the soft order, the
+    // contexts, the slot and the verdict models to the shadow of each job.
+    logic [SOFT_POINTER_WIDTH-1:0]      start_offset;
+    logic [SOFT_POINTER_WIDTH-1:0]      load_offset;
+    logic [      FLIGHT_COUNT-1:0][2:0] bit_places;
+    logic [      FLIGHT_COUNT-1:0][2:0] load_places;
+    logic [     CONTEXT_COUNT-1:0]      line_running;
+    logic [     CONTEXT_COUNT-1:0]      bit_running_on;
+    logic                               soft_shape;
+    localparam int unsigned JOB_CLAUSES = 42;
+    localparam int unsigned CONTEXT_CLAUSES = 9;
+
+    logic [    JOB_CLAUSES-1:0] soft_jobs_kept;
+    logic [CONTEXT_CLAUSES-1:0] contexts_kept;
+    logic                       models_kept;
+
+    assign start_offset = u_jobq.u_soft.u_order.start_pointer - soft_read;
+    assign load_offset = u_jobq.u_soft.u_order.load_pointer - soft_read;
+    assign soft_shape = soft_fill <= SOFT_POINTER_WIDTH'(FLIGHT_COUNT) &&
+        start_offset <= soft_fill && load_offset <= start_offset;
+
+    always_comb begin
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        line_running[index] = u_jobq.u_soft.current_running[index] && slot_active &&
+            phase.line_active && phase.line_context == CONTEXT_WIDTH'(index);
+        bit_running_on[index] = u_jobq.u_soft.current_running[index] && slot_active &&
+            phase.bit_active && phase.bit_context == CONTEXT_WIDTH'(index);
+      end
+
+      bit_places  = '0;
+      load_places = '0;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
+          if (JOB_INDEX_WIDTH'(index - u_bit.read_index) < u_bit.count &&
+              u_bit.entries[index] == JOB_INDEX_WIDTH'(job)) begin
+            bit_places[job] = bit_places[job] + 1'b1;
+          end
+          if (JOB_INDEX_WIDTH'(index - u_load.read_index) < u_load.count &&
+              u_load.entries[index] == JOB_INDEX_WIDTH'(job)) begin
+            load_places[job] = load_places[job] + 1'b1;
+          end
+        end
+      end
+
+      // Each job against its place in the soft order
+      soft_jobs_kept = '1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        logic recorded;
+        recorded = (soft_done.valid && soft_done.rec.job == JOB_INDEX_WIDTH'(job)) ||
+            (out_busy && out_soft && out_rec.job == JOB_INDEX_WIDTH'(job));
+        if (held[job]) begin
+          soft_jobs_kept[0] = soft_jobs_kept[0] && job_result[job].soft_path == entered[job];
+          soft_jobs_kept[1] = soft_jobs_kept[1] &&
+              (!entered[job] || held_route[job] == ROUTE_SOFT ||
+               (held_route[job] == ROUTE_HARD && held_hard_seen[job] && !held_hard_zero[job]));
+          soft_jobs_kept[2] = soft_jobs_kept[2] &&
+              verdicts[job] + COUNT_WIDTH'(verdict_due[job]) == bits[job];
+          soft_jobs_kept[3] = soft_jobs_kept[3] && verdicts[job] <= bits[job];
+          soft_jobs_kept[4] = soft_jobs_kept[4] && (staged[job] || (bits[job] == '0 &&
+              lines[job] == '0));
+          soft_jobs_kept[5] = soft_jobs_kept[5] && (lines[job] == bits[job] ||
+              lines[job] == bits[job] + 1'b1);
+          soft_jobs_kept[6] = soft_jobs_kept[6] && iteration[job] == bits[job][ITER_WIDTH-1:0];
+          soft_jobs_kept[7] = soft_jobs_kept[7] && bit_places[job] + 3'(phase.start &&
+              phase.bit_active && phase.bit_job == JOB_INDEX_WIDTH'(job)) == 3'(verdict_due[job]);
+          soft_jobs_kept[8] = soft_jobs_kept[8] &&
+              load_places[job] == 3'(soft_state[job] == SOFT_LOAD);
+          soft_jobs_kept[9] = soft_jobs_kept[9] && (soft_state[job] == SOFT_LOAD) == (loaded[job] &&
+              !load_seen[job]);
+          soft_jobs_kept[10] = soft_jobs_kept[10] && (!loaded[job] || (staged[job] &&
+              stage_ok[job]));
+          soft_jobs_kept[11] = soft_jobs_kept[11] && (!staged[job] ||
+              held_closed[job] == held_passes[job]);
+          soft_jobs_kept[12] = soft_jobs_kept[12] && (!staged[job] ||
+              (u_jobq.u_soft.cfg[job].kmax == kmax[job] && kmax[job] != '0 &&
+              kmax[job] <= ITER_WIDTH'(MAX_ITERATIONS)));
+          soft_jobs_kept[13] = soft_jobs_kept[13] && (bits[job] == '0 || (load_seen[job] &&
+              !load_zero_seen[job]));
+          soft_jobs_kept[14] = soft_jobs_kept[14] && (lines[job] == '0 || (load_seen[job] &&
+              !load_zero_seen[job]));
+          soft_jobs_kept[15] = soft_jobs_kept[15] && (loaded[job] || (!load_seen[job] &&
+              !load_zero_seen[job]));
+          soft_jobs_kept[16] = soft_jobs_kept[16] && (!staged[job] ||
+              bits[job] <= COUNT_WIDTH'(kmax[job]));
+          soft_jobs_kept[17] = soft_jobs_kept[17] && (!soft_zero_seen[job] || (bits[job] != '0 &&
+              !verdict_due[job]));
+          soft_jobs_kept[18] = soft_jobs_kept[18] &&
+              u_jobq.u_soft.outcome[job].profile_error == (staged[job] && !stage_ok[job]);
+          soft_jobs_kept[19] = soft_jobs_kept[19] &&
+              u_jobq.u_soft.outcome[job].ok == ((load_seen[job] && load_zero_seen[job]) ||
+              soft_zero_seen[job]);
+          soft_jobs_kept[20] = soft_jobs_kept[20] && (!load_zero_seen[job] || (load_seen[job] &&
+              bits[job] == '0 && u_jobq.u_soft.outcome[job].corrected == load_corrected_seen[job]));
+          soft_jobs_kept[21] = soft_jobs_kept[21] && (!soft_zero_seen[job] ||
+              u_jobq.u_soft.outcome[job].corrected == soft_corrected_seen[job]);
+          soft_jobs_kept[22] = soft_jobs_kept[22] && (job_result[job].aborted ||
+              u_jobq.u_soft.outcome[job].iterations == ((soft_zero_seen[job] || (staged[job] &&
+              !verdict_due[job] &&
+              bits[job] == COUNT_WIDTH'(kmax[job]))) ? bits[job][ITER_WIDTH-1:0] : '0));
+          if (!entered[job]) begin
+            soft_jobs_kept[23] = soft_jobs_kept[23] && soft_state[job] == SOFT_IDLE &&
+                !staged[job] &&
+                !loaded[job] && bits[job] == '0 && lines[job] == '0 && !load_seen[job] &&
+                !soft_zero_seen[job] && !verdict_due[job];
+          end
+          if (soft_state[job] == SOFT_HELD) begin
+            soft_jobs_kept[24] = soft_jobs_kept[24] && context_places[job] == 3'd1 &&
+                !soft_zero_seen[job];
+          end
+          if (soft_state[job] == SOFT_FINAL) begin
+            soft_jobs_kept[25] = soft_jobs_kept[25] && verdict_due[job] && loaded[job] &&
+                load_seen[job] && !soft_zero_seen[job] && context_places[job] == '0 &&
+                (job_result[job].aborted || bits[job] == COUNT_WIDTH'(kmax[job]));
+          end
+          if (soft_state[job] == SOFT_DONE) begin
+            soft_jobs_kept[26] = soft_jobs_kept[26] && !verdict_due[job] &&
+                (job_result[job].aborted || held_framing[job] || (staged[job] &&
+                (!stage_ok[job] || load_zero_seen[job] || soft_zero_seen[job] ||
+                bits[job] == COUNT_WIDTH'(kmax[job]))));
+          end
+          if (recorded) begin
+            soft_jobs_kept[27] = soft_jobs_kept[27] && entered[job] &&
+                soft_state[job] == SOFT_DONE &&
+                held_closed[job] == held_passes[job];
+          end
+        end else begin
+          soft_jobs_kept[28] = soft_jobs_kept[28] && !verdict_due[job] && bit_places[job] == '0 &&
+              load_places[job] == '0;
+        end
+      end
+
+      // Hard order entries that are not dropped belong to jobs of the hard path
+      for (int unsigned index = 0; index < ORDER_DEPTH; index++) begin
+        if (order_valid[index] && order_entries[index].bound && !order_dropped[index]) begin
+          soft_jobs_kept[29] = soft_jobs_kept[29] && !entered[order_entries[index].job];
+        end
+      end
+
+      // Entries by segment of the soft order, and the order itself
+      for (int unsigned place = 0; place < FLIGHT_COUNT; place++) begin
+        logic [JOB_INDEX_WIDTH-1:0] job;
+        job = soft_entries[JOB_INDEX_WIDTH'(soft_read+place)];
+        if (SOFT_POINTER_WIDTH'(place) < soft_fill) begin
+          soft_jobs_kept[30] = soft_jobs_kept[30] && held[job] && entered[job] && !held_handed[job];
+          if (SOFT_POINTER_WIDTH'(place) >= start_offset) begin
+            soft_jobs_kept[31] = soft_jobs_kept[31] && soft_state[job] == SOFT_START &&
+                !staged[job] &&
+                !loaded[job] && lines[job] == '0 && bits[job] == '0;
+          end else begin
+            soft_jobs_kept[32] = soft_jobs_kept[32] && held_closed[job] == held_passes[job];
+          end
+          if (SOFT_POINTER_WIDTH'(place) >= start_offset) begin
+          end else if (SOFT_POINTER_WIDTH'(place) >= load_offset) begin
+            soft_jobs_kept[33] = soft_jobs_kept[33] && !loaded[job] && lines[job] == '0 &&
+                bits[job] == '0 && ((soft_state[job] == SOFT_READY && staged[job] &&
+                stage_ok[job]) || (soft_state[job] == SOFT_DONE && (!staged[job] ||
+                !stage_ok[job])));
+          end else begin
+            soft_jobs_kept[34] = soft_jobs_kept[34] && soft_state[job] != SOFT_START &&
+                soft_state[job] != SOFT_READY && soft_state[job] != SOFT_IDLE &&
+                (soft_state[job] == SOFT_DONE || loaded[job]);
+          end
+          for (int unsigned later = place + 1; later < FLIGHT_COUNT; later++) begin
+            if (SOFT_POINTER_WIDTH'(later) < soft_fill) begin
+              soft_jobs_kept[35] = soft_jobs_kept[35] &&
+                  !entered_older[soft_entries[JOB_INDEX_WIDTH'(soft_read + later)]][job];
+            end
+          end
+          if (soft_done.valid) begin
+            soft_jobs_kept[36] = soft_jobs_kept[36] && !entered_older[job][soft_done.rec.job];
+          end
+          if (out_busy && out_soft) begin
+            soft_jobs_kept[37] = soft_jobs_kept[37] && !entered_older[job][out_rec.job];
+          end
+        end
+      end
+      if (soft_done.valid && out_busy && out_soft) begin
+        soft_jobs_kept[38] = soft_jobs_kept[38] && !entered_older[soft_done.rec.job][out_rec.job];
+      end
+      if (out_busy && out_rec.bound) begin
+        soft_jobs_kept[39] = soft_jobs_kept[39] && out_soft == entered[out_rec.job];
+      end
+      if (out_busy && out_soft) begin
+        soft_jobs_kept[39] = soft_jobs_kept[39] && out_rec.bound;
+      end
+      if (u_jobq.u_soft.read_pending) begin
+        soft_jobs_kept[40] = soft_jobs_kept[40] && start_offset < soft_fill && profile.rsp_valid &&
+            soft_state[stage_job] == SOFT_START && job_closed[stage_job];
+      end
+      if (u_jobq.load_valid) begin
+        soft_jobs_kept[41] = soft_jobs_kept[41] && load_offset < start_offset &&
+            soft_state[u_jobq.load_job] == SOFT_READY &&
+            !queued_valid[u_jobq.load_context] &&
+            !(current_valid[u_jobq.load_context] && current_first[u_jobq.load_context]);
+      end
+
+      // Contexts and the running slot
+      contexts_kept = '1;
+      contexts_kept[0] = slot_active == (ring_running || phase.start) &&
+          !(phase.start && ring_running) && (slot_active || u_jobq.u_soft.current_running == '0);
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        logic [JOB_INDEX_WIDTH-1:0] job;
+        job = current_job[index];
+        if (current_valid[index]) begin
+          contexts_kept[1] = contexts_kept[1] &&
+              u_jobq.u_soft.current_line[index] == ((lines[job] == bits[job] &&
+              !bit_running_on[index]) || (lines[job] == bits[job] + 1'b1 &&
+              line_running[index])) &&
+              current_first[index] == (lines[job] == '0 || (lines[job] == COUNT_WIDTH'(1) &&
+              line_running[index])) &&
+              (!u_jobq.u_soft.current_running[index] ||
+               (line_running[index] && lines[job] == bits[job] + 1'b1) ||
+               (bit_running_on[index] && phase.bit_job == job && lines[job] == bits[job]));
+          contexts_kept[2] = contexts_kept[2] && (bit_running_on[index] ||
+              bits[job] < COUNT_WIDTH'(kmax[job]));
+          if (slot_active && phase.bit_active && phase.bit_job == job && lines[job] != '0) begin
+            contexts_kept[3] = contexts_kept[3] && phase.bit_context == CONTEXT_WIDTH'(index) &&
+                u_jobq.u_soft.current_running[index];
+          end
+        end else begin
+          contexts_kept[4] = contexts_kept[4] && !u_jobq.u_soft.current_running[index];
+        end
+        if (queued_valid[index]) begin
+          contexts_kept[5] = contexts_kept[5] && !current_first[index] &&
+              bits[queued_job[index]] == '0 && !verdict_due[queued_job[index]];
+        end
+        contexts_kept[6] = contexts_kept[6] && ring_loading[index] ==
+            ((current_valid[index] && current_loading[index]) ||
+             (queued_valid[index] && queued_loading[index])) &&
+            (!ring_loading[index] || (ring_loading_job[index] ==
+             (current_loading[index] && current_valid[index] ? job : queued_job[index])));
+      end
+      if (phase.start) begin
+        contexts_kept[7] = (!phase.bit_active ||
+            (current_valid[phase.bit_context] && current_job[phase.bit_context] == phase.bit_job &&
+             bit_running_on[phase.bit_context]));
+      end
+      if (slot_active && phase.line_active && phase.line_first) begin
+        contexts_kept[8] = contexts_kept[8] && current_valid[phase.line_context] &&
+            line_running[phase.line_context] && lines[current_job[phase.line_context]] ==
+            COUNT_WIDTH'(1);
+      end
+
+      // Verdict models
+      models_kept = (!bit_running || (bit_count != '0 && slot_active && phase.bit_active &&
+          !phase.start && u_bit.entries[JOB_INDEX_WIDTH'(u_bit.write_index - 1'b1)] ==
+          phase.bit_job));
+    end
+
+    a_soft_shape :
+    assert property (@(posedge clk) !rst_n || soft_shape);
+    for (genvar clause = 0; clause < JOB_CLAUSES; clause++) begin : g_jobs
+      a_soft_jobs :
+      assert property (@(posedge clk) !rst_n || soft_jobs_kept[clause]);
+    end
+    for (genvar clause = 0; clause < CONTEXT_CLAUSES; clause++) begin : g_contexts
+      a_soft_contexts :
+      assert property (@(posedge clk) !rst_n || contexts_kept[clause]);
+    end
+    a_soft_models :
+    assert property (@(posedge clk) !rst_n || models_kept);
+
+    // Reachability
+    c_soft_ok :
+    cover property (@(posedge clk) rst_n && soft_done.valid && soft_offer.status == STATUS_OK &&
+        soft_offer.iterations == ITER_WIDTH'(2));
+    c_soft_failed :
+    cover property (@(posedge clk) rst_n && soft_done.valid &&
+        soft_offer.status == STATUS_UNCORRECTABLE);
+    c_load_ok :
+    cover property (@(posedge clk) rst_n && soft_handover && soft_offer.status == STATUS_OK &&
+        soft_offer.iterations == '0);
+    c_after_hard :
+    cover property (@(posedge clk) rst_n && soft_handover &&
+        held_route[soft_offer_job] == ROUTE_HARD);
+    c_two_contexts :
+    cover property (@(posedge clk) rst_n && slot_active && phase.line_active && phase.bit_active);
+    c_queued :
+    cover property (@(posedge clk) rst_n && queued_valid != '0 && current_valid == '1);
+    c_soft_aborted :
+    cover property (@(posedge clk) rst_n && soft_handover && soft_offer.status == STATUS_ABORTED &&
+        lines[soft_offer_job] != '0);
+    c_early_verdict :
+    cover property (@(posedge clk) rst_n && soft_verdict.valid && bit_running);
+  end
+
+  // Soft progress. The loader takes a request, gives a load verdict, the ring controller ends a
+  // slot and the remainder engine gives a due verdict, each within FAIR_LIMIT idle cycles.
+  if (SOFT && PROGRESS) begin : g_soft_progress
+    localparam int unsigned STAGE_BOUND = 1;
+    localparam int unsigned LOAD_BOUND = 1 + FAIR_LIMIT;
+    localparam int unsigned SLOT_BOUND = SOFT_SLOT_BOUND;
+    localparam int unsigned SOFT_RECORD_BOUND = OFFER_BOUND;
+    localparam int unsigned SOFT_OFFER_BOUND = SOFT_OFFER_LIMIT;
+
+    logic [FAIR_WIDTH-1:0] load_wait;
+    logic [FAIR_WIDTH-1:0] load_verdict_wait;
+    logic [FAIR_WIDTH-1:0] ring_wait;
+    logic [FAIR_WIDTH-1:0] soft_wait;
+    logic                  soft_due;
+
+    assign soft_due = bit_count > ($clog2(FLIGHT_COUNT) + 1)'(bit_running);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        load_wait <= '0;
+        load_verdict_wait <= '0;
+        ring_wait <= '0;
+        soft_wait <= '0;
+      end else begin
+        load_wait <= load.valid && !load_go ? load_wait + 1'b1 : '0;
+        load_verdict_wait <= !load_empty && !load_verdict_go ? load_verdict_wait + 1'b1 : '0;
+        ring_wait <= ring_running && !ring_go ? ring_wait + 1'b1 : '0;
+        soft_wait <= soft_due && !soft_go ? soft_wait + 1'b1 : '0;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assume (load_wait < FAIR_LIMIT || load_go);
+        assume (load_verdict_wait < FAIR_LIMIT || load_verdict_go);
+        assume (ring_wait < FAIR_LIMIT || ring_go);
+        assume (soft_wait < FAIR_LIMIT || soft_go);
+      end
+    end
+
+    // Each soft station answers within a bound: the stage start of a closed job, the load
+    // request of a ready job while a channel ring is free, a phase for every context that
+    // holds a runnable job, the record of a finished head and the hand-over of that record
+    logic                      stage_due;
+    logic                      load_due;
+    logic [ CONTEXT_COUNT-1:0] runnable;
+    logic [ CONTEXT_COUNT-1:0] served;
+    logic                      record_due;
+    logic [SOFT_AGE_WIDTH-1:0] stage_age;
+    logic [SOFT_AGE_WIDTH-1:0] load_age;
+    logic [SOFT_AGE_WIDTH-1:0] slot_age        [CONTEXT_COUNT];
+    logic [SOFT_AGE_WIDTH-1:0] soft_record_age;
+    logic [SOFT_AGE_WIDTH-1:0] soft_offer_age;
+
+    assign stage_due = u_jobq.u_soft.start_valid &&
+        job_closed[u_jobq.u_soft.start_job] &&
+        u_jobq.soft_state[u_jobq.u_soft.start_job] == SOFT_START;
+    assign load_due = u_jobq.u_soft.load_entry &&
+        u_jobq.soft_state[u_jobq.load_job] == SOFT_READY &&
+        !job_result[u_jobq.load_job].aborted && u_jobq.ring_free != '0;
+    assign record_due = u_jobq.u_soft.head_ready;
+
+    always_comb begin
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        runnable[index] = u_jobq.u_soft.current_valid[index] &&
+            !u_jobq.u_soft.current_loading[index] &&
+            !job_result[u_jobq.u_soft.current_job[index]].aborted;
+        served[index] = u_jobq.u_soft.launch &&
+            ((u_jobq.u_soft.launch_line &&
+              u_jobq.u_soft.launch_line_context == CONTEXT_WIDTH'(index)) ||
+             (u_jobq.u_soft.launch_bit &&
+              u_jobq.u_soft.launch_bit_context == CONTEXT_WIDTH'(index)));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage_age <= '0;
+        load_age <= '0;
+        slot_age <= '{default: '0};
+        soft_record_age <= '0;
+        soft_offer_age <= '0;
+      end else begin
+        stage_age <= stage_due && !u_jobq.u_soft.start_advance ? stage_age + 1'b1 : '0;
+        load_age  <= load_due && !load_take ? load_age + 1'b1 : '0;
+        for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+          slot_age[index] <= runnable[index] && !served[index] ? slot_age[index] + 1'b1 : '0;
+        end
+        soft_record_age <= record_due && !u_jobq.u_soft.head_advance ? soft_record_age + 1'b1 : '0;
+        soft_offer_age  <= soft_done.valid && !soft_done.ready ? soft_offer_age + 1'b1 : '0;
+      end
+    end
+
+    a_stage_progress :
+    assert property (@(posedge clk) !rst_n || stage_age <= SOFT_AGE_WIDTH'(STAGE_BOUND));
+    a_load_progress :
+    assert property (@(posedge clk) !rst_n || load_age <= SOFT_AGE_WIDTH'(LOAD_BOUND));
+    for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_slot
+      a_slot_progress :
+      assert property (@(posedge clk) !rst_n || slot_age[index] <= SOFT_AGE_WIDTH'(SLOT_BOUND));
+    end
+    a_soft_record_progress :
+    assert property (@(posedge clk) !rst_n ||
+        soft_record_age <= SOFT_AGE_WIDTH'(SOFT_RECORD_BOUND));
+    a_soft_offer_progress :
+    assert property (@(posedge clk) !rst_n || soft_offer_age <= SOFT_AGE_WIDTH'(SOFT_OFFER_BOUND));
+  end
+
+  // Reachability of the cases above, hard path
+  if (!SOFT) begin : g_hard_cover
+    c_hard_ok :
+    cover property (@(posedge clk) rst_n && watch_complete &&
+        hard_done.complete_rec.source == SOURCE_HARD_STAGING);
+    c_encode_ok :
+    cover property (@(posedge clk) rst_n && watch_complete &&
+        hard_done.complete_rec.source == SOURCE_ENC_STAGING);
+    c_aborted :
+    cover property (@(posedge clk) rst_n && watch_handover && offered.status == STATUS_ABORTED);
+    c_order :
+    cover property (@(posedge clk) rst_n && watch_complete && later_behind_complete);
+    c_all_busy :
+    cover property (@(posedge clk) rst_n && held == '1);
+    c_queues_full :
+    cover property (@(posedge clk) rst_n && held == '1 && u_jobq.pending_full &&
+        pending_entries[0].invalid == 1'b0 && pending_entries[15].invalid == 1'b0);
+    c_invalid_record :
+    cover property (@(posedge clk) rst_n && handover && !handover_rec.bound);
+  end
 
 endmodule

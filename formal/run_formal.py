@@ -14,10 +14,13 @@ from pathlib import Path
 
 FORMAL = Path(__file__).resolve().parent
 
-# (sby file, task, kind). A proof must end in a k-induction proof, a cover run must reach
-# every cover statement.
+# (sby file, task, kind), longest first. A proof must end in a k-induction proof, a cover run
+# must reach every cover statement.
 TASKS = [
+    ("acf_jobq.sby", "soft", "prove"),
     ("acf_jobq.sby", "safety", "prove"),
+    ("acf_jobq.sby", "soft_progress", "prove"),
+    ("acf_jobq.sby", "soft_cover", "cover"),
     ("acf_jobq.sby", "progress", "prove"),
     ("acf_jobq.sby", "cover", "cover"),
     ("acf_regs.sby", "prove", "prove"),
