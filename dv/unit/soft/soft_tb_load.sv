@@ -315,7 +315,15 @@ module soft_tb_load
     for (int entry = 0; entry < MAP1_ENTRIES; entry++) load.map1[entry] = item.map[entry];
     for (int entry = 0; entry < MAP3_ENTRIES; entry++) load.map3[entry] = item.map[2+entry];
     @(posedge clk);
-    while (!load.ready) @(posedge clk);
+    begin
+      longint start = cycle;
+      while (!load.ready) begin
+        if (cycle - start > LOAD_TIMEOUT) begin
+          $fatal(1, "[%0d] %s: loader not ready for %0d cycles", cycle, phase_name, LOAD_TIMEOUT);
+        end
+        @(posedge clk);
+      end
+    end
     take_cycle.push_back(cycle);
     expect_case(index);
     @(negedge clk);
