@@ -20,6 +20,7 @@ module acf_soft_load
 
   localparam int unsigned LEAD_WIDTH = POS_WIDTH;
   localparam int unsigned HALF_WIDTH = LANE_COUNT;
+  localparam int unsigned HALF_COUNT = WORD_WIDTH / HALF_WIDTH;
   localparam int unsigned LANE_COUNT_WIDTH = LANE_INDEX_WIDTH + 1;
 
   // Job registers, held from the request until the last group leaves
@@ -113,24 +114,25 @@ module acf_soft_load
   );
 
   // Virtual word assembly
-  logic [  WORD_INDEX_WIDTH:0]                 next_virtual;
-  logic                                        lead;
-  logic                                        banks_ready;
-  logic                                        slot_free;
-  logic                                        assemble;
-  logic [      PASS_COUNT-1:0][WORD_WIDTH-1:0] current;
-  logic [      PASS_COUNT-1:0][WORD_WIDTH-1:0] previous;
-  logic [      PASS_COUNT-1:0][WORD_WIDTH-1:0] shifted;
-  logic [      WORD_WIDTH-1:0]                 shortened;
+  logic [  WORD_INDEX_WIDTH:0]                       next_virtual;
+  logic                                              lead;
+  logic                                              banks_ready;
+  logic                                              slot_free;
+  logic                                              assemble;
+  logic [      PASS_COUNT-1:0][      WORD_WIDTH-1:0] current;
+  logic [      PASS_COUNT-1:0][      WORD_WIDTH-1:0] previous;
+  logic [      PASS_COUNT-1:0][      WORD_WIDTH-1:0] shifted;
+  logic [      WORD_WIDTH-1:0]                       shortened;
 
   // Virtual word being split into its two groups
-  logic                                        word_valid;
-  logic                                        word_upper;
-  logic [WORD_INDEX_WIDTH-1:0]                 word_index;
-  logic [      PASS_COUNT-1:0][WORD_WIDTH-1:0] word_bits;
-  logic [      WORD_WIDTH-1:0]                 word_shortened;
-  logic                                        emit;
-  logic [STEP_INDEX_WIDTH-1:0]                 emit_step;
+  logic                                              word_valid;
+  logic                                              word_upper;
+  logic [WORD_INDEX_WIDTH-1:0]                       word_index;
+  logic [      WORD_WIDTH-1:0][  CHAN_LLR_WIDTH-1:0] word_llr;
+  logic [      WORD_WIDTH-1:0]                       word_read0;
+  logic [      HALF_COUNT-1:0][LANE_COUNT_WIDTH-1:0] word_differ_count;
+  logic                                              emit;
+  logic [STEP_INDEX_WIDTH-1:0]                       emit_step;
 
   assign lead = next_virtual < lead_words;
   assign banks_ready = fetch_valid[0] && (!three_reads || (fetch_valid[1] && fetch_valid[2]));
@@ -178,11 +180,34 @@ module acf_soft_load
     end
   end
 
+  // Read combiner. It maps the whole virtual word as it is assembled, so that the group stage after
+  // it only selects a half and adds one count, which keeps the map out of the count's path.
+  logic [WORD_WIDTH-1:0][  CHAN_LLR_WIDTH-1:0] position_llr;
+  logic [WORD_WIDTH-1:0]                       position_read0;
+  logic [HALF_COUNT-1:0][LANE_COUNT_WIDTH-1:0] position_differ_count;
+
+  always_comb begin
+    position_differ_count = '0;
+    for (int unsigned position = 0; position < WORD_WIDTH; position++) begin
+      logic [PASS_COUNT-1:0] reads;
+      for (int unsigned bank = 0; bank < PASS_COUNT; bank++) begin
+        reads[bank] = shifted[bank][position];
+      end
+      if (shortened[position]) position_llr[position] = CHAN_LLR_MAX;
+      else if (three_reads) position_llr[position] = map3[reads];
+      else position_llr[position] = map1[reads[0]];
+      position_read0[position] = reads[0] && !shortened[position];
+      position_differ_count[position/HALF_WIDTH] += LANE_COUNT_WIDTH'(
+          position_llr[position][CHAN_LLR_WIDTH-1] != position_read0[position]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (assemble) begin
       word_index <= next_virtual[WORD_INDEX_WIDTH-1:0];
-      word_bits <= shifted;
-      word_shortened <= shortened;
+      word_llr <= position_llr;
+      word_read0 <= position_read0;
+      word_differ_count <= position_differ_count;
     end
   end
 
@@ -192,14 +217,11 @@ module acf_soft_load
     else if (emit && emit_step == last_step) busy <= 1'b0;
   end
 
-  // Read combiner: half of the virtual word, lane l at bit 15 - l
-  logic [      PASS_COUNT-1:0][    HALF_WIDTH-1:0] half_bits;
-  logic [      HALF_WIDTH-1:0]                     half_shortened;
+  // Group stage: half of the virtual word, lane l at bit 15 - l of the half
   logic [      LANE_COUNT-1:0][CHAN_LLR_WIDTH-1:0] lane_llr;
   logic [      LANE_COUNT-1:0]                     lane_read0;
   logic [      LANE_COUNT-1:0]                     lane_hard;
   logic [      LANE_COUNT-1:0]                     lane_valid;
-  logic [      LANE_COUNT-1:0]                     lane_differs;
   logic [LANE_COUNT_WIDTH-1:0]                     differ_count;
   logic [ BIT_COUNT_WIDTH-1:0]                     job_count;
   logic [ BIT_COUNT_WIDTH-1:0]                     next_count;
@@ -210,27 +232,14 @@ module acf_soft_load
   assign emit_last  = emit_step == last_step;
   assign lane_valid = step_lanes(emit_step);
 
+  // Shortened positions and step 0's masked lane map to +15 with read 0 clear, so they never count
   always_comb begin
-    for (int unsigned bank = 0; bank < PASS_COUNT; bank++) begin
-      half_bits[bank] = word_upper ? word_bits[bank][WORD_WIDTH-1:HALF_WIDTH]
-          : word_bits[bank][HALF_WIDTH-1:0];
-    end
-    half_shortened = word_upper ? word_shortened[WORD_WIDTH-1:HALF_WIDTH]
-        : word_shortened[HALF_WIDTH-1:0];
-    differ_count = '0;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-      logic [PASS_COUNT-1:0] reads;
-      for (int unsigned bank = 0; bank < PASS_COUNT; bank++) begin
-        reads[bank] = half_bits[bank][LANE_COUNT-1-lane];
-      end
-      if (half_shortened[LANE_COUNT-1-lane]) lane_llr[lane] = CHAN_LLR_MAX;
-      else if (three_reads) lane_llr[lane] = map3[reads];
-      else lane_llr[lane] = map1[reads[0]];
-      lane_read0[lane] = reads[0] && !half_shortened[LANE_COUNT-1-lane];
-      lane_hard[lane] = lane_llr[lane][CHAN_LLR_WIDTH-1] && lane_valid[lane];
-      lane_differs[lane] = lane_hard[lane] != lane_read0[lane];
-      differ_count = differ_count + LANE_COUNT_WIDTH'(lane_differs[lane]);
+      lane_llr[lane]   = word_llr[{word_upper, LANE_INDEX_WIDTH'(LANE_COUNT-1-lane)}];
+      lane_read0[lane] = word_read0[{word_upper, LANE_INDEX_WIDTH'(LANE_COUNT-1-lane)}];
+      lane_hard[lane]  = lane_llr[lane][CHAN_LLR_WIDTH-1] && lane_valid[lane];
     end
+    differ_count = word_differ_count[word_upper];
   end
 
   assign next_count = (emit_first ? '0 : job_count) + BIT_COUNT_WIDTH'(differ_count);
