@@ -56,7 +56,12 @@ def parse_log(text):
 
 
 def parse_estimate(text):
-    paths = re.findall(r"^Path from (\S+) to (\S+?): .*slack (-?[\d.]+)$", text, re.MULTILINE)
+    # Only the top module's section: kept submodules follow with paths against their own port budgets
+    sections = re.split(r"^(?=Module \S+: period)", text, flags=re.MULTILINE)
+    sections = [section for section in sections if section.startswith("Module ")]
+    if not sections:
+        raise ReportError("estimate.txt: no module section")
+    paths = re.findall(r"^Path from (\S+) to (\S+?): .*slack (-?[\d.]+)$", sections[0], re.MULTILINE)
     if not paths:
         raise ReportError("estimate.txt: no path with a slack")
     start, end, slack = min(paths, key=lambda path: float(path[2]))
