@@ -297,11 +297,28 @@ Budgets
        path needs about 140 (fill 33, step 1 34, step 2 35, verdict 3, output 26 beats, completion 2). Dispatch reads
        the next profile before an index frees.
    * - At most 400 cycles per (1023,813) codeword with two interleaved, Kmax 5
-     - 64 steps and at most 8 of drain make a phase of 72 cycles. The two contexts overlap, so five iterations cost
-       five phase times, about 360 cycles, and loading is hidden behind the per-context channel rings.
+     - A slot is the 64 groups, the 7 cycles from issue to the last new LLR (acf_bund 2, acf_vnu 5; the line unit
+       takes 4) and the done cycle, 72 cycles in all (12 for (63,45) and 24 for (255,191), measured by
+       ``unit_core``). The two contexts overlap, so five iterations cost five slots, about 360 cycles, and loading
+       is hidden behind the per-context channel rings.
    * - At most 1,000 cycles from the last input beat of a lone codeword to completion
-     - One soft stage takes about 64 cycles of loading, ten phases of 72 cycles, 26 output beats and the completion,
-       about 815 cycles. HARD then SOFT1 adds the HARD verdict, about 890 in all. No job runs two soft stages.
+     - One soft stage takes the stage start, 70 cycles of loading, ten slots of 72 cycles, the verdict, 26
+       output beats and the completion, about 820 cycles. HARD then SOFT1 adds the HARD verdict, about 900 in
+       all. No job runs two soft stages.
    * - 80 MHz at the slow corner
      - SRAM outputs registered, the step-2 count registered, tap wires and division networks kept to one XOR tree per
-       cycle.
+       cycle, ring taps registered in the units before any logic, the 32-input minimum tree over two stages, the bit
+       update's sum over two stages and its lambda product in a stage of its own, and the dispatch offer and the
+       upcoming job driven from registers.
+
+Size and layout
+===============
+
+Synthesis of the whole block gives about 725,000 cells, 112,000 flip-flops and 12.0 mm2 at the slow corner, with
+nine SRAM macros taking 0.87 mm2. The rings of the two contexts hold 63,456 of the flip-flops and their tap
+multiplexers most of the cells, as the architecture keeps the working state in flops. A layout of the whole block
+in one run is expected to take about half an hour on these machines, but the design-rule and layout-versus-schematic
+checks at this size are not practical, so the layout is cut unit by unit from one configuration and one SDC: the
+hard path (about 70,000 cells with its macros), acf_line, acf_bund, acf_vnu and the rings of acf_mem (the largest,
+about 330,000 cells), each with the same port budgets that ``make synth-unit`` uses. The whole block then gets
+routing, timing and density checks only.
