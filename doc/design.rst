@@ -316,9 +316,9 @@ Size and layout
 
 Synthesis of the whole block gives about 725,000 cells, 112,000 flip-flops and 12.0 mm2 at the slow corner, with
 nine SRAM macros taking 0.87 mm2. The rings of the two contexts hold 63,456 of the flip-flops and their tap
-multiplexers most of the cells, as the architecture keeps the working state in flops. A layout of the whole block
-in one run is expected to take about half an hour on these machines, but the design-rule and layout-versus-schematic
-checks at this size are not practical, so the layout is cut unit by unit from one configuration and one SDC: the
+multiplexers most of the cells, as the architecture keeps the working state in flops. No layout has been run yet.
+Design-rule and layout-versus-schematic checks of a block this size are not practical on our machines, so the
+layout is to be cut unit by unit from one configuration and one SDC: the
 hard path (about 70,000 cells with its macros), acf_line, acf_bund, acf_vnu and the rings of acf_mem (the largest,
-about 330,000 cells), each with the same port budgets that ``make synth-unit`` uses. The whole block then gets
-routing, timing and density checks only.
+about 330,000 cells), each with the same port budgets that ``make synth-unit`` uses. The whole block is then to
+get routing, timing and density checks only.
