@@ -216,19 +216,23 @@ def soft_abort_interleaved(sc):
         def full_run(r):
             return r.soft and r.iterations == 5
 
+        # The (63,45) sweep aborts each of the two jobs at every offset, so that the cycle before a
+        # first output beat is met whichever job it belongs to. The others alternate to stay within
+        # the testbench's job limit.
+        dense = code == 0
         for count, offset in enumerate(offsets):
-            first, _ = awgn_accept(sc, slot, code, shortening, points[code], full_run, reads=reads)
-            second, _ = awgn_accept(sc, slot, code, shortening, points[code], full_run, reads=reads)
-            job_a = sc.command(tags(), slot, reads=reads, image=first, passes=False, send=False)
-            job_b = sc.command(tags(), slot, reads=reads, image=second, passes=False, send=False)
-            sc.passes(job_a)
-            sc.passes(job_b)
-            sc.send()
-            sc.wait_cmd(job_b)
-            sc.delay(offset)
-            victim = job_a if count % 2 == 0 else job_b
-            sc.abort(victim.tag)
-            sc.wait_idle()
+            for victim_index in (0, 1) if dense else (count % 2,):
+                first, _ = awgn_accept(sc, slot, code, shortening, points[code], full_run, reads=reads)
+                second, _ = awgn_accept(sc, slot, code, shortening, points[code], full_run, reads=reads)
+                job_a = sc.command(tags(), slot, reads=reads, image=first, passes=False, send=False)
+                job_b = sc.command(tags(), slot, reads=reads, image=second, passes=False, send=False)
+                sc.passes(job_a)
+                sc.passes(job_b)
+                sc.send()
+                sc.wait_cmd(job_b)
+                sc.delay(offset)
+                sc.abort((job_a, job_b)[victim_index].tag)
+                sc.wait_idle()
     sc.read(k.REG_IRQ_STATUS)
 
 
