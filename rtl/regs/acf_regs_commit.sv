@@ -26,12 +26,15 @@ module acf_regs_commit
     output live_counts_t                  live
 );
 
-  logic [SLOT_COUNT-1:0] commit_request;
-  logic [SLOT_COUNT-1:0] other_drained;
-  logic [SLOT_COUNT-1:0][BANK_COUNT-1:0] increment;
-  logic [SLOT_COUNT-1:0][BANK_COUNT-1:0] decrement;
+  logic         [SLOT_COUNT-1:0]                 commit_request;
+  logic         [SLOT_COUNT-1:0]                 other_drained;
+  logic         [SLOT_COUNT-1:0][BANK_COUNT-1:0] increment;
+  logic         [SLOT_COUNT-1:0][BANK_COUNT-1:0] decrement;
+  logic         [SLOT_COUNT-1:0][BANK_COUNT-1:0] admitted;
+  live_counts_t                                  count;
 
-  // Flip decision
+  // Flip decision. The drain check reads live with the registered admission added, because a job
+  // admitted in the cycle of a flip sits in the bank just left and must hold off the next commit.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
       commit_request[slot] = commit_valid && commit_slot == SLOT_WIDTH'(slot);
@@ -62,18 +65,37 @@ module acf_regs_commit
     end
   end
 
+  // An admission is decided late in its cycle, behind the tag lookup on the command pins, so we
+  // register it and count it one cycle later. The live output adds it back, which keeps the LIVE
+  // read and the drain check exactly as if it had been counted at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      live <= '0;
+      admitted <= '0;
+    end else begin
+      admitted <= increment;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
         for (int unsigned bank = 0; bank < BANK_COUNT; bank++) begin
-          if (increment[slot][bank] && !decrement[slot][bank]) begin
-            live[slot][bank] <= live[slot][bank] + 1'b1;
-          end else if (decrement[slot][bank] && !increment[slot][bank]) begin
-            live[slot][bank] <= live[slot][bank] - 1'b1;
+          if (admitted[slot][bank] && !decrement[slot][bank]) begin
+            count[slot][bank] <= count[slot][bank] + 1'b1;
+          end else if (decrement[slot][bank] && !admitted[slot][bank]) begin
+            count[slot][bank] <= count[slot][bank] - 1'b1;
           end
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
+      for (int unsigned bank = 0; bank < BANK_COUNT; bank++) begin
+        live[slot][bank] = count[slot][bank] + LIVE_COUNT_WIDTH'(admitted[slot][bank]);
       end
     end
   end
