@@ -19,8 +19,6 @@ module acf_soft_load
 );
 
   localparam int unsigned LEAD_WIDTH = POS_WIDTH;
-  localparam int unsigned HALF_WIDTH = LANE_COUNT;
-  localparam int unsigned HALF_COUNT = WORD_WIDTH / HALF_WIDTH;
   localparam int unsigned LANE_COUNT_WIDTH = LANE_INDEX_WIDTH + 1;
 
   // Job registers, held from the request until the last group leaves
@@ -114,25 +112,24 @@ module acf_soft_load
   );
 
   // Virtual word assembly
-  logic [  WORD_INDEX_WIDTH:0]                       next_virtual;
-  logic                                              lead;
-  logic                                              banks_ready;
-  logic                                              slot_free;
-  logic                                              assemble;
-  logic [      PASS_COUNT-1:0][      WORD_WIDTH-1:0] current;
-  logic [      PASS_COUNT-1:0][      WORD_WIDTH-1:0] previous;
-  logic [      PASS_COUNT-1:0][      WORD_WIDTH-1:0] shifted;
-  logic [      WORD_WIDTH-1:0]                       shortened;
+  logic [  WORD_INDEX_WIDTH:0]                     next_virtual;
+  logic                                            lead;
+  logic                                            banks_ready;
+  logic                                            slot_free;
+  logic                                            assemble;
+  logic [      PASS_COUNT-1:0][    WORD_WIDTH-1:0] current;
+  logic [      PASS_COUNT-1:0][    WORD_WIDTH-1:0] previous;
+  logic [      PASS_COUNT-1:0][    WORD_WIDTH-1:0] shifted;
+  logic [      WORD_WIDTH-1:0]                     shortened;
 
   // Virtual word being split into its two groups
-  logic                                              word_valid;
-  logic                                              word_upper;
-  logic [WORD_INDEX_WIDTH-1:0]                       word_index;
-  logic [      WORD_WIDTH-1:0][  CHAN_LLR_WIDTH-1:0] word_llr;
-  logic [      WORD_WIDTH-1:0]                       word_read0;
-  logic [      HALF_COUNT-1:0][LANE_COUNT_WIDTH-1:0] word_differ_count;
-  logic                                              emit;
-  logic [STEP_INDEX_WIDTH-1:0]                       emit_step;
+  logic                                            word_valid;
+  logic                                            word_upper;
+  logic [WORD_INDEX_WIDTH-1:0]                     word_index;
+  logic [      WORD_WIDTH-1:0][CHAN_LLR_WIDTH-1:0] word_llr;
+  logic [      WORD_WIDTH-1:0]                     word_read0;
+  logic                                            emit;
+  logic [STEP_INDEX_WIDTH-1:0]                     emit_step;
 
   assign lead = next_virtual < lead_words;
   assign banks_ready = fetch_valid[0] && (!three_reads || (fetch_valid[1] && fetch_valid[2]));
@@ -181,13 +178,11 @@ module acf_soft_load
   end
 
   // Read combiner. It maps the whole virtual word as it is assembled, so that the group stage after
-  // it only selects a half and adds one count, which keeps the map out of the count's path.
-  logic [WORD_WIDTH-1:0][  CHAN_LLR_WIDTH-1:0] position_llr;
-  logic [WORD_WIDTH-1:0]                       position_read0;
-  logic [HALF_COUNT-1:0][LANE_COUNT_WIDTH-1:0] position_differ_count;
+  // it only selects a half and counts, which keeps the map out of the count's path.
+  logic [WORD_WIDTH-1:0][CHAN_LLR_WIDTH-1:0] position_llr;
+  logic [WORD_WIDTH-1:0]                     position_read0;
 
   always_comb begin
-    position_differ_count = '0;
     for (int unsigned position = 0; position < WORD_WIDTH; position++) begin
       logic [PASS_COUNT-1:0] reads;
       for (int unsigned bank = 0; bank < PASS_COUNT; bank++) begin
@@ -197,17 +192,14 @@ module acf_soft_load
       else if (three_reads) position_llr[position] = map3[reads];
       else position_llr[position] = map1[reads[0]];
       position_read0[position] = reads[0] && !shortened[position];
-      position_differ_count[position/HALF_WIDTH] += LANE_COUNT_WIDTH'(
-          position_llr[position][CHAN_LLR_WIDTH-1] != position_read0[position]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (assemble) begin
       word_index <= next_virtual[WORD_INDEX_WIDTH-1:0];
-      word_llr <= position_llr;
+      word_llr   <= position_llr;
       word_read0 <= position_read0;
-      word_differ_count <= position_differ_count;
     end
   end
 
@@ -239,7 +231,10 @@ module acf_soft_load
       lane_read0[lane] = word_read0[{word_upper, LANE_INDEX_WIDTH'(LANE_COUNT-1-lane)}];
       lane_hard[lane]  = lane_llr[lane][CHAN_LLR_WIDTH-1] && lane_valid[lane];
     end
-    differ_count = word_differ_count[word_upper];
+    differ_count = '0;
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      differ_count += LANE_COUNT_WIDTH'(lane_llr[lane][CHAN_LLR_WIDTH-1] != lane_read0[lane]);
+    end
   end
 
   assign next_count = (emit_first ? '0 : job_count) + BIT_COUNT_WIDTH'(differ_count);
