@@ -64,7 +64,8 @@ draw() {
   grep -P "^$1\t" "$candidates" | shuf -n "$2"
 }
 
-next_id=$(($(awk '!/^#/ && NF {n++} END {print n + 0}' "$table" 2>/dev/null || echo 0) + 1))
+# Ids are never reused, so the next one follows the highest in the table, including rows that left it
+next_id=$(($(awk -F'\t' '/^M[0-9]/ {id = substr($1, 2) + 0; if (id > top) top = id} END {print top + 0}' "$table" 2>/dev/null || echo 0) + 1))
 { draw control "$half"; draw data "$((count - half))"; } | while IFS=$'\t' read -r kind unit test file line; do
   old=$(sed -n "${line}p" "$file")
   applicable=()
