@@ -47,16 +47,27 @@ module acf_mem
     assign read_buffer_bank_write[bank] = read_buffer_write && read_buffer_write_pass == bank[PASS_WIDTH-1:0];
   end
 
+  // Out of reset since the last edge. Grants and staging takes use this flag rather than rst_n, so
+  // that the reset pin reaches only flops and macro enables and never the readers' address counters.
+  // It is low in the first cycle after reset, when no job can read yet. A grant in a reset cycle
+  // reaches no macro, and its reader is reset at the same edge.
+  logic running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
   // Bank 0 readers take turns: when both ask, the one not served last goes first
   logic read0_read;
   logic load0_read;
   logic load0_served_last;
   logic [SRAM_READ_LATENCY-1:0] load0_owner;
 
-  assign read0_rd.gnt = rst_n && read0_rd.req && (!load0_rd.req || load0_served_last);
-  assign load0_rd.gnt = rst_n && load0_rd.req && (!read0_rd.req || !load0_served_last);
-  assign read0_read   = read0_rd.req && read0_rd.gnt;
-  assign load0_read   = load0_rd.req && load0_rd.gnt;
+  assign read0_rd.gnt = running && read0_rd.req && (!load0_rd.req || load0_served_last);
+  assign load0_rd.gnt = running && load0_rd.req && (!read0_rd.req || !load0_served_last);
+  assign read0_read   = rst_n && read0_rd.req && read0_rd.gnt;
+  assign load0_read   = rst_n && load0_rd.req && load0_rd.gnt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -85,23 +96,23 @@ module acf_mem
   logic [REGION_ADDR_WIDTH-1:0] soft_read_addr;
   logic                         soft_read_valid;
 
-  assign load1_rd.gnt = rst_n;
-  assign load2_rd.gnt = rst_n;
-  assign hard_rd.gnt = rst_n;
-  assign enc_rd.gnt = rst_n;
-  assign soft_rd.gnt = rst_n;
+  assign load1_rd.gnt = running;
+  assign load2_rd.gnt = running;
+  assign hard_rd.gnt = running;
+  assign enc_rd.gnt = running;
+  assign soft_rd.gnt = running;
 
-  assign load1_read = load1_rd.req && load1_rd.gnt;
-  assign load2_read = load2_rd.req && load2_rd.gnt;
+  assign load1_read = rst_n && load1_rd.req && load1_rd.gnt;
+  assign load2_read = rst_n && load2_rd.req && load2_rd.gnt;
   assign hard_write = hard_wr.valid;
   assign hard_write_addr = hard_wr.addr;
-  assign hard_read = hard_rd.req && hard_rd.gnt;
+  assign hard_read = rst_n && hard_rd.req && hard_rd.gnt;
   assign hard_read_addr = hard_rd.addr;
   assign enc_write = enc_wr.valid;
   assign enc_write_addr = enc_wr.addr;
-  assign enc_read = enc_rd.req && enc_rd.gnt;
+  assign enc_read = rst_n && enc_rd.req && enc_rd.gnt;
   assign enc_read_addr = enc_rd.addr;
-  assign soft_read = soft_rd.req && soft_rd.gnt;
+  assign soft_read = rst_n && soft_rd.req && soft_rd.gnt;
   assign soft_read_addr = soft_rd.addr;
 
   // Read buffer banks
@@ -242,10 +253,10 @@ module acf_mem
     else load_slot <= !load_slot;
   end
 
-  // Writes and channel reads wait for reset, since the macro model flags a collision on the unknown
-  // enables of the first clock edge
-  assign load_pack_take = rst_n && load_pack_valid && (load_slot || !vnu_pack_valid);
-  assign vnu_pack_take = rst_n && vnu_pack_valid && !load_pack_take;
+  // Writes and reads wait for reset, since the macro model flags a collision on the unknown enables
+  // of the first clock edge
+  assign load_pack_take = running && load_pack_valid && (load_slot || !vnu_pack_valid);
+  assign vnu_pack_take = running && vnu_pack_valid && !load_pack_take;
   assign soft_write = load_pack_take || vnu_pack_take;
   assign soft_write_addr = load_pack_take ? load_pack_addr : vnu_pack_addr;
   assign soft_write_data = load_pack_take ? load_pack_data : vnu_pack_data;
@@ -256,7 +267,7 @@ module acf_mem
   ) u_soft_staging (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_en   (soft_write),
+      .wr_en   (rst_n && soft_write),
       .wr_addr (soft_write_addr),
       .wr_data (soft_write_data),
       .rd_en   (soft_read),

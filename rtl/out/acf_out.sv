@@ -119,6 +119,7 @@ module acf_out
   // Record intake and arbitration
   logic                                  cpl_handshake;
   logic                                  intake_open;
+  logic                                  running;
   logic                                  pick_soft;
   logic                                  take;
   done_t                                 incoming;
@@ -127,9 +128,16 @@ module acf_out
   logic                                  abort_held;
 
   assign streaming = state == OUT_STREAM;
+  // Out of reset since the last edge. Record intake uses this flag rather than rst_n, so that the
+  // reset pin does not reach job tracking's completion registers through the ready signals.
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
   assign cpl_valid = rst_n && state == OUT_COMPLETE;
   assign cpl_handshake = cpl_valid && cpl_ready;
-  assign intake_open = rst_n && (state == OUT_IDLE || cpl_handshake);
+  assign intake_open = running && (state == OUT_IDLE || (state == OUT_COMPLETE && cpl_ready));
 
   assign pick_soft = soft_done.valid && (!hard_done.valid || last_path == PATH_HARD);
   assign hard_done.ready = intake_open && !pick_soft;
