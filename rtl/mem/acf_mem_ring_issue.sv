@@ -1,4 +1,6 @@
-// Group issue of one phase: steps 0 to S - 1 in consecutive cycles, the first in the start cycle
+// Group issue of one phase: steps 0 to S - 1 in consecutive cycles, the first in the cycle after start.
+// Issue comes straight from a register because it moves every slot of a ring, a fan-out of up to
+// 19,000 flops, and the start pulse arrives from job tracking.
 module acf_mem_ring_issue
   import acf_pkg::*;
 (
@@ -21,13 +23,16 @@ module acf_mem_ring_issue
 
   assign final_step = STEP_INDEX_WIDTH'(code_steps(code) - 1'b1);
   assign last = step_q == final_step;
-  assign issue = (start && active) || issuing_q;
+  assign issue = issuing_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issuing_q <= 1'b0;
       step_q    <= '0;
-    end else if (issue) begin
+    end else if (start && active) begin
+      issuing_q <= 1'b1;
+      step_q    <= '0;
+    end else if (issuing_q) begin
       issuing_q <= !last;
       step_q    <= last ? '0 : step_q + 1'b1;
     end

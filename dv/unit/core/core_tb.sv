@@ -455,9 +455,10 @@ module core_tb;
       if (slot.line_on) longest = steps_of(line_code);
       if (slot.bit_on && steps_of(bit_code) > longest) longest = steps_of(bit_code);
       if (longest == int'(MAX_STEPS)) begin
-        check(length <= longest + int'(DRAIN_BUDGET), $sformatf(
+        // The first group follows the start pulse by one cycle, then come the steps and the drain
+        check(length <= 1 + longest + int'(DRAIN_BUDGET), $sformatf(
               "slot %0d: %0d cycles from start to done, budget %0d", index, length,
-              longest + DRAIN_BUDGET));
+              1 + longest + DRAIN_BUDGET));
       end
       if (!slot.line_on || !slot.bit_on || line_code == bit_code) begin
         int code = slot.line_on ? line_code : bit_code;
