@@ -189,8 +189,9 @@ Phase slots
   ring controller in acf_mem issues the S groups of each active phase in S consecutive cycles, reads the
   channel LLR memory for the bit groups in the same cycles, and counts the groups that come back. The slot is
   done when every issued group has been written back, and the next slot starts the cycle after that, so each
-  context has a full barrier between its phases. The first group of a phase is issued in the start cycle and done
-  follows the last returning group by one cycle, so a slot takes S + latency + 1 cycles. The channel LLR word of a bit group arrives at acf_vnu in the
+  context has a full barrier between its phases. The first group of a phase is issued in the cycle after the start,
+  from a register, because the issue moves every slot of a ring (up to 19,000 flops), and done follows the last
+  returning group by one cycle, so a slot takes S + latency + 2 cycles. The channel LLR word of a bit group arrives at acf_vnu in the
   cycle its super values do, because acf_bund's latency (``BUND_LATENCY``) equals the memory's.
 Two contexts
   The line unit and the bit unit run on different contexts and swap at every slot: A line with B bit, then A
@@ -297,13 +298,13 @@ Budgets
        path needs about 140 (fill 33, step 1 34, step 2 35, verdict 3, output 26 beats, completion 2). Dispatch reads
        the next profile before an index frees.
    * - At most 400 cycles per (1023,813) codeword with two interleaved, Kmax 5
-     - A slot is the 64 groups, the 7 cycles from issue to the last new LLR (acf_bund 2, acf_vnu 5; the line unit
-       takes 4) and the done cycle, 72 cycles in all (12 for (63,45) and 24 for (255,191), measured by
-       ``unit_core``). The two contexts overlap, so five iterations cost five slots, about 360 cycles, and loading
-       is hidden behind the per-context channel rings.
+     - A slot is the start cycle, the 64 groups, and a drain of 8 cycles: the 7 cycles from issue to the last new LLR
+       (acf_bund 2, acf_vnu 5; the line unit takes 4) and the done cycle. That is 73 cycles in all (13 for (63,45)
+       and 25 for (255,191), measured by ``unit_core``). The two contexts overlap, so five iterations cost five
+       slots, about 365 cycles, and loading is hidden behind the per-context channel rings.
    * - At most 1,000 cycles from the last input beat of a lone codeword to completion
-     - One soft stage takes the stage start, 70 cycles of loading, ten slots of 72 cycles, the verdict, 26
-       output beats and the completion, about 820 cycles. HARD then SOFT1 adds the HARD verdict, about 900 in
+     - One soft stage takes the stage start, 70 cycles of loading, ten slots of 73 cycles, the verdict, 26
+       output beats and the completion, about 835 cycles. HARD then SOFT1 adds the HARD verdict, about 910 in
        all. No job runs two soft stages.
    * - 80 MHz at the slow corner
      - SRAM outputs registered, the step-2 count registered, tap wires and division networks kept to one XOR tree per
