@@ -136,11 +136,11 @@ package acf_jobq_pkg;
     return plan;
   endfunction
 
-  // Record of a bound job. The two record builders read only the fields of their own path.
+  // Records of bound jobs. The builders read only the fields of their own path.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic done_t job_record(job_info_t info, job_result_t result,
-                                       logic [BIT_COUNT_WIDTH-1:0] corrected,
-                                       logic [JOB_INDEX_WIDTH-1:0] job, logic abort_now);
+
+  // Fields of every record of a bound job, before its status is known
+  function automatic done_t bound_record(job_info_t info, logic [JOB_INDEX_WIDTH-1:0] job);
     done_t rec;
 
     rec = '0;
@@ -153,6 +153,16 @@ package acf_jobq_pkg;
     rec.status = STATUS_OK;
     rec.stage = STAGE_NONE;
     rec.source = SOURCE_NONE;
+    return rec;
+  endfunction
+
+  // Record of a job that completes in the hard path
+  function automatic done_t job_record(job_info_t info, job_result_t result,
+                                       logic [BIT_COUNT_WIDTH-1:0] corrected,
+                                       logic [JOB_INDEX_WIDTH-1:0] job, logic abort_now);
+    done_t rec;
+
+    rec = bound_record(info, job);
 
     if (result.aborted || abort_now) begin
       rec.status = STATUS_ABORTED;
@@ -186,16 +196,7 @@ package acf_jobq_pkg;
                                         logic abort_now);
     done_t rec;
 
-    rec = '0;
-    rec.job = job;
-    rec.bound = 1'b1;
-    rec.owner = 1'b1;
-    rec.tag = info.tag;
-    rec.slot = info.slot;
-    rec.bank = info.bank;
-    rec.status = STATUS_OK;
-    rec.stage = STAGE_NONE;
-    rec.source = SOURCE_NONE;
+    rec = bound_record(info, job);
 
     if (result.aborted || abort_now) begin
       rec.status = STATUS_ABORTED;
