@@ -31,14 +31,6 @@ module acf_bund_chk
     end
   end
 
-  function automatic logic in_order(logic [STEP_INDEX_WIDTH-1:0] step, logic first, logic last,
-                                    logic [LANE_COUNT-1:0] lane_valid,
-                                    logic [STEP_INDEX_WIDTH-1:0] expected, code_e code);
-    return step == expected && first == (step == '0) &&
-        last == (STEP_COUNT_WIDTH'(step) + 1'b1 == code_steps(code)) &&
-        lane_valid == step_lanes(step);
-  endfunction
-
   function automatic logic lanes_known(line_msg_t [LANE_COUNT-1:0] lines,
                                        logic [LANE_COUNT-1:0] lane_valid);
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
@@ -85,13 +77,8 @@ module acf_bund_chk
   ));
 
   a_msg_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) msg.valid |-> in_order(
-      msg.group.step,
-      msg.group.first,
-      msg.group.last,
-      msg.group.lane_valid,
-      msg_step_q,
-      phase.line_code
+  assert property (@(posedge clk) disable iff (!rst_n) msg.valid |-> group_in_order(
+      msg.group, msg_step_q, phase.line_code
   ));
 
   a_contexts_apart :
@@ -109,13 +96,8 @@ module acf_bund_chk
   ) && taps.group.context_id == phase.bit_context);
 
   a_taps_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) taps.valid |-> in_order(
-      taps.group.step,
-      taps.group.first,
-      taps.group.last,
-      taps.group.lane_valid,
-      tap_step_q,
-      phase.bit_code
+  assert property (@(posedge clk) disable iff (!rst_n) taps.valid |-> group_in_order(
+      taps.group, tap_step_q, phase.bit_code
   ));
 
   a_latency :

@@ -31,14 +31,6 @@ module acf_vnu_chk
     end
   end
 
-  function automatic logic in_order(logic [STEP_INDEX_WIDTH-1:0] step, logic first, logic last,
-                                    logic [LANE_COUNT-1:0] lane_valid,
-                                    logic [STEP_INDEX_WIDTH-1:0] expected, code_e code);
-    return step == expected && first == (step == '0) &&
-        last == (STEP_COUNT_WIDTH'(step) + 1'b1 == code_steps(code)) &&
-        lane_valid == step_lanes(step);
-  endfunction
-
   function automatic logic [LANE_COUNT-1:0] shortened_lanes(
       logic [POS_WIDTH-1:0] group_base, code_e code, logic [POS_WIDTH-1:0] shortening);
     logic [POSITION_WIDTH-1:0] wire_end;
@@ -127,13 +119,8 @@ module acf_vnu_chk
   ));
 
   a_svar_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> in_order(
-      svar.group.step,
-      svar.group.first,
-      svar.group.last,
-      svar.group.lane_valid,
-      svar_step_q,
-      phase.bit_code
+  assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> group_in_order(
+      svar.group, svar_step_q, phase.bit_code
   ));
 
   a_unused_taps_zero :
@@ -154,13 +141,8 @@ module acf_vnu_chk
   ));
 
   a_llr_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) llr.valid |-> in_order(
-      llr.group.step,
-      llr.group.first,
-      llr.group.last,
-      llr.group.lane_valid,
-      llr_step_q,
-      phase.bit_code
+  assert property (@(posedge clk) disable iff (!rst_n) llr.valid |-> group_in_order(
+      llr.group, llr_step_q, phase.bit_code
   ));
 
   a_llr_known :

@@ -317,6 +317,17 @@ package acf_pkg;
     return step == '0 ? {1'b0, {PARTIAL_LANES{1'b1}}} : '1;
   endfunction
 
+  // A group that follows the one before it in its phase, with the fields its step implies. The
+  // context and base are checked by each stream's own rules.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic group_in_order(group_t group, logic [STEP_INDEX_WIDTH-1:0] expected,
+                                          code_e code);
+    return group.step == expected && group.first == (group.step == '0) &&
+        group.last == (STEP_COUNT_WIDTH'(group.step) + 1'b1 == code_steps(code)) &&
+        group.lane_valid == step_lanes(group.step);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Bits on the wire for one pass
   function automatic logic [BIT_COUNT_WIDTH-1:0] pass_bits(
       code_e code, logic [POS_WIDTH-1:0] shortening, op_e op);
