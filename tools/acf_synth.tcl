@@ -99,6 +99,7 @@ synthesize -stages $out/stages -removed $out/removed_registers.txt
 report_results > $out/results.txt
 report_checks -path_count 1 -format full -digits 3 > $out/critical_path.txt
 report_checks -path_count 20 -format end -digits 3 > $out/endpoints.txt
+report_checks -path_count 500000 -slack_max 6.25 -format end -digits 3 > $out/endpoints_by_unit.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_cell_usage -flat > $out/cells.txt
 report_design_area > $out/area.txt

@@ -118,6 +118,18 @@ def parse_design_rules(text):
     return rules
 
 
+def parse_unit_worst(text):
+    # Worst endpoint of each top-level instance (or port), among endpoints within half a period
+    worst = {}
+    for end, slack, start in re.findall(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$", text, re.MULTILINE):
+        unit = end.split(".")[0] if end.startswith("u_") else "ports"
+        if unit not in worst or float(slack) < worst[unit][0]:
+            worst[unit] = (float(slack), start, end)
+    if not worst:
+        raise ReportError("endpoints_by_unit.txt: no endpoint")
+    return sorted(worst.items(), key=lambda item: item[1][0])
+
+
 def parse_memories(text):
     return [line for line in text.splitlines() if line and not line.startswith("#")]
 
@@ -135,6 +147,7 @@ def summarize(folder):
     counts = parse_counts(read(folder, "counts.txt"))
     rules = parse_design_rules(read(folder, "design_rules.txt"))
     memories = parse_memories(read(folder, "memories.txt"))
+    unit_worst = parse_unit_worst(read(folder, "endpoints_by_unit.txt"))
     self_check = parse_self_check(read(folder, "self_check.txt"))
 
     # The reports must agree on what they share
@@ -180,6 +193,9 @@ def summarize(folder):
         f"warnings                     {len(log['warnings'])} "
         f"({', '.join(sorted(set(log['warnings']))) or 'none'})",
     ]
+    lines.append("Worst endpoint per unit, ideal clocks (units with a slack under half a period)")
+    for unit, (slack, start, end) in unit_worst:
+        lines.append(f"  {unit:<10} {slack:7.3f}  {start} -> {end}")
     for line in memories:
         lines.append(f"memory: {line}")
     for name, kind in counts["macro_names"]:
