@@ -125,7 +125,24 @@ The tightest paths by the layout estimate, one line per kind that `estimate.txt`
 | `rst_n` to `s_axis_tready` | acf_soft | +2.381 ns |
 | APB decode to `prdata` | acf_regs | +2.562 ns |
 
-With ideal clocks the 20 worst endpoints all lie in acf_bund's super-value stage, at +0.59 to +0.76 ns. Synthesized
+The worst endpoint of each unit with ideal clocks before repair (`summary.txt` of `make synth`):
+
+| Unit | Slack | Path |
+|---|---|---|
+| acf_bund | +0.594 ns | slot code register to a super value |
+| acf_line | +1.290 ns | quad minimum to the line minimum |
+| ports | +1.751 ns | APB decode to `pslverr` |
+| acf_out | +1.844 ns | APB address to the counter read data |
+| acf_vnu | +2.036 ns | tau copy to a term register |
+| acf_jobq | +2.067 ns | context job to a soft outcome |
+| acf_regs | +2.099 ns | APB decode to a staging profile word |
+| acf_soft | +2.139 ns | `cpl_ready` to the loader's read count |
+| acf_mem | +2.755 ns | slot code to a message ring slot |
+| acf_mlgd | +3.179 ns | step 2 to its flip count |
+| acf_syn | +3.766 ns | remainder step of the load engine |
+| acf_enc | +4.552 ns | remainder step |
+
+Synthesized
 alone (`make synth-unit`), acf_line, acf_bund, acf_vnu and the rings of acf_mem each meet 80 MHz as well. The
 synthesis tool spends spare time on area, so its estimate sits close to zero by design, and the figures of the
 whole design move by up to about 1 ns from one change to the next. No layout has been run, so these are synthesis
