@@ -142,8 +142,7 @@ The worst endpoint of each unit with ideal clocks before repair (`summary.txt` o
 | acf_syn | +3.766 ns | remainder step of the load engine |
 | acf_enc | +4.552 ns | remainder step |
 
-Synthesized
-alone (`make synth-unit`), acf_line, acf_bund, acf_vnu and the rings of acf_mem each meet 80 MHz as well. The
+Synthesized alone (`make synth-unit`), acf_line, acf_bund, acf_vnu and the rings of acf_mem each meet 80 MHz as well. The
 synthesis tool spends spare time on area, so its estimate sits close to zero by design, and the figures of the
 whole design move by up to about 1 ns from one change to the next. No layout has been run, so these are synthesis
 figures only.
