@@ -164,6 +164,20 @@ def scoreboard_points(path):
     return points
 
 
+def checker_hits(log_text):
+    """Hit counts of the bound checkers' cover points, from the CHECKER_COVER lines of a run."""
+    hits = {}
+    for line in log_text.splitlines():
+        words = line.split()
+        if words and words[0] == "CHECKER_COVER":
+            for word in words[1:]:
+                name, _, value = word.partition("=")
+                if not name or not value.isdigit():
+                    raise Failure(f"checker cover line not understood: {line}")
+                hits[name] = hits.get(name, 0) + int(value)
+    return hits
+
+
 def run_outcomes(log_text):
     bins = {}
     for line in log_text.splitlines():
@@ -322,6 +336,24 @@ def main():
         print(f"cover {name:<18} {state:<7} demanded by {', '.join(demanding) or 'no test'}")
         if not reached:
             failures.append(f"cover point {name} is not reached by a passing test that demands it")
+
+    # Cover points of the bound checkers, as the runs report them: each demanded by some test through
+    # its CHECKER_COVER entry, and reached in a passing run of a test that demands it
+    checker_demands = defaultdict(list)
+    for source in args.cases:
+        for test, listed in dict_literal(ROOT / source, "CHECKER_COVER").items():
+            for name in listed.split(","):
+                checker_demands[name].append(test)
+    run_hits = {run.name: checker_hits((run / "run.log").read_text(errors="replace")) for run in runs}
+    reported = set().union(*run_hits.values())
+    for name in sorted(reported | set(checker_demands)):
+        demanding = sorted(checker_demands.get(name, []))
+        reached = [test for test in demanding
+                   if f"top_{test}" in passed and run_hits.get(f"top_{test}", {}).get(name, 0) > 0]
+        state = "hit" if reached else "MISSED"
+        print(f"cover {name:<18} {state:<7} demanded by {', '.join(demanding) or 'no test'} (checker)")
+        if not reached:
+            failures.append(f"checker cover point {name} is not reached by a passing test that demands it")
 
     # Outcome bins of the completion port over every passing run
     outcomes = defaultdict(int)

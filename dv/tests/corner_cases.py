@@ -588,6 +588,10 @@ def reset_profile_image(sc, reads):
     raise acftxn.ScenarioError(f"{sc.name}: no word that HARD fails under the reset profile")
 
 
+# Cycles from the second job's last beat to the release of the third job's beats
+RESET_LOAD_HOLD = 180
+
+
 def soft_reset_traffic(sc):
     sc.knobs(in_gap=10, out_stall=20, cpl_stall=20)
     tags = Tags()
@@ -600,15 +604,21 @@ def soft_reset_traffic(sc):
         sc.write(k.REG_IRQ_ENABLE, k.IRQ_MASK)
 
         # Three (1023,813) jobs that run all eight iterations. The first two iterate in the two
-        # contexts, and the third loads into the first context once its first line phase has
-        # ended, roughly 70 to 220 cycles after the last beat, which the reset is spread over.
-        for _ in range(3):
+        # contexts. The second context starts its first bit phase about 185 cycles after the
+        # second job's last beat, so we hold the third job's beats back long enough that its load
+        # into the first context starts after that. The load takes about 72 cycles from a few
+        # cycles after the third job's last beat, and the resets of the six rounds are spread
+        # over it.
+        for index in range(3):
             image, _ = awgn_accept(sc, 0, 2, 0, (3.5, 3.0, 4.0), lambda r: r.soft and r.iterations == 8)
-            sc.command(tags(), 0, image=image)
+            sc.command(tags(), 0, image=image, send=index < 2)
+        sc.wait_input()
+        sc.delay(RESET_LOAD_HOLD)
+        sc.send()
         sc.wait_input()
         for _ in range(int(sc.rng.integers(6, 16))):
             _random_soft_job(sc, tags(), layout)
-        sc.delay(70 + 25 * round_index + int(sc.rng.integers(0, 20)))
+        sc.delay(8 + 11 * round_index + int(sc.rng.integers(0, 6)))
 
         # The command after reset binds the reset profile, (1023,813) with HARD, SOFT1 and SOFT3
         reads = 1 if round_index % 2 == 0 else 3
@@ -742,3 +752,6 @@ CASES = {
 
 # The abort sweep must reach an abort one cycle, and two cycles, before a first presentation
 COVER = {"soft_abort_interleaved": 0x06}
+
+# Cover points of the bound checkers that a test must reach, handed to its run as +CHECKER_COVER
+CHECKER_COVER = {"soft_reset_traffic": "reset_iterate_load"}

@@ -33,6 +33,8 @@ def top(name, seed=1, two_state=False):
         "plusargs": [f"+TEST={name}", "+CASES={build}"],
         "gen": [f"{PY} dv/tests/gen_cases.py --test {name} --seed {seed} --out {{build}}"],
     }
+    if name in CHECKER_COVER:
+        test["plusargs"].append(f"+CHECKER_COVER={CHECKER_COVER[name]}")
     if two_state:
         test["two_state"] = "acf_top"
     return test
@@ -112,6 +114,11 @@ SEEDS = {}
 SEEDS.update(dict_literal(CORNER_FILE, "SEEDS"))
 SEEDS.update(dict_literal(COVERAGE_FILE, "SEEDS"))
 
+# Cover points of the bound checkers that a test must reach, from the same two files
+CHECKER_COVER = {}
+CHECKER_COVER.update(dict_literal(CORNER_FILE, "CHECKER_COVER"))
+CHECKER_COVER.update(dict_literal(COVERAGE_FILE, "CHECKER_COVER"))
+
 # Runs that start the design from a random two-state value in every register
 RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit"]
 
@@ -121,6 +128,8 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in TOP_TESTS + CORNER_TESTS + CO
     unit("unit_regs", "regs", "acf_regs_tb", "acf_regs"),
     unit("unit_jobq", "jobq", "jobq_tb", "jobq_tb"),
     unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
+    unit("unit_soft_seed2", "soft", "soft_tb", "soft_tb", seed=2, vectors={"load_vectors": "load_vectors.txt"}),
+    unit("unit_soft_seed4", "soft", "soft_tb", "soft_tb", seed=4, vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_mem", "mem", "mem_tb", "mem_tb", vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_rings", "rings", "rings_tb", "rings"),
     unit("unit_line", "line", "line_tb", "line", vectors={"vectors": "vectors.txt"}),

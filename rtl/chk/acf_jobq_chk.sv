@@ -548,6 +548,51 @@ module acf_jobq_chk
     end
   end
 
+  // Cover point reset_iterate_load: a reset lands while every context has a job that iterates
+  // and a load runs. At the edge that first samples the reset the registers still hold that
+  // state. A test demands the point with +CHECKER_COVER=reset_iterate_load (a comma-separated
+  // list), and the run then fails at its end when the point was never reached.
+  int unsigned reset_iterate_load_hits;
+  logic        iterate_load;
+  logic        rst_n_before;
+
+  initial reset_iterate_load_hits = 0;
+
+  always_comb begin
+    iterate_load = ring_loading != '0;
+    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+      if (context_iterating[index] == '0) iterate_load = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && rst_n_before && iterate_load) begin
+      reset_iterate_load_hits <= reset_iterate_load_hits + 1;
+    end
+    rst_n_before <= rst_n;
+  end
+
+  function automatic bit demanded(string list, string name);
+    int start = 0;
+    for (int index = 0; index <= list.len(); index++) begin
+      if (index == list.len() || list[index] == ",") begin
+        if (list.substr(start, index - 1) == name) return 1'b1;
+        start = index + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  final begin
+    string demand;
+    $display("CHECKER_COVER reset_iterate_load=%0d", reset_iterate_load_hits);
+    if ($value$plusargs("CHECKER_COVER=%s", demand) && demanded(demand, "reset_iterate_load") &&
+        reset_iterate_load_hits == 0) begin
+      failures++;
+      $error("acf_jobq_chk: cover point reset_iterate_load was demanded and never reached");
+    end
+  end
+
   // Soft entry
   a_soft_entry :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -593,12 +593,15 @@ module soft_tb;
             add_pass(job, p, cut + 1, cut);
           end
           1: begin
-            // Late: no TLAST on the last beat, then stray beats
+            // Late: no TLAST on the last beat, then stray beats. The final pass gets none,
+            // because with no job left to drop them they would wait for ever.
             add_pass(job, p, beats, -1);
-            repeat ($urandom_range(
-                3
-            )) begin
-              phase_beats.push_back(make_beat(1'b0, p, job.tag, 1'($urandom)));
+            if (!final_pass) begin
+              repeat ($urandom_range(
+                  3
+              )) begin
+                phase_beats.push_back(make_beat(1'b0, p, job.tag, 1'($urandom)));
+              end
             end
           end
           2: begin
@@ -614,13 +617,20 @@ module soft_tb;
     end
   endfunction
 
-  task automatic build_and_run_random(string name, int job_count, int code_choice, int fault_pct,
-                                      int stray_pct);
+  // Draw again while a scenario leaves beats or jobs that can never be taken, for example a
+  // missing last pass followed by a missing pass 0 of the next job
+  function automatic void build_reachable(int job_count, int code_choice, int fault_pct,
+                                          int stray_pct);
     int attempt = 0;
     do begin
       build_random(job_count, code_choice, fault_pct, stray_pct);
       attempt++;
     end while (!predict_phase() && attempt < 100);
+  endfunction
+
+  task automatic build_and_run_random(string name, int job_count, int code_choice, int fault_pct,
+                                      int stray_pct);
+    build_reachable(job_count, code_choice, fault_pct, stray_pct);
     run_phase(name);
   endtask
 
@@ -1081,7 +1091,7 @@ module soft_tb;
   // Reset in the middle of traffic, then traffic from the first cycle after it
   task automatic test_reset_mid_traffic();
     int quiet_errors = 0;
-    build_random(12, -1, 20, 10);
+    build_reachable(12, -1, 20, 10);
     cfg = '{
         gap_pct: 10,
         hard_ready_pct: 50,
