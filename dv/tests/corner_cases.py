@@ -1,16 +1,18 @@
 """Soft-path corner cases and the hard decoder's weight limit, run by gen_cases.py."""
 
 import contextlib
+import itertools
 
 import numpy as np
 
 import acftxn
 import gen_cases
 from acfmodel import bits, codes, minsum
+from acftxn import channel
 from acftxn import constants as k
 from acftxn.outcome import job_result
 from acftxn.profile import RESET
-from acftxn.scenario import Job
+from acftxn.scenario import Image, Job
 from gen_cases import HARD, SOFT1, SOFT3, Tags, odd_shortening, t_max
 
 OK = k.OK
@@ -736,7 +738,144 @@ def hard_weight_limit(sc):
             sc.read(k.uncorrectable_addr(index))
 
 
+# Every three-read map entry, read noise between the reads
+# Distinct values, so that any entry taken from the wrong place changes some channel LLR
+MAP3_ENTRY_MAPS = (
+    (15, 3, 9, -6, 6, -9, -2, -13),
+    (13, -3, 7, -10, 10, -7, 2, -15),
+    (14, 5, 9, -3, 2, -10, -6, -13),
+)
+MAP3_READ_NOISE = 0.25
+MAP3_POINTS = {0: (1.5, 2.0, 2.5), 1: (2.5, 3.0, 3.5), 2: (3.6, 3.9, 4.2)}
+# A maximally shortened word carries one information bit and decodes far below the other points
+MAP3_SHORT_POINTS = (0.0, 0.5, 1.0)
+MAP3_MIN_JOBS = 8
+MAP3_TRIES = 1500
+
+
+def map3_mistakes(map3):
+    """Maps that a faulty read combiner would apply instead of map3: one entry replaced by another
+    entry, the three read bits of the index in another order, and reads taken inverted."""
+    map3 = tuple(map3)
+    wrong = {}
+    for entry, other in itertools.permutations(range(8), 2):
+        wrong[f"entry {entry} holds entry {other}"] = map3[:entry] + (map3[other],) + map3[entry + 1:]
+    for order in itertools.permutations(range(3)):
+        if order != (0, 1, 2):
+            wrong[f"index bits from reads {order}"] = tuple(
+                map3[sum((index >> order[bit] & 1) << bit for bit in range(3))] for index in range(8))
+    for mask in range(1, 8):
+        wrong[f"index xor {mask}"] = tuple(map3[index ^ mask] for index in range(8))
+    return wrong
+
+
+def soft_outcome(decoded, iterations, ok, kmax):
+    """What a soft stage shows at the ports: an UNCORRECTABLE result returns read 0 whatever the
+    decoder ended with."""
+    if not ok:
+        return (False, kmax)
+    return (True, int(iterations), bytes(decoded))
+
+
+def map3_caught(profile, reads, result, wrong):
+    """Names of the wrong maps under which the SOFT3 stage on these reads ends differently."""
+    length = codes.CODES[profile.code].n - profile.shortening
+    index = channel.map3_index([read[:length] for read in reads])
+    maps = [tuple(profile.map3)] + list(wrong.values())
+    chan = np.asarray(maps, dtype=np.int64)[:, index]
+    differs = np.any(chan != chan[0], axis=1)
+    differs[0] = True
+    rows = np.flatnonzero(differs)
+    decoded, iterations, ok, _ = minsum.decode_fixed_batch(
+        profile.code, profile.shortening, chan[rows], profile.kmax, profile.tau, profile.lam)
+    outcomes = [soft_outcome(decoded[i], iterations[i], ok[i], profile.kmax) for i in range(rows.size)]
+    require(outcomes[0][:2] == (result.status == OK, result.iterations),
+            "the batch decoder disagrees with the model's result for the profile's own map")
+    names = list(wrong)
+    return {names[row - 1] for row, outcome in zip(rows[1:], outcomes[1:]) if outcome != outcomes[0]}
+
+
+def map3_words_for_slot(sc, slot, code, shortening, points):
+    """Three-read AWGN words with read noise on slot, drawn until every map3 entry occurs in a job
+    that runs SOFT3 and every wrong map of map3_mistakes changes the result of one of them."""
+    c = codes.CODES[code]
+    length = c.n - shortening
+    require(sc.pending[slot] is None, "the slot's commit must have taken effect")
+    profile = sc.gens[sc.bank_gen[slot][sc.admission[slot]]]
+    wrong = map3_mistakes(profile.map3)
+    missed = set(wrong)
+    used = np.zeros(8, dtype=np.int64)
+    images = []
+    for attempt in range(MAP3_TRIES):
+        if not missed and used.all() and len(images) >= MAP3_MIN_JOBS:
+            break
+        thresholds = (gen_cases.LOW_FIRST, gen_cases.HIGH_FIRST)[attempt % 2]
+        sigma = channel.noise_sigma(code, points[attempt // 2 % len(points)])
+        codeword = sc.codeword(code, shortening)
+        reads = channel.noisy_reads(sc.rng, codeword, sigma, thresholds, MAP3_READ_NOISE)
+        trial = Image(-1, codeword, [codeword ^ read for read in reads])
+        result = sc.predict(slot, trial, 3)
+        if result.stage != k.STAGE_SOFT3:
+            continue
+        counts = channel.map3_counts(reads, length)
+        caught = map3_caught(profile, reads, result, {name: wrong[name] for name in missed})
+        news = bool(caught) or bool(np.any((counts > 0) & (used == 0)))
+        if not news and len(images) >= MAP3_MIN_JOBS:
+            continue
+        missed -= caught
+        used += counts
+        images.append((sc.image(codeword, [codeword ^ read for read in reads]), result))
+    require(used.all(), f"{sc.name}: code {code} s={shortening} leaves map3 entries "
+                        f"{[entry for entry in range(8) if not used[entry]]} unused")
+    require(not missed, f"{sc.name}: code {code} s={shortening}: no word tells these maps from "
+                        f"the profile's: {sorted(missed)}")
+    return images, used, len(wrong)
+
+
+def soft_map3_entries(sc):
+    sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+    tags = Tags()
+    for code in (0, 1, 2):
+        c = codes.CODES[code]
+        # slot: shortening, policy, kmax, tau, lambda, Eb/N0 points
+        points = MAP3_POINTS[code]
+        plan = ((0, SOFT3, 5, 4, 4, points), (odd_shortening(sc, code), HARD | SOFT3, 6, 3, 6, points),
+                (c.k - 1, SOFT1 | SOFT3, 5, 5, 3, MAP3_SHORT_POINTS))
+        sc.wait_idle()
+        for slot, (shortening, policy, kmax, tau, lam, _) in enumerate(plan):
+            sc.profile(slot, code, shortening, policy, kmax=kmax, tau=tau, lam=lam, map1=RESET_MAP1,
+                       map3=MAP3_ENTRY_MAPS[slot])
+        jobs = []
+        code_used = np.zeros(8, dtype=np.int64)
+        for slot, (shortening, *_, points) in enumerate(plan):
+            images, used, mistakes = map3_words_for_slot(sc, slot, code, shortening, points)
+            code_used += used
+            jobs += [(slot, image) for image, _ in images]
+            results = [result for _, result in images]
+            ok = sum(result.status == OK for result in results)
+            print(f"MAP3_ENTRIES {sc.name} code=({c.n},{c.k}) shortening={shortening} jobs={len(images)} "
+                  f"OK={ok} UNCORRECTABLE={len(images) - ok} wrong_maps_caught={mistakes} "
+                  f"positions_per_entry={' '.join(str(int(count)) for count in used)}")
+        require(code_used.all(), f"{sc.name}: code {code} leaves a map3 entry unused")
+        for position in sc.rng.permutation(len(jobs)):
+            slot, image = jobs[int(position)]
+            sc.command(tags(), slot, reads=3, image=image)
+        sc.wait_idle()
+        for slot in range(len(plan)):
+            sc.read(k.corrected_addr(slot))
+            sc.read(k.uncorrectable_addr(slot))
+            for index in range(k.HISTOGRAM_BINS):
+                sc.read(k.histogram_addr(slot, index))
+
+
+# A few AWGN words of each read count, short enough to run on the synthesized netlist
+def awgn_short(sc):
+    points = {(1, False): (2.5, 3.0), (1, True): (2.0, 2.5), (3, False): (2.0, 2.5), (3, True): (1.5, 2.0)}
+    gen_cases.awgn(sc, 0, points, count=8)
+
+
 CASES = {
+    "awgn_short": awgn_short,
     "soft_already_codeword": soft_already_codeword,
     "soft_kmax_exhaust": soft_kmax_exhaust,
     "soft_abort_interleaved": soft_abort_interleaved,
@@ -748,10 +887,13 @@ CASES = {
     "soft_transfer_order": soft_transfer_order,
     "soft_two_contexts": soft_two_contexts,
     "hard_weight_limit": hard_weight_limit,
+    "soft_map3_entries": soft_map3_entries,
 }
 
 # The abort sweep must reach an abort one cycle, and two cycles, before a first presentation
 COVER = {"soft_abort_interleaved": 0x06}
+
+SEEDS = {"soft_map3_entries": 2}
 
 # Cover points of the bound checkers that a test must reach, handed to its run as +CHECKER_COVER
 CHECKER_COVER = {"soft_reset_traffic": "reset_iterate_load"}

@@ -161,7 +161,6 @@ without which the loss exceeds 0.4 dB.
 | At Kmax 8 a lone (1023,813) codeword takes 1,270 to 1,342 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take 16 slots of 73 cycles. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. | It takes 2^32 counts, and no register can preload a counter. Verilator also places no coverage points in package functions (`plan_job`, `cfg_word_valid`, `soft_record`), so those are not measured. |
 | The formal proofs run on the (63,45) code with host tags limited to 32 values, and their progress bounds assume neighbours that answer within a cycle. | The requirements ask for the (63,45) code. The line-phase side of the slot launch rules has no simulation form, because no port shows which job a line phase belongs to. |
-| The three-read AWGN tests never use map3 entries 1 and 6. | With thresholds 0 and +-0.4, read 0 always lies between reads 1 and 2, so the indices of those entries cannot occur. |
 | The soft unit bench's ingress case `test_reset_mid_traffic` stops on seeds 2 and 4 with the bench's own message that its scenario leaves beats or jobs that can never be taken. | The regression runs seed 1, which passes. The cause was not investigated. |
 | `soft_reset_traffic` aims its resets at moments when both contexts iterate and a load runs, by timing alone. | The ports do not show the contexts' state, so the test cannot confirm that every reset hit that moment. |
 | Output data fields (`m_axis_tdata`, `m_axis_tuser` and the `cpl_*` fields other than `cpl_valid`) come from registers without reset. | They are X after reset until the first job, while their valid signals are low. |
