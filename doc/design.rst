@@ -13,25 +13,29 @@ Units
 
 .. code-block:: text
 
-                 APB4                                         irq
-                  |                                            ^
-             +----v-----+  admission, profiles, abort     +----+-----+
+                                                              APB4
+                                                               |
+             +----------+  admission, profiles, abort     +----v-----+
    command ->| acf_jobq |<------------------------------->| acf_regs |
              | soft     |                                 +----+-----+
              | scheduler|-- phase slots ---------+             | register views, events
              +----+-----+                        |             v
                   | dispatch, pass events,       |        +---------+
                   | verdicts, load requests      |        | acf_out |--> output stream
-                  v                              v        |         |--> completion
+                  v                              v        |         |--> completion, irq
    input  +----------+ aligned words +----------+  words +---------+  verdicts
-   stream | acf_soft |-------------->| acf_mlgd |------->| acf_syn |---> jobq
-   ------>| ingress, |               +----------+        +---------+
-          | loader   |-- channel LLRs --+                     ^ hard decisions
-          +----------+                  v                     |
-               |      +-----------------------------------------+     +----------+
-               |      | acf_mem: rings of two contexts, ring    |<--->| acf_line |
-               +----->| controller, read buffer, channel LLRs,  |     +----------+
-        raw passes    | hard, encoder and soft staging (SRAM)   |<--->| acf_bund |
+   stream | acf_soft |------------+->| acf_mlgd |------->| acf_syn |---> jobq
+   ------>| ingress, |            |  +----------+        +---------+
+          | loader   |            |  +----------+             ^ hard decisions
+          |          |            +->| acf_enc  |---> jobq    |
+          +----------+               +----------+             |
+            |     |                                           |
+            |     +-- channel LLRs --+                        |
+            |                        v                        |
+            |         +-----------------------------------------+     +----------+
+            |         | acf_mem: rings of two contexts, ring    |<--->| acf_line |
+            +-------->| controller, read buffer, channel LLRs,  |     +----------+
+         raw passes   | hard, encoder and soft staging (SRAM)   |<--->| acf_bund |
                       +-----------------------------------------+     | acf_vnu  |
                                                                       +----------+
 
@@ -53,7 +57,8 @@ Units
        or the encoder, and the read buffer writes) and the soft loader, which maps one or three reads to channel
        LLRs.
    * - acf_enc
-     - Systematic encoder, 32 bits per cycle, writing the raw codeword to its staging bank.
+     - Systematic encoder, 32 bits per cycle, writing the raw codeword to encoder staging and reporting the end of
+       each job to acf_jobq.
    * - acf_syn
      - Remainder engines: 32 bits per cycle for the hard path, and two 16-bit engines for the iterative path, one
        for the loader and one for acf_vnu.
@@ -69,7 +74,8 @@ Units
        soft staging.
    * - acf_mem
      - SRAM wrappers over IHP SG13G2 two-port macros with registered outputs, the flop rings of the two contexts
-       with their fixed taps, and the ring controller that runs the phase slots.
+       with their fixed taps, the ring controller that runs the phase slots, and the two packers that turn the
+       loader's and acf_vnu's hard decisions into soft staging words.
    * - acf_out
      - Output arbiter, completion port, per-slot counters and the interrupt.
 
@@ -90,10 +96,11 @@ Data path formats
 
 On the wire, a pass is LSB-first, highest degree first. The ingress keeps two forms of every beat. The raw form is the
 beat as received with the unused top bits of the last beat cleared, and it is what the read buffer and the staging
-banks hold, so the output unit sends stored words unchanged. The aligned form puts (-L mod 32) zero bits in front of a
-pass of L bits, so that the pass ends on a word boundary with X^0 in bit 31 of the last word. Division by g(X) and the
-majority-logic fill consume aligned words, since leading zeros do not change a remainder and shortened positions then
-cost nothing.
+memories hold, so the output unit sends stored words as they are. It only clears the bits past the job's data in the
+last beat, because read 0 of an UNCORRECTABLE job holds parity bits there. The aligned form puts (-L mod 32) zero bits
+in front of a pass of L bits, so that the pass ends on a word boundary with X^0 in bit 31 of the last word. Division by
+g(X) and the majority-logic fill consume aligned words, since leading zeros do not change a remainder and shortened
+positions then cost nothing.
 
 Hard path
 =========
@@ -188,11 +195,13 @@ Phase slots
   The scheduler starts a slot with a line phase on one context, a bit phase on the other, or either alone. The
   ring controller in acf_mem issues the S groups of each active phase in S consecutive cycles, reads the
   channel LLR memory for the bit groups in the same cycles, and counts the groups that come back. The slot is
-  done when every issued group has been written back, and the next slot starts the cycle after that, so each
-  context has a full barrier between its phases. The first group of a phase is issued in the cycle after the start,
-  from a register, because the issue moves every slot of a ring (up to 19,000 flops), and done follows the last
-  returning group by one cycle, so a slot takes S + latency + 2 cycles. The channel LLR word of a bit group arrives at acf_vnu in the
-  cycle its super values do, because acf_bund's latency (``BUND_LATENCY``) equals the memory's.
+  done when every issued group has been written back. The scheduler picks the next slot in the cycle after done
+  and starts it in the cycle after that, so each context has a full barrier between its phases. The first group of
+  a phase is issued in the cycle after the start, from a register, because the issue moves every slot of a ring (up
+  to 19,000 flops), and done follows the last returning group by one cycle, so a slot takes S + latency + 2 cycles
+  from start to done and slots start at least S + latency + 3 cycles apart. The channel LLR word of a bit group
+  arrives at acf_vnu in the cycle its super values do, because acf_bund's latency (``BUND_LATENCY``) equals the
+  memory's.
 Two contexts
   The line unit and the bit unit run on different contexts and swap at every slot: A line with B bit, then A
   bit with B line. A lone job alternates the two units with the other idle. After a bit phase the context's
@@ -219,9 +228,9 @@ Hard decisions
   first, the masked lane as a leading zero), and puts the count of positions that differ from read 0 on the
   phase's last word, where the verdict picks it up as the corrected count. In transfer order, lane l of step i
   is wire bit 16 i + 14 - l - s, so a packer with a fixed shift per job turns the groups into 32-bit staging
-  words. The loader and acf_vnu each have one, and the two share the staging write port on alternate cycles. When
-  (s + 1) mod 32 exceeds 16 the packer leaves out the tail word, which then holds at most 15 parity bits that
-  acf_out never reads.
+  words. acf_mem has one for the loader's groups and one for acf_vnu's, and the two share the staging write port
+  on alternate cycles, each taking the other's cycle when that one has no word. When (s + 1) mod 32 exceeds 16 the
+  packer leaves out the tail word, which then holds at most 15 parity bits that acf_out never reads.
 
 .. list-table::
    :header-rows: 1
@@ -300,12 +309,13 @@ Budgets
    * - At most 400 cycles per (1023,813) codeword with two interleaved, Kmax 5
      - A slot is the start cycle, the 64 groups, and a drain of 8 cycles: the 7 cycles from issue to the last new LLR
        (acf_bund 2, acf_vnu 5; the line unit takes 4) and the done cycle. That is 73 cycles in all (13 for (63,45)
-       and 25 for (255,191), measured by ``unit_core``). The two contexts overlap, so five iterations cost five
-       slots, about 365 cycles, and loading is hidden behind the per-context channel rings.
+       and 25 for (255,191), measured by ``unit_core``), and the pick of the next slot adds one cycle. The two
+       contexts overlap, so five iterations cost five slots of 74 cycles, about 370 cycles, and loading is hidden
+       behind the per-context channel rings.
    * - At most 1,000 cycles from the last input beat of a lone codeword to completion
-     - One soft stage takes the stage start, 70 cycles of loading, ten slots of 73 cycles, the verdict, 26
-       output beats and the completion, about 835 cycles. HARD then SOFT1 adds the HARD verdict, about 910 in
-       all. No job runs two soft stages.
+     - One soft stage takes the stage start, 70 cycles of loading, ten slots (71 cycles for a line phase and 74
+       for a bit phase, with the pick), the verdict, 26 output beats and the completion, about 835 cycles. HARD
+       then SOFT1 adds the HARD verdict, about 910 in all. No job runs two soft stages.
    * - 80 MHz at the slow corner
      - SRAM outputs registered, the step-2 count registered, tap wires and division networks kept to one XOR tree per
        cycle, ring taps registered in the units before any logic, the 32-input minimum tree over two stages, the bit

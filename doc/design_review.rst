@@ -62,8 +62,9 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
      - Step 2, the encoder and the bit update all write staging in one cycle, the channel LLR word is wider than a
        macro, and read buffer bank 0 has two readers in one cycle.
      - serious
-     - One writer per SRAM port, staging banked by writer, channel LLRs with their read 0 bits in 96-bit words over
-       three macros, read buffer banked by pass, and bank 0 shared by the loader and acf_out in turn.
+     - One writer per SRAM port, except that soft staging takes the loader's and acf_vnu's words on alternate
+       cycles, staging banked by writer, channel LLRs with their read 0 bits in 96-bit words over three macros, read
+       buffer banked by pass, and bank 0 shared by the loader and acf_out in turn.
      - Port assertions in the memory checker, on in every test; ``top_mixed_traffic``, ``top_soft_mixed_traffic``,
        ``unit_mem``
    * - 8

@@ -1,6 +1,6 @@
-=====================
+======================
 Acanthus-FEC interface
-=====================
+======================
 
 Acanthus-FEC encodes and decodes the two-fold Euclidean-geometry cyclic codes (63,45), (255,191) and
 (1023,813). A host issues commands on a valid/ready port, streams one or three read passes per command
@@ -174,7 +174,9 @@ Ports
      - Level interrupt
 
 Every valid/ready port follows the AXI rules: a source holds its payload stable from the cycle it raises
-valid until the handshake, and never lowers valid before it. ``cmd_ready`` may depend on ``cmd_slot``.
+valid until the handshake, and never lowers valid before it. ``cmd_ready`` may depend on ``cmd_slot``, and
+``s_axis_tready`` on ``s_axis_tuser``, because a beat is taken, held or dropped by what its first-beat flag, pass
+and tag name (see Input passes).
 
 Codes and data format
 =====================
@@ -258,7 +260,7 @@ Each valid command expects its passes in order: one pass for ENCODE and ``cmd_re
 ``tuser[10]`` set and names the pass in ``tuser[9:0]`` = {pass index, tag}. The other beats of a pass
 have ``tuser[10]`` clear, and their pass and tag fields are ignored. A pass of L bits has ceil(L / 32)
 beats and ends with ``s_axis_tlast`` on its last beat. The ingress accepts beats only after the job has
-been dispatched, at least two cycles after its command handshake.
+been dispatched, at least four cycles after its command handshake.
 
 The ingress is always at one expected pass, the next pass of the oldest dispatched job whose passes are
 not all closed. It applies these rules to every accepted beat.
@@ -283,7 +285,8 @@ not all closed. It applies these rules to every accepted beat.
    * - First beat naming pass 0 of the next job
      - The remaining passes of the current job close as missing, with a framing error, and the next
        job's pass 0 opens. If the next job has been admitted but not yet dispatched, ``s_axis_tready``
-       stays low until it is dispatched.
+       stays low until it is dispatched. A job counts as the next job from the cycle after its command
+       handshake, so a first beat that names it in the handshake cycle itself is stray.
    * - Any other beat
      - Stray. It is accepted and dropped, ``DROP_COUNT`` counts it and ``IRQ_STATUS.DROP`` is set.
 
@@ -344,14 +347,14 @@ f in eighths.
 1. Channel LLR c_j from the map, +15 at shortened positions. The working LLR w_j starts at 4 c_j and
    holds 7 bits, -63 to +63.
 2. Line phase, for every line u: the sign s_u is the parity of the points with w < 0, m1 and m2 are the
-   smallest and second smallest |w| over its points (m2 = m1 when the smallest occurs twice), and i_u is
-   the smallest k with |w| = m1. M1 = min(63, scale(m1, tau)), M2 = min(63, scale(m2, tau)), and the
+   smallest and second smallest ``|w|`` over its points (m2 = m1 when the smallest occurs twice), and i_u is
+   the smallest k with ``|w|`` = m1. M1 = min(63, scale(m1, tau)), M2 = min(63, scale(m2, tau)), and the
    line value is v_u = -M1 when s_u is set and M1 otherwise. The bundle total T of each bundle is the sum
    of its lines' values, sat(., 2047).
 3. Bit phase, for every bit j and each of its lines u = j - b_k: the super value
    sigma = sat(T(u mod (q + 1)) - v_u, 511), the magnitude a = M2 of line u when i_u = k and M1 otherwise,
-   and the term min(a, scale(|sigma|, tau)), negative when s_u, (w_j < 0) and (sigma < 0) have odd parity.
-   U = sat(4 c_j + the sum of the q terms, 4095), and the new w_j is min(63, scale(|U|, lambda)) with the
+   and the term min(a, scale(``|sigma|``, tau)), negative when s_u, (w_j < 0) and (sigma < 0) have odd parity.
+   U = sat(4 c_j + the sum of the q terms, 4095), and the new w_j is min(63, scale(``|U|``, lambda)) with the
    sign of U. Shortened positions take w = +63.
 4. The hard decision of position j is 1 when w_j < 0 (0 for w_j = 0), and the word is checked with
    the positions in transfer order.
@@ -414,9 +417,10 @@ encodes, and jobs that ended before any decoder ran. A job enters the hard path 
 the soft path when its first stage is soft or when its HARD stage fails with a soft stage to follow.
 Completions stay in the order jobs entered each path. Jobs whose first stage is soft enter at dispatch and jobs
 with a failed HARD stage at its verdict, so within each of these two kinds soft completions follow admission order,
-while between a job of one kind and a job of the other the soft-path order depends on when the HARD stage ends and
-is free. The order between the two paths is free; the block
-alternates between them at job boundaries when both have a job ready.
+and a job whose first stage is soft also completes before every younger job with a failed HARD stage. Between a job
+with a failed HARD stage and a younger job whose first stage is soft, the order depends on when the HARD stage ends
+and is free. The order between the two paths is free. The block alternates between them at job boundaries when both
+have a job ready.
 
 Abort
 =====
@@ -531,7 +535,7 @@ effect. Reading a profile word whose parity fails returns the stored data with P
    * - 0x004
      - ``STATUS``
      - RO
-     - [4:0] admitted jobs not yet dispatched, [10:8] jobs holding one of the four job indices
+     - [4:0] jobs in the pending queue, [10:8] jobs holding one of the four job indices
    * - 0x008
      - ``ABORT``
      - WO
@@ -593,10 +597,10 @@ effect. Reading a profile word whose parity fails returns the stored data with P
 A stray beat is counted in ``DROP_COUNT``, and raises ``IRQ_STATUS.DROP``, in the cycle after the beat is
 accepted. A write to ``DROP_COUNT`` clears it in its access cycle, and a clear wins over a count in the same cycle.
 
-A live count counts the jobs bound to a bank from admission to completion handshake, pending and in
-flight alike. The counters are 32 bits and saturate. A counter is updated in the cycle after the completion
-handshake, and a write clears it in the first cycle of the write's access phase. When the two fall in one cycle the
-clear wins and that update is lost.
+A live count counts the jobs bound to a bank, pending and in flight alike. Like a live tag, a job counts from
+the cycle after its command handshake up to and including the cycle of its completion handshake. The counters are
+32 bits and saturate. A counter is updated in the cycle after the completion handshake, and a write clears it in the
+first cycle of the write's access phase. When the two fall in one cycle the clear wins and that update is lost.
 
 Interrupt
 =========
@@ -605,7 +609,8 @@ Interrupt
 UNCORRECTABLE completion, ERROR at a PROFILE_ERROR, FRAMING_ERROR or INVALID completion, DROP at every
 stray beat, and COMMIT at every flip of an admission bank. Writing 1 clears a bit, and an event in the
 same cycle as its clear leaves it set. A write to ``IRQ_STATUS`` clears its bits in the first cycle of the
-write's access phase. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+write's access phase. Both interrupt registers hold their bits in byte 0, so a write to either with ``pstrb[0]``
+clear changes nothing and gets no PSLVERR. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
 ``IRQ_ENABLE``. It is a registered output and follows a change of either register by one cycle.
 
 Where requests meet
@@ -648,6 +653,9 @@ Where requests meet
      - PROFILE_ERROR at the soft stage start.
    * - Parity flip on a bound bank after the last stage start
      - No effect on the job. The flip stays until reset and is seen by later reads.
+   * - ``PARITY_INJECT`` in the cycle in which a pending commit copies the slot's staging profile
+     - An injection into the bank being written flips the parity of the copied word. An injection into the
+       staging profile flips the staging word only, and the bank gets the word as it stood before.
    * - Counter clear and counter update
      - The clear wins.
    * - ``IRQ_STATUS`` clear and a new event on that bit
