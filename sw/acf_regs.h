@@ -41,9 +41,18 @@
 #define ACF_STORE_BANK1             1u
 #define ACF_STORE_STAGING           2u
 
+/* DROP_COUNT */
+#define ACF_DROP_COUNT_VALUE(v)     ((v) & 0xFFFFu)
+
 /* LIVE */
 #define ACF_LIVE_BANK0(v)           ((v) & 0x1Fu)
 #define ACF_LIVE_BANK1(v)           (((v) >> 8) & 0x1Fu)
+
+/* Profile words, the w of ACF_STAGING, ACF_BANK0 and ACF_BANK1 */
+#define ACF_WORD_CFG                0u
+#define ACF_WORD_MAP1               1u
+#define ACF_WORD_MAP3_LO            2u
+#define ACF_WORD_MAP3_HI            3u
 
 /* Profile word 0, CFG */
 #define ACF_CODE_63_45              0u
