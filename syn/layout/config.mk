@@ -1,0 +1,79 @@
+# Layout of one unit or of the whole chip, for example UNIT=acf_enc
+
+LAYOUT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_DIR := $(abspath $(LAYOUT_DIR)/../..)
+
+UNIT ?= acf_top
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Netlist and constraints
+export SYNTH_NETLIST_FILES ?= $(WORK_HOME)/synth/$(UNIT).v
+export SDC_FILE = $(PROJECT_DIR)/syn/acf_top.sdc
+
+# Corners and repair
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.05
+export TNS_END_PERCENT = 100
+
+# Figures for the layout table
+export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/layout/layout_checks.tcl
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/layout/layout_checks.tcl
+
+# Decap cells are left out because they break rule M1.b in the PDK's sign-off DRC.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# Core utilisation in percent by unit
+UTILIZATION_acf_regs = 45
+UTILIZATION_acf_jobq = 45
+UTILIZATION_acf_soft = 45
+UTILIZATION_acf_enc = 45
+UTILIZATION_acf_syn = 45
+UTILIZATION_acf_out = 45
+UTILIZATION_acf_mlgd = 45
+UTILIZATION_acf_line = 45
+UTILIZATION_acf_bund = 45
+UTILIZATION_acf_vnu = 45
+UTILIZATION_acf_top = 40
+
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(UNIT)),45)
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY_LB_ADDON = 0.15
+
+# Pins of the bundle and bit update units
+# Their tap and super value ports come to 12,800 and 22,500 pins, more than every second track of
+# one layer a side holds, so they take every track of two layers a side.
+ifneq ($(filter $(UNIT),acf_bund acf_vnu),)
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# ---------------------------------------------------------------------------
+# Units with SRAM macros (acf_mem and acf_top)
+# ---------------------------------------------------------------------------
+SRAM_MACRO = RM_IHPSG13_2P_256x32_c2_bm_bist
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+ifneq ($(filter $(UNIT),acf_mem acf_top),)
+export ADDITIONAL_LEFS = $(SRAM_DIR)/lef/$(SRAM_MACRO).lef
+export ADDITIONAL_SLOW_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
+export ADDITIONAL_TYP_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_typ_1p20V_25C.lib
+export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_fast_1p32V_m55C.lib
+export ADDITIONAL_GDS = $(SRAM_DIR)/gds/$(SRAM_MACRO).gds
+export MACRO_PLACE_HALO = 20 20
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/layout/macro_placement.tcl
+export PDN_TCL = $(PROJECT_DIR)/syn/layout/pdn_macros.tcl
+endif
+
+# acf_mem alone has 14,655 pins. Its die is set by hand with the macros inside the core, and the
+# pins may sit one track apart, so that they spread over every edge.
+ifeq ($(UNIT),acf_mem)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 3500 3500
+export CORE_AREA = 25 25 3475 3475
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+# ---------------------------------------------------------------------------
