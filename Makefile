@@ -57,6 +57,18 @@ lone-latency:
 	@$(MAKE) sim-test TESTS=top_lone_latency; status=$$?; \
 	  grep -h "LONE_LATENCY" build/test/top_lone_latency/sim.log; exit $$status
 
+# Long random run over every scenario kind, outside the regression, for example
+# make random-long SEED=7 JOBS=3500. The testbench holds at most 4,096 jobs.
+SEED ?= 1
+JOBS ?= 4000
+
+.PHONY: random-long
+random-long:
+	@RANDOM_LONG_SEED=$(SEED) RANDOM_LONG_JOBS=$(JOBS) $(PYTHON) tools/run_tests.py --list dv/tests/testlist.py \
+	  --build build/random-long --timeout 10800; status=$$?; \
+	  grep -h -E "^(RANDOM_MIX|COMPLETION|SOFT_ITERATIONS|CYCLES|TEST )" build/random-long/top_random_long/sim.log; \
+	  exit $$status
+
 # The top-level testbench also runs on Verilator, which later gives line and branch coverage
 VERILATOR_BUILD := build/verilator
 

@@ -832,6 +832,7 @@ module acf_tb;
           fail($sformatf("timed collisions reached %02h of %02h", u_sb.cover_hits & a, a));
         end
         u_sb.report_completions();
+        $display("CYCLES %0d timed_collisions=%02h", cycle, u_sb.cover_hits);
         done = 1'b1;
       end
       default: $fatal(1, "unknown script step %0h", step_code[index]);

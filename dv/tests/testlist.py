@@ -1,6 +1,7 @@
 """Simulation test list: unit benches and top-level tests, each with a fixed seed."""
 
 import ast
+import os
 from pathlib import Path
 
 PY = "python3"
@@ -101,6 +102,13 @@ def dict_literal(path, name):
     return found
 
 
+def random_run(seed, jobs):
+    """The random run of random_cases.py, which takes its length as a job count."""
+    test = top("random_long", seed)
+    test["gen"] = [f"{PY} dv/tests/random_cases.py --test random_long --seed {seed} --jobs {jobs} --out {{build}}"]
+    return test
+
+
 # Tests of corner_cases.py, named by its CASES dict, with seeds from its SEEDS dict
 CORNER_FILE = Path(__file__).resolve().parent / "corner_cases.py"
 CORNER_TESTS = list(dict_literal(CORNER_FILE, "CASES"))
@@ -125,6 +133,7 @@ RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profi
 TESTS = [top(name, SEEDS.get(name, 1)) for name in TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS] + [
     top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS
 ] + [
+    random_run(seed=1, jobs=500),
     unit("unit_regs", "regs", "acf_regs_tb", "acf_regs"),
     unit("unit_jobq", "jobq", "jobq_tb", "jobq_tb"),
     unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
@@ -141,3 +150,7 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in TOP_TESTS + CORNER_TESTS + CO
     unit("unit_enc", "enc", "enc_tb", "enc_tb", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt"),
     unit("unit_syn", "syn", "syn_tb", "syn_tb", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt"),
 ]
+
+# make random-long sets these, and the list then holds that long run alone
+if os.environ.get("RANDOM_LONG_JOBS"):
+    TESTS = [random_run(int(os.environ.get("RANDOM_LONG_SEED", "1")), int(os.environ["RANDOM_LONG_JOBS"]))]

@@ -1,0 +1,630 @@
+#!/usr/bin/env python3
+"""Write the case files of the long random top-level run."""
+
+import argparse
+import collections
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+import acftxn  # noqa: E402
+import gen_cases  # noqa: E402
+from acfmodel import codes  # noqa: E402
+from acftxn import constants as k  # noqa: E402
+from acftxn import scenario as model  # noqa: E402
+from gen_cases import HARD, SOFT1, SOFT3, Tags, t_max  # noqa: E402
+
+# Eb/N0 points per code that give both OK after some iterations and UNCORRECTABLE
+AWGN_POINTS = {
+    (0, 1): (2.5, 3.0), (0, 3): (1.5, 2.0),
+    (1, 1): (3.5, 4.0), (1, 3): (2.5, 3.0),
+    (2, 1): (4.0, 4.5), (2, 3): (3.5, 3.75),
+}
+
+# Episode weights
+EPISODES = (
+    ("burst", 30),
+    ("soft_stream", 10),
+    ("hard_stream", 6),
+    ("commit_round", 8),
+    ("recode", 4),
+    ("commit_same_cycle", 3),
+    ("parity_dispatch", 4),
+    ("parity_staging", 2),
+    ("parity_behind", 4),
+    ("parity_between", 5),
+    ("parity_after_last", 2),
+    ("abort_held", 5),
+    ("abort_inflight", 8),
+    ("abort_same_cycle", 3),
+    ("abort_record", 3),
+    ("full_queue", 4),
+    ("abort_soft_queue", 3),
+    ("completion_hold", 3),
+    ("invalid_commands", 3),
+    ("quiet_check", 4),
+)
+
+POLICY_NAMES = {0: "none", HARD: "H", SOFT1: "S1", SOFT3: "S3", HARD | SOFT1: "H+S1", HARD | SOFT3: "H+S3",
+                SOFT1 | SOFT3: "S1+S3", HARD | SOFT1 | SOFT3: "H+S1+S3"}
+CODE_NAMES = {0: "(63,45)", 1: "(255,191)", 2: "(1023,813)"}
+
+
+class RandomRun:
+    def __init__(self, sc, jobs):
+        self.sc = sc
+        self.rng = sc.rng
+        self.target = jobs
+        self.tags = Tags()
+        self.layout = [None] * k.NUM_SLOTS
+        self.since_idle = 0
+        self.events = collections.Counter()
+
+    # Profiles
+    def random_map1(self):
+        return tuple(int(v) for v in (self.rng.integers(1, 16), -self.rng.integers(1, 16)))
+
+    def random_map3(self):
+        # Reliable 0 to reliable 1 along the LOW_FIRST and HIGH_FIRST walks
+        magnitudes = sorted(int(v) for v in self.rng.integers(1, 16, 2))
+        weak, strong = magnitudes
+        return (strong, weak, weak, -weak, weak, -weak, -weak, -strong)
+
+    def shortening(self, code):
+        c = codes.CODES[code]
+        return int(self.rng.choice([0, 0, int(self.rng.integers(1, c.k - 1)), c.k - 1]))
+
+    def program(self, slot, code, shortening, policy, commit=True):
+        kmax = int(self.rng.integers(1, 9))
+        tau = int(self.rng.integers(2, 9))
+        lam = int(self.rng.integers(2, 9))
+        map1 = self.random_map1() if self.rng.random() < 0.3 else (6, -6)
+        map3 = self.random_map3() if self.rng.random() < 0.3 else (12, 4, 4, -4, 4, -4, -4, -12)
+        self.layout[slot] = dict(code=code, shortening=shortening, policy=policy)
+        flips = self.sc.events.count(("flip", slot))
+        err = self.sc.profile(slot, code, shortening, policy, commit=commit, kmax=kmax, tau=tau, lam=lam,
+                              map1=map1, map3=map3)
+        if commit:
+            if err != 0:
+                raise acftxn.ScenarioError(f"commit on slot {slot} refused")
+            flipped = self.sc.events.count(("flip", slot)) > flips
+            self.events["commit flipped at once" if flipped else "commit pending"] += 1
+
+    def program_all(self):
+        """Every policy on one slot, in a random order, with random codes and shortenings."""
+        self.idle()
+        policies = [int(p) for p in self.rng.permutation(8)]
+        for slot, policy in enumerate(policies):
+            code = int(self.rng.integers(0, 3))
+            self.program(slot, code, self.shortening(code), policy)
+        self.events["full reprogram"] += 1
+
+    def restage(self, slot):
+        """New policy and soft parameters, same code and shortening, so that a command that may bind
+        either bank has one pass length."""
+        entry = self.layout[slot]
+        policy = int(self.rng.integers(0, 8))
+        self.program(slot, entry["code"], entry["shortening"], policy, commit=False)
+
+    # Jobs
+    def decode_image(self, slot, reads):
+        entry = self.layout[slot]
+        code, shortening, policy = entry["code"], entry["shortening"], entry["policy"]
+        c = codes.CODES[code]
+        length = c.n - shortening
+        roll = self.rng.random()
+        if policy & (SOFT1 | SOFT3) and roll < 0.55:
+            point = float(self.rng.choice(AWGN_POINTS[code, reads]))
+            thresholds = gen_cases.LOW_FIRST if self.rng.random() < 0.5 else gen_cases.HIGH_FIRST
+            return self.sc.awgn_image(code, shortening, point, reads, thresholds)
+        if roll < 0.85:
+            first = int(self.rng.integers(0, min(length, t_max(code)) + 1))
+        else:
+            first = int(self.rng.integers(0, min(length, 3 * c.j1) + 1))
+        others = [int(self.rng.integers(0, min(length, c.j1) + 1)) for _ in range(reads - 1)]
+        return self.sc.decode_image(code, shortening, [first] + others)
+
+    def job(self, slot=None, send=True, encode=None, reads=None):
+        sc = self.sc
+        slot = int(self.rng.integers(0, k.NUM_SLOTS)) if slot is None else slot
+        entry = self.layout[slot]
+        if encode is None:
+            encode = self.rng.random() < 0.15
+        self.count_job()
+        if encode:
+            return sc.encode(self.tags(), slot, entry["code"], entry["shortening"], send=send)
+        if reads is None:
+            three = 0.6 if entry["policy"] & SOFT3 else 0.15
+            reads = 3 if self.rng.random() < three else 1
+        image = self.decode_image(slot, reads)
+        return sc.command(self.tags(), slot, reads=reads, image=image, send=send)
+
+    def count_job(self):
+        self.since_idle += 1
+
+    def done(self):
+        return len(self.sc.jobs) >= self.target
+
+    def idle(self):
+        self.sc.wait_idle()
+        self.since_idle = 0
+
+    def random_knobs(self, quiet=False):
+        if quiet:
+            self.sc.knobs(in_gap=int(self.rng.integers(0, 5)), out_stall=int(self.rng.integers(0, 10)),
+                          cpl_stall=int(self.rng.integers(0, 10)), cmd_gap=0)
+            return
+        stall = int(self.rng.choice([0, 10, 30, 60, 80]))
+        cpl = int(self.rng.choice([0, 10, 30, 60, 80]))
+        self.sc.knobs(in_gap=int(self.rng.integers(0, 40)), out_stall=stall, cpl_stall=cpl,
+                      cmd_gap=int(self.rng.integers(0, 30)))
+
+    def other_slot(self, slot):
+        return int(self.rng.choice([s for s in range(k.NUM_SLOTS) if s != slot]))
+
+    def background(self, slot, count, send=True):
+        return [self.job(self.other_slot(slot), send=send) for _ in range(count)]
+
+    def soft_slots(self):
+        return [s for s in range(k.NUM_SLOTS) if self.layout[s]["policy"] & (SOFT1 | SOFT3)]
+
+    # Episodes
+    def burst(self):
+        self.random_knobs()
+        for _ in range(int(self.rng.integers(8, 40))):
+            self.job()
+
+    def soft_stream(self):
+        slots = self.soft_slots()
+        if not slots:
+            return self.burst()
+        self.random_knobs(quiet=True)
+        for _ in range(int(self.rng.integers(10, 30))):
+            self.job(int(self.rng.choice(slots)), encode=False)
+
+    def hard_stream(self):
+        slots = [s for s in range(k.NUM_SLOTS) if self.layout[s]["policy"] & HARD]
+        if not slots:
+            return self.burst()
+        self.sc.knobs()
+        slot = int(self.rng.choice(slots))
+        code = self.layout[slot]["code"]
+        for _ in range(int(self.rng.integers(10, 40))):
+            entry = self.layout[slot]
+            self.count_job()
+            self.sc.decode(self.tags(), slot, code, entry["shortening"], [int(self.rng.integers(0, t_max(code) + 1))])
+
+    def commit_round(self):
+        """A commit that flips at once on a busy slot, then a second one before the drain, with
+        commands naming the slot queued behind it and traffic on the other slots."""
+        sc = self.sc
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        self.idle()
+        self.random_knobs()
+        for _ in range(int(self.rng.integers(3, 9))):
+            self.job()
+        held = self.job(slot, send=False)
+        sc.wait_cmd(held)
+        self.restage(slot)
+        sc.commit(slot)
+        self.events["commit flipped at once"] += 1
+        self.background(slot, int(self.rng.integers(1, 5)), send=False)
+        on_new = [self.job(slot, send=False) for _ in range(2)]
+        if self.rng.random() < 0.5:
+            sc.wait_cmd(on_new[-1])
+        self.restage(slot)
+        sc.commit(slot)
+        if sc.pending[slot] is None:
+            raise acftxn.ScenarioError("the second commit did not wait for the drain")
+        self.events["second commit before the drain"] += 1
+        sc.check_pending(slot, True)
+        if self.rng.random() < 0.3:
+            sc.abort(held.tag)
+            self.events["abort of the job that holds a commit"] += 1
+        if self.rng.random() < 0.3:
+            if sc.commit(slot) != 1:
+                raise acftxn.ScenarioError("a third commit was accepted")
+            self.events["commit refused while pending"] += 1
+        self.background(slot, int(self.rng.integers(0, 3)), send=False)
+        if self.rng.random() < 0.3:
+            self.count_job()
+            sc.command(self.tags(), slot, reads=2, send=False)
+            self.events["invalid command behind a pending commit"] += 1
+        for _ in range(int(self.rng.integers(1, 3))):
+            self.job(slot, send=False)
+        self.background(slot, int(self.rng.integers(0, 3)), send=False)
+        sc.send()
+
+    def recode(self):
+        """New code and shortening on a drained slot, then traffic on it."""
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        self.idle()
+        code = int(self.rng.integers(0, 3))
+        self.program(slot, code, self.shortening(code), int(self.rng.integers(0, 8)))
+        self.random_knobs()
+        for _ in range(int(self.rng.integers(4, 12))):
+            self.job(slot if self.rng.random() < 0.6 else None)
+
+    def commit_same_cycle(self):
+        sc = self.sc
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        self.idle()
+        self.random_knobs(quiet=True)
+        self.restage(slot)
+        self.count_job()
+        image = self.decode_image(slot, 1)
+        delta = int(self.rng.integers(-2, 3))
+        sc.commit_in_admission_cycle(slot, self.tags(), image, delta=delta)
+        self.events["commit in the admission cycle"] += 1
+        self.background(slot, int(self.rng.integers(0, 4)))
+
+    def inject(self, slot, store, word, **options):
+        self.sc.inject(slot, store, word, **options)
+        self.sc.read(k.bank_addr(slot, store, word) if store < 2 else k.staging_addr(slot, word))
+
+    def parity_dispatch(self):
+        """A flip on the admission bank before the commands: every job on it is a PROFILE_ERROR."""
+        sc = self.sc
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        self.idle()
+        self.random_knobs()
+        bank, word = sc.admission[slot], int(self.rng.integers(0, 4))
+        self.inject(slot, bank, word)
+        self.events["flip before dispatch"] += 1
+        for _ in range(int(self.rng.integers(1, 5))):
+            self.job(slot)
+            self.background(slot, int(self.rng.integers(0, 3)))
+        self.idle()
+        self.inject(slot, bank, word)
+
+    def parity_staging(self):
+        """A flipped staging word carried into the bank by a commit, then rewritten."""
+        sc = self.sc
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        self.idle()
+        word = int(self.rng.integers(0, 4))
+        self.inject(slot, k.STORE_STAGING, word)
+        sc.commit(slot)
+        self.events["flip carried by a commit"] += 1
+        sc.read(k.bank_addr(slot, sc.admission[slot], word))
+        for _ in range(int(self.rng.integers(1, 4))):
+            self.job(slot)
+        self.idle()
+        sc.write(k.staging_addr(slot, word), sc.staging[slot].words[word], expect=0)
+        sc.commit(slot)
+        self.job(slot)
+
+    def parity_behind(self):
+        """A flip on the bank of jobs that wait behind four held jobs: they see it at dispatch."""
+        sc = self.sc
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        self.idle()
+        self.random_knobs()
+        self.background(slot, k.IN_FLIGHT, send=False)
+        victims = [self.job(slot, send=False) for _ in range(int(self.rng.integers(1, 3)))]
+        sc.wait_cmd(victims[-1])
+        sc.delay(int(self.rng.integers(0, 40)))
+        bank, word = sc.admission[slot], int(self.rng.integers(0, 4))
+        self.inject(slot, bank, word)
+        self.events["flip on waiting jobs"] += len(victims)
+        if self.rng.random() < 0.3:
+            sc.abort(victims[-1].tag)
+            self.events["abort of a job that sees a flip"] += 1
+        sc.send()
+        self.idle()
+        self.inject(slot, bank, word)
+
+    def parity_between(self):
+        """A flip after dispatch and before the last beat: seen at a soft stage start."""
+        sc = self.sc
+        slots = [s for s in range(k.NUM_SLOTS)
+                 if codes.CODES[self.layout[s]["code"]].n - self.layout[s]["shortening"] > 32]
+        if not slots:
+            return self.burst()
+        slot = int(self.rng.choice(slots))
+        self.idle()
+        self.random_knobs()
+        others = [s for s in self.soft_slots() if s != slot]
+        for _ in range(int(self.rng.integers(0, 4)) if others else 0):
+            self.job(int(self.rng.choice(others)), encode=False)
+        self.count_job()
+        reads = 3 if self.layout[slot]["policy"] & SOFT3 and self.rng.random() < 0.6 else 1
+        image = self.decode_image(slot, reads)
+        job = sc.command(self.tags(), slot, reads=reads, image=image, passes=False, send=False)
+        beats = (image.codeword.size + 31) // 32
+        for read in range(reads - 1):
+            sc.item(job, read)
+        sc.item(job, reads - 1, beats=beats - 1, tlast_at=0xFFFF)
+        sc.send()
+        sc.wait_input()
+        bank, word = sc.admission[slot], int(self.rng.integers(0, 4))
+        self.inject(slot, bank, word)
+        self.events["flip between dispatch and the last beat"] += 1
+        if self.rng.random() < 0.25:
+            sc.abort(job.tag)
+            self.events["abort of a job that sees a flip"] += 1
+        sc.item(job, reads - 1, beats=1, first=False, offset=beats - 1)
+        self.background(slot, int(self.rng.integers(0, 4)), send=False)
+        sc.send()
+        self.idle()
+        self.inject(slot, bank, word)
+
+    def parity_after_last(self):
+        """A flip well after the last beat of a lone soft job, whose last stage has started."""
+        sc = self.sc
+        slots = self.soft_slots()
+        if not slots:
+            return self.burst()
+        slot = int(self.rng.choice(slots))
+        self.idle()
+        self.random_knobs(quiet=True)
+        job = self.job(slot, encode=False)
+        sc.wait_input()
+        sc.delay(400)
+        bank, word = sc.admission[slot], int(self.rng.integers(0, 4))
+        self.inject(slot, bank, word, after_last_stage=[job])
+        self.events["flip after the last stage start"] += 1
+        self.idle()
+        self.inject(slot, bank, word)
+
+    def abort_held(self):
+        """Aborts of jobs whose passes we hold back, pending behind four others or dispatched; a
+        command naming a victim's live tag is INVALID and the abort reaches only the owner."""
+        sc = self.sc
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        self.idle()
+        self.random_knobs()
+        if self.rng.random() < 0.5:
+            self.background(slot, k.IN_FLIGHT, send=False)
+        victims = [self.job(slot, send=False) for _ in range(int(self.rng.integers(1, 3)))]
+        sc.wait_cmd(victims[-1])
+        if self.rng.random() < 0.4:
+            self.count_job()
+            image = self.decode_image(slot, 1)
+            sc.command(victims[0].tag, slot, image=image, send=False)
+            sc.wait_cmd(sc.jobs[-1])
+            self.events["command naming a live tag"] += 1
+        for victim in victims:
+            sc.abort(victim.tag)
+            self.events["abort of a held job"] += 1
+        self.background(slot, int(self.rng.integers(0, 4)), send=False)
+        sc.send()
+
+    def abort_inflight(self):
+        """An abort at a random point of a job's life; the testbench judges from the ports whether
+        it landed before the first presentation."""
+        sc = self.sc
+        self.random_knobs()
+        job = self.job()
+        self.background(job.slot, int(self.rng.integers(0, 4)))
+        sc.wait_cmd(job)
+        sc.delay(int(self.rng.integers(0, 900)))
+        sc.abort(job.tag)
+        self.events["abort in flight"] += 1
+
+    def abort_same_cycle(self):
+        sc = self.sc
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        self.idle()
+        self.random_knobs(quiet=True)
+        self.count_job()
+        image = self.decode_image(slot, 1)
+        sc.abort_in_admission_cycle(slot, self.tags(), image, delta=int(self.rng.integers(-2, 3)))
+        self.events["abort in the admission cycle"] += 1
+        self.background(slot, int(self.rng.integers(0, 4)))
+
+    def abort_record(self):
+        """A finished job held behind a completion that the host does not take, then aborted."""
+        sc = self.sc
+        self.idle()
+        sc.hold_completions(True)
+        self.job()
+        victim = self.job()
+        sc.wait_input()
+        sc.delay(int(self.rng.integers(200, 900)))
+        sc.abort(victim.tag)
+        self.events["abort of a finished job"] += 1
+        sc.delay(16)
+        sc.hold_completions(False)
+
+    def full_queue(self):
+        """Four jobs holding an index and sixteen pending, all waiting for passes we hold back:
+        STATUS is exact, some are aborted, and a slot takes a commit and a second one that waits
+        for its held jobs."""
+        sc = self.sc
+        self.idle()
+        self.random_knobs()
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        held = [self.job(slot if self.rng.random() < 0.3 else None, send=False)
+                for _ in range(k.IN_FLIGHT + k.PENDING_DEPTH)]
+        sc.wait_cmd(held[-1])
+        sc.read_status_settled()
+        self.events["full pending queue"] += 1
+        for index in self.rng.choice(len(held), int(self.rng.integers(0, 4)), replace=False):
+            sc.abort(held[int(index)].tag)
+            self.events["abort of a held job"] += 1
+        if any(job.slot == slot for job in held):
+            self.restage(slot)
+            sc.commit(slot)
+            self.events["commit flipped at once"] += 1
+            self.restage(slot)
+            sc.commit(slot)
+            if sc.pending[slot] is None:
+                raise acftxn.ScenarioError("the second commit did not wait for the held jobs")
+            sc.check_pending(slot, True)
+            self.events["second commit before the drain"] += 1
+            self.job(slot, send=False)
+        sc.send()
+
+    def abort_soft_queue(self):
+        """Soft jobs back to back on one slot, most of them hard to decode, and an abort of one of
+        the later ones while it may be loaded and waiting for its context."""
+        sc = self.sc
+        slots = self.soft_slots()
+        if not slots:
+            return self.burst()
+        slot = int(self.rng.choice(slots))
+        entry = self.layout[slot]
+        code = entry["code"]
+        self.random_knobs(quiet=True)
+        jobs = []
+        for _ in range(int(self.rng.integers(3, 7))):
+            reads = 3 if entry["policy"] & SOFT3 and self.rng.random() < 0.6 else 1
+            self.count_job()
+            point = min(AWGN_POINTS[code, reads]) - 0.5
+            image = sc.awgn_image(code, entry["shortening"], point, reads)
+            jobs.append(sc.command(self.tags(), slot, reads=reads, image=image))
+        sc.wait_cmd(jobs[-1])
+        sc.delay(int(self.rng.integers(0, 1500)))
+        sc.abort(jobs[int(self.rng.integers(1, len(jobs)))].tag)
+        self.events["abort in a soft queue"] += 1
+
+    def completion_hold(self):
+        """cpl_ready held low while jobs pile up behind the completion port, then released."""
+        sc = self.sc
+        self.random_knobs()
+        sc.hold_completions(True)
+        for _ in range(int(self.rng.integers(5, 25))):
+            self.job()
+        sc.delay(int(self.rng.integers(200, 4000)))
+        sc.hold_completions(False)
+        self.events["completions held"] += 1
+
+    def invalid_commands(self):
+        sc = self.sc
+        self.random_knobs()
+        for _ in range(int(self.rng.integers(1, 4))):
+            slot = int(self.rng.integers(0, k.NUM_SLOTS))
+            kind = int(self.rng.integers(0, 4))
+            self.count_job()
+            if kind == 0:
+                sc.command(self.tags(), slot, reads=2)
+            elif kind == 1:
+                sc.command(self.tags(), slot, reads=0)
+            elif kind == 2:
+                sc.command(self.tags(), slot, opcode=int(self.rng.integers(2, 4)))
+            else:
+                sc.command(self.tags(), slot, reads=3, opcode=k.OP_ENCODE)
+            self.events["invalid command fields"] += 1
+            self.job()
+
+    def quiet_check(self):
+        """Counters, histograms, live counts and the interrupt at a quiet point."""
+        sc = self.sc
+        self.idle()
+        for slot in range(k.NUM_SLOTS):
+            sc.read(k.corrected_addr(slot))
+            sc.read(k.uncorrectable_addr(slot))
+            for index in range(k.HISTOGRAM_BINS):
+                sc.read(k.histogram_addr(slot, index))
+            sc.read(k.live_addr(slot))
+        sc.read(k.REG_STATUS)
+        sc.read(k.REG_COMMIT_STATUS)
+        sc.read(k.REG_IRQ_STATUS)
+        sc.check_irq()
+        sc.write(k.REG_IRQ_ENABLE, int(self.rng.integers(0, 32)))
+        sc.check_irq()
+        if self.rng.random() < 0.5:
+            sc.write(k.REG_IRQ_STATUS, int(self.rng.integers(0, 32)))
+            sc.read(k.REG_IRQ_STATUS)
+            sc.check_irq()
+        if self.rng.random() < 0.3:
+            slot = int(self.rng.integers(0, k.NUM_SLOTS))
+            sc.write(k.corrected_addr(slot), 0)
+            sc.write(k.uncorrectable_addr(slot), 0)
+            for index in range(k.HISTOGRAM_BINS):
+                sc.write(k.histogram_addr(slot, index), 0)
+        self.events["quiet check"] += 1
+
+    # Run
+    def run(self):
+        names = [name for name, _ in EPISODES]
+        weights = [weight for _, weight in EPISODES]
+        weights = [w / sum(weights) for w in weights]
+        self.program_all()
+        # Every kind once, so that a short run has them all, then by weight
+        plan = [str(name) for name in self.rng.permutation(names)]
+        while plan or not self.done():
+            if self.since_idle > 180:
+                self.idle()
+            if self.rng.random() < 0.02:
+                self.program_all()
+            name = plan.pop() if plan else str(self.rng.choice(names, p=weights))
+            self.events[f"episode {name}"] += 1
+            getattr(self, name)()
+        self.quiet_check()
+
+
+def random_long(sc, jobs):
+    run = RandomRun(sc, jobs)
+    run.run()
+    return run
+
+
+def mix_lines(sc, run):
+    """What the run covers, from the model's side: jobs by kind and their expected results."""
+    jobs = sc.jobs
+    counts = collections.Counter()
+    for job in jobs:
+        if job.invalid == model.INVALID_COMMAND:
+            counts["kind invalid fields"] += 1
+            continue
+        if job.invalid == model.INVALID_TAG:
+            counts["kind live tag"] += 1
+            continue
+        counts["op " + ("ENCODE" if job.op == k.OP_ENCODE else "DECODE")] += 1
+        if job.op == k.OP_DECODE:
+            counts[f"reads {job.reads}"] += 1
+        gens = list(job.candidates)
+        profile = sc.gens[gens[0]]
+        counts[f"code {CODE_NAMES[profile.code]}"] += 1
+        counts["shortened" if profile.shortening else "not shortened"] += 1
+        if job.op == k.OP_DECODE:
+            counts[f"policy {POLICY_NAMES[profile.policy]}"] += 1
+        if len(gens) > 1:
+            counts["bank set by timing"] += 1
+        if job.abort_state == model.ABORT_KNOWN:
+            counts["expected ABORTED"] += 1
+            continue
+        if job.abort_state == model.ABORT_MAYBE:
+            counts["abort decided by the testbench"] += 1
+        results = list(job.results.values())
+        if not results:
+            continue
+        result = results[0]
+        counts[f"expected {k.STATUS_NAMES[result.status]}"] += 1
+        if result.has_data and job.op == k.OP_DECODE:
+            counts[f"expected stage {gen_cases.STAGE_NAMES[result.stage]}"] += 1
+            if result.soft:
+                counts[f"expected soft iterations {result.iterations}"] += 1
+            if result.retry:
+                counts["expected retry"] += 1
+    lines = [f"RANDOM_MIX jobs={len(jobs)}"]
+    for key in sorted(counts):
+        lines.append(f"RANDOM_MIX {key}: {counts[key]}")
+    for key in sorted(run.events):
+        lines.append(f"RANDOM_MIX {key}: {run.events[key]}")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", default="random_long")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=300, help="commands to issue, at least")
+    parser.add_argument("--out", required=True, help="folder for the case files")
+    args = parser.parse_args()
+    sc = gen_cases.Builder(args.test, args.seed)
+    run = random_long(sc, args.jobs)
+    sc.finish()
+    sizes = acftxn.write(sc, args.out)
+    print("\n".join(mix_lines(sc, run)))
+    print(f"{args.test}: {sizes['jobs']} jobs, {sizes['items']} passes, {sizes['steps']} steps -> {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
