@@ -41,8 +41,9 @@ for pair in "$@"; do
     files=(rtl/"$unit"/*.sv)
   fi
   for file in "${files[@]}"; do
-    # Generate loop headers are skipped: a moved bound adds an instance past the end of a range, which lint rejects
-    grep -n . "$file" | grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`|for \(genvar)' |
+    # Loop headers are skipped. A moved generate bound adds an instance past the end of a range, which
+    # lint rejects, and a moved procedural bound only writes past the end of an array, which no port sees.
+    grep -n . "$file" | grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`|for \()' |
       while IFS= read -r numbered; do
         line=${numbered%%:*}
         text=${numbered#*:}
@@ -50,7 +51,8 @@ for pair in "$@"; do
           pattern=${op%%@@*}
           if printf '%s\n' "$text" | grep -q -E -- "$pattern"; then
             kind=data
-            if printf '%s\n' "$text" | grep -q -i -E "$control_words"; then kind=control; fi
+            # A control word counts at the start of a name or after an underscore, so stage is not tag
+            if printf '%s\n' "$text" | grep -q -i -E "(^|[^a-z0-9])($control_words)"; then kind=control; fi
             printf '%s\t%s\t%s\t%s\t%s\n' "$kind" "$unit" "$test" "$file" "$line"
             break
           fi
@@ -60,6 +62,15 @@ for pair in "$@"; do
 done > "$candidates"
 
 half=$((count / 2))
+for need in "control $half" "data $((count - half))"; do
+  read -r kind number <<< "$need"
+  found=$(grep -c -P "^$kind\t" "$candidates" || true)
+  if [ "$found" -lt "$number" ]; then
+    echo "draw_mutants.sh: $number $kind lines asked for, the units have $found" >&2
+    exit 1
+  fi
+done
+
 draw() {
   grep -P "^$1\t" "$candidates" | shuf -n "$2"
 }
