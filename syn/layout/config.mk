@@ -34,7 +34,7 @@ UTILIZATION_acf_syn = 45
 UTILIZATION_acf_out = 45
 UTILIZATION_acf_mlgd = 45
 UTILIZATION_acf_line = 45
-UTILIZATION_acf_bund = 45
+UTILIZATION_acf_bund = 22
 UTILIZATION_acf_vnu = 45
 UTILIZATION_acf_top = 40
 
@@ -43,12 +43,13 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY_LB_ADDON = 0.15
 
 # Pins of the bundle and bit update units
-# Their tap and super value ports come to 12,800 and 22,500 pins, more than every second track of
-# one layer a side holds, so they take every track of two layers a side.
+# Their tap and super value ports come to 22,500 and 12,800 pins, more than one layer a side
+# holds, so they take two layers a side. They keep to every second track, because pins on every
+# track leave the router too little room at the die edge. The bundle unit gets a larger die for
+# its pins.
 ifneq ($(filter $(UNIT),acf_bund acf_vnu),)
 export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # ---------------------------------------------------------------------------
