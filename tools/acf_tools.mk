@@ -67,3 +67,8 @@ synth-unit:
 	  if [ $$status -ne 0 ]; then echo "RESULT synth-unit $(UNIT) FAIL"; exit 1; fi
 	$(PYTHON) tools/synth_summary.py $(UNIT_BUILD)
 	@echo "RESULT synth-unit $(UNIT) PASS"
+
+# Layout
+include tools/acf_pnr.mk
+
+include tools/acf_signoff.mk
