@@ -1,9 +1,6 @@
 # Layout of one unit or of every unit, under OpenROAD-flow-scripts with laypnr as its OpenROAD.
 # The flow's settings are in syn/layout/config.mk, the constraints in syn/acf_top.sdc.
 
-ifndef FLOW_HOME
-$(error FLOW_HOME must name the OpenROAD-flow-scripts flow folder)
-endif
 
 PNR_UNITS := acf_regs acf_jobq acf_soft acf_enc acf_syn acf_out acf_mlgd acf_line acf_bund acf_vnu acf_mem
 PNR_CORES ?= 2
@@ -26,7 +23,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 
 .PHONY: pnr-check-unit pnr-synth pnr-flow pnr-unit pnr pnr-report
 
+# The layout needs the flow's folder, which the other targets do not
 pnr-check-unit:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "FLOW_HOME must name the OpenROAD-flow-scripts flow folder"; exit 1; fi
 	@if [ -z "$(UNIT)" ]; then echo "give the unit to lay out as UNIT=name"; exit 1; fi
 
 # Synthesis into build/pnr/<unit>/synth
