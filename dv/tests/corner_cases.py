@@ -569,10 +569,7 @@ def soft_mixed_traffic(sc):
         sc.send()
     sc.wait_idle()
     for slot in range(k.NUM_SLOTS):
-        sc.read(k.corrected_addr(slot))
-        sc.read(k.uncorrectable_addr(slot))
-        for index in range(k.HISTOGRAM_BINS):
-            sc.read(k.histogram_addr(slot, index))
+        sc.read_counters(slot)
     sc.read(k.REG_COMMIT_STATUS)
     sc.read(k.REG_IRQ_STATUS)
 
@@ -862,10 +859,7 @@ def soft_map3_entries(sc):
             sc.command(tags(), slot, reads=3, image=image)
         sc.wait_idle()
         for slot in range(len(plan)):
-            sc.read(k.corrected_addr(slot))
-            sc.read(k.uncorrectable_addr(slot))
-            for index in range(k.HISTOGRAM_BINS):
-                sc.read(k.histogram_addr(slot, index))
+            sc.read_counters(slot)
 
 
 # A few AWGN words of each read count, short enough to run on the synthesized netlist

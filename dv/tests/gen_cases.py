@@ -69,6 +69,8 @@ class Builder(acftxn.Scenario):
     predict(slot, image, reads=1)
         The model's Result (status, stage, retry, iterations, corrected, words, path) for a
         DECODE of image that binds the slot's next bank, without adding a job.
+    read_counters(slot)
+        Read the slot's corrected-bit and uncorrectable counters and every histogram bin.
     """
 
     def info(self, count):
@@ -149,6 +151,12 @@ class Builder(acftxn.Scenario):
             gen = self.bank_gen[slot][self.admission[slot]]
         job = Job(-1, self.epoch, 0, slot, reads, k.OP_DECODE, image)
         return job_result(job, self.gens[gen], False, image)
+
+    def read_counters(self, slot):
+        self.read(k.corrected_addr(slot))
+        self.read(k.uncorrectable_addr(slot))
+        for index in range(k.HISTOGRAM_BINS):
+            self.read(k.histogram_addr(slot, index))
 
 
 class Tags:
@@ -742,10 +750,7 @@ def profile_registers(sc):
     sc.read(k.REG_STATUS)
     for slot_index in range(k.NUM_SLOTS):
         sc.read(k.live_addr(slot_index))
-        sc.read(k.corrected_addr(slot_index))
-        sc.read(k.uncorrectable_addr(slot_index))
-        for index in range(k.HISTOGRAM_BINS):
-            sc.read(k.histogram_addr(slot_index, index))
+        sc.read_counters(slot_index)
 
 
 @test
@@ -958,10 +963,7 @@ def counters_irq(sc):
     sc.read(k.REG_IRQ_STATUS)
     sc.check_irq()
     for slot in range(3):
-        sc.read(k.corrected_addr(slot))
-        sc.read(k.uncorrectable_addr(slot))
-        for index in range(k.HISTOGRAM_BINS):
-            sc.read(k.histogram_addr(slot, index))
+        sc.read_counters(slot)
     sc.read(k.REG_DROP_COUNT)
     # Clearing writes, one per counter
     sc.write(k.corrected_addr(0), 0x55)
@@ -1277,10 +1279,7 @@ def awgn(sc, code, points, count=300, group=128):
             sc.wait_idle()
     sc.wait_idle()
     for slot in range(len(AWGN_SLOTS)):
-        sc.read(k.corrected_addr(slot))
-        sc.read(k.uncorrectable_addr(slot))
-        for index in range(k.HISTOGRAM_BINS):
-            sc.read(k.histogram_addr(slot, index))
+        sc.read_counters(slot)
     # A write clears its own bin only
     for slot, index in ((0, 1), (4, 5)):
         sc.write(k.histogram_addr(slot, index), 0xFFFF_FFFF)

@@ -516,10 +516,7 @@ class RandomRun:
         sc = self.sc
         self.idle()
         for slot in range(k.NUM_SLOTS):
-            sc.read(k.corrected_addr(slot))
-            sc.read(k.uncorrectable_addr(slot))
-            for index in range(k.HISTOGRAM_BINS):
-                sc.read(k.histogram_addr(slot, index))
+            sc.read_counters(slot)
             sc.read(k.live_addr(slot))
         sc.read(k.REG_STATUS)
         sc.read(k.REG_COMMIT_STATUS)
