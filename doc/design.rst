@@ -327,9 +327,19 @@ Size and layout
 
 Synthesis of the whole block gives about 725,000 cells, 112,000 flip-flops and 12.0 mm2 at the slow corner, with
 nine SRAM macros taking 0.87 mm2. The rings of the two contexts hold 63,456 of the flip-flops and their tap
-multiplexers most of the cells, as the architecture keeps the working state in flops. No layout has been run yet.
-Design-rule and layout-versus-schematic checks of a block this size are not practical on our machines, so the
-layout is to be cut unit by unit from one configuration and one SDC: the
-hard path (about 70,000 cells with its macros), acf_line, acf_bund, acf_vnu and the rings of acf_mem (the largest,
-about 330,000 cells), each with the same port budgets that ``make synth-unit`` uses. The whole block is then to
-get routing, timing and density checks only.
+multiplexers most of the cells, as the architecture keeps the working state in flops.
+
+A block this size is laid out unit by unit, each unit at full size, from one configuration and the constraints of
+synthesis. A unit's interface ports get the same budgets as the pins of the chip (a quarter of the period at most
+and 0.4 ns at least), so a path that runs through two units is budgeted at both ends. acf_mem is the largest layout,
+with its nine macros in a grid of three columns and both contexts' rings, about 445,000 cells after repair on a
+3.5 mm die. Its pins take all four die edges, which is why the macros stay clear of them. The macros' supply straps
+on Metal4 are joined to the core grid by Metal5 stripes. acf_bund and acf_vnu have some 22,500 and 12,800 interface
+pins, so their pins use two layers on every side and acf_bund gets a larger die than its cells need.
+
+Unit layouts cannot see the wires between units, the ring taps and the ring move enables above all. The whole
+block is therefore also placed with its macros, given a clock tree and globally routed, then timed at both corners
+on the global routes. On that run (``make pnr-top``) the tightest register paths are acf_bund's super values (+2.0 ns at the slow
+corner) and the paths into the message rings (+2.5 ns), so the move enables and taps need neither copies nor an
+extra register. Detailed routing and sign-off design-rule and layout-versus-schematic checks of the whole block are
+not practical on our machines. The figures of each run are in the README.
