@@ -72,17 +72,20 @@ def finding_kinds(path):
 LOOSE_X_FINDINGS = ("undriven", "full_case", "parallel_case")
 
 
-def write_job(args, work, hints, golden_x):
+def write_job(args, work, hints, golden_x, golden="in/ref.v", coarse=True):
     lines = [
         "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        f"  - ['{golden}', 'in/ref.v.boxes']",
         "  - ['in/net.v', 'in/ref.v.boxes']",
         f"verilog_design1_top: '{args.unit}'",
         f"verilog_design2_top: '{args.unit}'",
         f"liberty_files: {quoted(args.lib)}",
         "mode: replace",
         f"golden_x: {golden_x}",
-        "coarse_cells: true",
+    ]
+    if coarse:
+        lines.append("coarse_cells: true")
+    lines += [
         f"clock: {quoted(args.clock)}",
         "report_json: 'report.json'",
         "log_file: 'eqcheck.log'",
@@ -93,6 +96,56 @@ def write_job(args, work, hints, golden_x):
     if hints:
         lines.append("hints: ['in/stages']")
     (work / "job.yaml").write_text("\n".join(lines) + "\n")
+
+
+def run_job(args, work, log):
+    command = [EQCHECK, "--config", "job.yaml"]
+    log.write("# check: " + " ".join(command) + f" (in {work})\n")
+    log.flush()
+    try:
+        done = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=args.wall + 300)
+        output, code = done.stdout, done.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        code = None
+    log.write(output)
+    log.flush()
+    return code, verdict_line(output) or "no verdict line"
+
+
+def outcome(code, verdict, wall):
+    if code is None:
+        return f"timed out after {wall + 300} s"
+    return f"exit {code} ({EXIT_MEANING.get(code, 'crash')}): {verdict}"
+
+
+def check_through_synthesis(args, work, hints, golden_x, log):
+    # Two proofs in place of one: the reference against the synthesized netlist, with the stages,
+    # then that netlist against the routed one, gate by gate. Each power-up of the routed netlist
+    # then acts as one of the synthesized netlist, and so as one of the reference.
+    synthesis = work / "synthesis"
+    (synthesis / "in").mkdir(parents=True)
+    for name in ("ref.v", "ref.v.boxes"):
+        shutil.copyfile(work / "in" / name, synthesis / "in" / name)
+    shutil.copyfile(args.synth_netlist, synthesis / "in" / "net.v")
+    if hints:
+        shutil.copytree(work / "in" / "stages", synthesis / "in" / "stages")
+    write_job(args, synthesis, hints, golden_x)
+    code, verdict = run_job(args, synthesis, log)
+    steps = [("reference to synthesis", code, verdict)]
+    if code == 0:
+        layout = work / "layout"
+        (layout / "in").mkdir(parents=True)
+        shutil.copyfile(work / "in" / "ref.v.boxes", layout / "in" / "ref.v.boxes")
+        shutil.copyfile(args.synth_netlist, layout / "in" / "golden.v")
+        shutil.copyfile(work / "in" / "net.v", layout / "in" / "net.v")
+        write_job(args, layout, False, "free", golden="in/golden.v", coarse=False)
+        code, verdict = run_job(args, layout, log)
+        steps.append(("synthesis to layout", code, verdict))
+    return code, "; ".join(f"{name}: {outcome(code, verdict, args.wall)}" for name, code, verdict in steps)
 
 
 def verdict_line(text):
@@ -136,20 +189,15 @@ def check_unit(args):
         kinds = finding_kinds(inputs / "findings.txt")
         golden_x = "dont_care" if any(kind in kinds for kind in LOOSE_X_FINDINGS) else "free"
         write_job(args, work, hints, golden_x)
+        code, verdict = run_job(args, work, log)
 
-        command = [EQCHECK, "--config", "job.yaml"]
-        log.write("# check: " + " ".join(command) + f" (in {work})\n")
-        log.flush()
-        try:
-            done = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                  text=True, timeout=args.wall + 300)
-            output, code = done.stdout, done.returncode
-        except subprocess.TimeoutExpired as expired:
-            output = expired.stdout or ""
-            if isinstance(output, bytes):
-                output = output.decode(errors="replace")
-            code = None
-        log.write(output)
+        # A direct job without an answer is taken again in two steps through the synthesized
+        # netlist. Routed arithmetic can stall the direct job where both steps pass in minutes.
+        direct = outcome(code, verdict, args.wall)
+        steps = ""
+        synthesized = Path(args.synth_netlist) if args.synth_netlist else None
+        if code == 2 and synthesized and synthesized.is_file() and synthesized.resolve() != netlist.resolve():
+            code, steps = check_through_synthesis(args, work, hints, golden_x, log)
     seconds = time.time() - started
 
     noted = ", ".join(f"{kind} {count}" for kind, count in sorted(kinds.items())
@@ -157,13 +205,13 @@ def check_unit(args):
     suffix = f"; golden_x {golden_x}" + (f"; reference findings: {noted}" if noted else "")
     if not hints:
         suffix += "; no synthesis stages as hints"
-    if code is None:
-        record(work, args.unit, "FAIL", seconds, cell_text, f"timed out after {args.wall + 300} s{suffix}")
-        return 1
-    verdict = verdict_line(output) or "no verdict line"
     state = "PASS" if code == 0 else "FAIL"
-    record(work, args.unit, state, seconds, cell_text,
-           f"exit {code} ({EXIT_MEANING.get(code, 'crash')}): {verdict}{suffix}")
+    if steps:
+        summary = "exit 0 (equivalent)" if code == 0 else "no proof"
+        detail = f"{summary} through the synthesized netlist: {steps}; direct job: {direct}"
+    else:
+        detail = direct
+    record(work, args.unit, state, seconds, cell_text, detail + suffix)
     return 0 if code == 0 else 1
 
 
@@ -211,6 +259,7 @@ def main():
     parser.add_argument("--unit", help="module to check")
     parser.add_argument("--netlist", help="netlist of the unit")
     parser.add_argument("--hints", help="stages folder of the synthesis run behind the netlist")
+    parser.add_argument("--synth-netlist", help="netlist of that synthesis run, for a check in two steps")
     parser.add_argument("--out", required=True, help="build folder (of the unit, or of all units with --table)")
     parser.add_argument("--filelist", default="rtl/acf_rtl.f")
     parser.add_argument("--macro-ports", nargs="*", default=[], help="port-only declarations of the macros")

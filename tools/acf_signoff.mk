@@ -13,6 +13,7 @@ EQUIV_THREADS ?= 2
 routed_netlist = build/pnr/$(1)/results/ihp-sg13g2/$(1)/base/6_final.v
 EQUIV_NETLIST = $(call routed_netlist,$(UNIT))
 EQUIV_HINTS = build/pnr/$(UNIT)/synth/stages
+EQUIV_SYNTH = build/pnr/$(UNIT)/synth/$(UNIT).v
 ROUTED_UNITS = $(foreach unit,$(UNITS),$(if $(wildcard $(call routed_netlist,$(unit))),$(unit)))
 EQUIV_UNITS ?= $(ROUTED_UNITS)
 
@@ -23,14 +24,16 @@ EQUIV_COMMAND = $(PYTHON) tools/acf_equiv.py --filelist rtl/acf_rtl.f --macro-po
 .PHONY: equiv equiv-unit
 equiv-unit:
 	@if [ -z "$(UNIT)" ]; then echo "give the unit as UNIT=name"; exit 1; fi
-	$(EQUIV_COMMAND) --unit $(UNIT) --netlist $(EQUIV_NETLIST) --hints $(EQUIV_HINTS) --out $(EQUIV_BUILD)/$(UNIT)
+	$(EQUIV_COMMAND) --unit $(UNIT) --netlist $(EQUIV_NETLIST) --hints $(EQUIV_HINTS) \
+	  --synth-netlist $(EQUIV_SYNTH) --out $(EQUIV_BUILD)/$(UNIT)
 
 # Every routed unit, or the units named in EQUIV_UNITS, one at a time
 equiv:
 	@if [ -z "$(strip $(EQUIV_UNITS))" ]; then echo "no routed unit to check"; echo "RESULT equiv FAIL"; exit 1; fi
 	@for unit in $(EQUIV_UNITS); do \
 	  $(EQUIV_COMMAND) --unit $$unit --netlist $(call routed_netlist,$$unit) \
-	    --hints build/pnr/$$unit/synth/stages --out $(EQUIV_BUILD)/$$unit; \
+	    --hints build/pnr/$$unit/synth/stages --synth-netlist build/pnr/$$unit/synth/$$unit.v \
+	    --out $(EQUIV_BUILD)/$$unit; \
 	done; \
 	$(PYTHON) tools/acf_equiv.py --out $(EQUIV_BUILD) --table $(EQUIV_UNITS) \
 	  --not-routed $(filter-out $(EQUIV_UNITS) $(ROUTED_UNITS),$(UNITS)) && echo "RESULT equiv PASS" || \
