@@ -68,7 +68,8 @@ The design notes (``doc/design.rst``) describe the units and the pipelines, and 
 ## Running
 
 The tools are listed in `tools/README.rst`. The reference model needs Python 3 with NumPy, galois 0.4 and pytest.
-`PDK_ROOT` must name the folder that holds `ihp-sg13g2`.
+`PDK_ROOT` must name the folder that holds `ihp-sg13g2`, and the layout targets need `FLOW_HOME`, the flow folder of
+OpenROAD-flow-scripts.
 
 | Command | What it does |
 |---|---|
