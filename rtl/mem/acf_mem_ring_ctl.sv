@@ -1,6 +1,6 @@
 // Ring controller of the iterative path. On a slot start it issues the groups of the line and bit
-// phases side by side, one per cycle from the start cycle on, and reads the channel LLR word of every
-// bit group. It counts the groups that come back and pulses done the cycle after the last one.
+// phases side by side, one per cycle from the cycle after the start, and reads the channel LLR word
+// of every bit group. It counts the groups that come back and pulses done the cycle after the last.
 module acf_mem_ring_ctl
   import acf_pkg::*;
 (
