@@ -2,7 +2,6 @@
 """Runs top-level tests on the synthesized netlist in Poppy, and the start-from-X check."""
 
 import argparse
-import importlib.util
 import re
 import shutil
 import sys
@@ -17,10 +16,7 @@ STEP_DELAY = 0x08
 
 
 def load_list(root):
-    spec = importlib.util.spec_from_file_location("testlist", root / "dv/tests/testlist.py")
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return {test["name"]: test for test in module.TESTS}
+    return {test["name"]: test for test in run_tests.load_tests(root / "dv/tests/testlist.py")}
 
 
 def write_netlist_list(args, build):
