@@ -21,7 +21,8 @@ instance. The block is reset in every cycle in which ``rst_n`` is sampled low at
 While ``rst_n`` is low, ``pready``, ``pslverr``, ``cmd_ready``, ``s_axis_tready``, ``m_axis_tvalid``,
 ``cpl_valid`` and ``irq`` are low, so no port accepts or offers a transfer. Reset empties the pending
 queue and every in-flight job without completing them, clears all counters, the drop count and the
-interrupt status and enable, cancels pending commits, selects bank 0 as the admission bank of every slot,
+interrupt status and enable, ``STATE_ERROR_LAST`` and waiting state injections, sets ``RESTART_LIMIT`` to 1,
+cancels pending commits, selects bank 0 as the admission bank of every slot,
 and loads every staging profile and bank with the reset profile and correct parity. Jobs that were in the
 block when reset was asserted produce no further beats or completions, so the host resets its own view of
 them at the same time.
@@ -168,6 +169,10 @@ Ports
      - out
      - 1
      - Bank the job was bound to
+   * - ``cpl_restarts``
+     - out
+     - 2
+     - Restarts of the soft stage after a state parity error (see State parity)
    * - ``irq``
      - out
      - 1
@@ -391,18 +396,27 @@ Every command completes exactly once. Statuses are listed below.
    * - 5
      - ABORTED
      - Aborted by tag. No data.
+   * - 6
+     - STATE_ERROR
+     - A state parity error was found in the last attempt the job was allowed (see State parity). No data.
 
-When more than one status applies, the first of ABORTED, FRAMING_ERROR, PROFILE_ERROR and INVALID in
-that order wins over the others and over the decoding result.
+When more than one status applies, the first of ABORTED, FRAMING_ERROR, PROFILE_ERROR, INVALID and
+STATE_ERROR in that order wins over the others and over the decoding result. STATE_ERROR can only arise in a
+soft stage, which never starts for a job with a framing error or an INVALID command, so in practice it meets only
+ABORTED (an abort wins) and PROFILE_ERROR (a failed parity check at a restart ends the job as PROFILE_ERROR).
 
-A completion without data (PROFILE_ERROR, FRAMING_ERROR, INVALID and ABORTED) reports ``cpl_stage`` NONE and zero
-``cpl_retry``, ``cpl_iterations`` and ``cpl_corrected``.
+A completion without data (PROFILE_ERROR, FRAMING_ERROR, INVALID, ABORTED and STATE_ERROR) reports ``cpl_stage``
+NONE and zero ``cpl_retry``, ``cpl_iterations`` and ``cpl_corrected``.
+
+``cpl_restarts`` is the number of times the job's soft stage was restarted after a state parity error, 0 to 3,
+whatever the status. It is zero for every job that never reached a soft stage. It has nothing to do with
+``cpl_retry``, which asks the host for a new three-read command.
 
 ``cpl_stage`` is 0 for NONE, 1 for HARD, 2 for SOFT1 and 3 for SOFT3.
 
 ``cpl_corrected`` is the number of wire positions in which the decoded word differs from the hard
 decisions of read 0, for OK DECODE completions, and zero otherwise. ``cpl_iterations`` is the number of
-iterations of the soft stage that ended the job (0 when its initial hard decisions were a codeword, and
+iterations of the soft stage's final attempt (0 when its initial hard decisions were a codeword, and
 ``kmax`` when it failed), and zero when no soft stage ran. An OK soft completion returns the information
 bits of its final hard decisions. ``cpl_bank`` is the bank the
 job was bound to at admission. Success is reported only with a zero syndrome.
@@ -431,6 +445,101 @@ not been presented in cycle t + 1 or earlier, the job completes as ABORTED with 
 abort has no effect. An abort naming a tag that is not live has no effect. An aborted job still consumes
 its passes and completes in its path's order after its last pass has closed. Aborting a soft job
 releases its context at the next phase boundary while the other context carries on.
+
+State parity
+============
+
+The iterative decoder keeps its working state in flops for hundreds of cycles: per context a channel ring, a
+working LLR ring and a line message ring with one word per position (or line), and the q + 1 bundle totals. Each of
+these words is stored with an even parity bit that is written with the word by the unit that produces it. The
+parity is checked at every read of the word that feeds a result:
+
+- every tap of the channel ring or working LLR ring read by a line phase,
+- every tap of the line message ring read by a bit phase,
+- every bundle total read by a bit phase, and every total that a line phase reads before adding to it (all
+  totals of the context on every line group after the first, since the first group starts them from zero).
+
+Taps of the masked lane of the partial group, and taps k >= q of the smaller codes, are not checked. A state
+parity error found by any of these reads marks the job's current attempt of its soft stage as corrupt. The job
+is then decoded again from its reads, so a single upset in this state never changes a result: a job either
+completes with data equal to an error-free decode, or completes with status STATE_ERROR and no data.
+
+Attempts and restarts
+---------------------
+
+A soft stage runs as one or more attempts. The first attempt starts at the stage start. An attempt counts at most
+one state parity error, however many reads find it. When an attempt becomes corrupt, no further phase is started
+for it and its verdicts are ignored, even a zero syndrome, so a corrupt attempt never completes OK. Its context
+is released at the next phase boundary, as for an abort, while the other context carries on.
+
+Once the context is released and every verdict and parity result of the corrupt attempt has arrived, the job
+restarts if it has a restart left. A restart reads the bound bank again and checks its parity, as every stage start
+does, and a failed check completes the job as PROFILE_ERROR. It then loads the job's reads again from the read
+buffer (the job's memory regions stay reserved until its completion), rewrites its channel LLRs, a channel ring and
+its soft staging region, and counts iterations from zero. A restarting job is loaded ahead of every soft job that
+has not been loaded yet, and keeps its place in the soft path's completion order, so younger soft jobs that finish
+meanwhile hold their results until it completes.
+
+``RESTART_LIMIT`` sets the number of restarts a job may make, 0 to 3. Its value is latched into the job at
+dispatch, so a later write changes only jobs dispatched after it. A job whose attempt becomes corrupt when it has
+already made at least the latched number of restarts completes as STATE_ERROR with no output beats. Every
+completion reports the restarts made in ``cpl_restarts``. ``cpl_iterations``, ``cpl_corrected``, the
+``CORRECTED`` counter and the histogram describe the final attempt only.
+
+Two cases do not restart:
+
+- After a bit phase, the next line phase of the same job starts before the syndrome of that bit phase is known.
+  An error found in such a speculative line phase is held until the verdict. A zero syndrome ends the job as OK,
+  because that line phase feeds nothing of the result, and the error is counted without a restart. A nonzero
+  syndrome makes the attempt corrupt as usual.
+- An error in an attempt of an aborted job is counted, and the job completes as ABORTED.
+
+Counting and reporting
+----------------------
+
+Each counted error adds one to ``STATE_ERRORS[s]`` of the job's slot (saturating at 2^32 - 1), overwrites
+``STATE_ERROR_LAST`` with the job's tag, the context, the store whose read found it and the phase kind, and sets
+``IRQ_STATUS.STATE``. When reads of several stores find errors in the same attempt, the one that reaches the
+scheduler first is reported, and stores found together are reported in the order channel ring, working LLR ring,
+line message ring, bundle totals. The counter and ``STATE_ERROR_LAST`` are updated before the completion of a job
+whose attempt was made corrupt is presented. An error found by a speculative line phase after a zero syndrome has
+ended its job is counted when it is found, which can be after that job's completion, but always before the phase
+slot that runs it has ended and 16 cycles have passed. A clear of ``STATE_ERRORS[s]`` in the cycle of an update
+wins, as for the other counters.
+
+Injection
+---------
+
+``STATE_INJECT`` lets a test corrupt each protected store through the register port alone. A write inverts the
+stored parity bit of one word of one store of one context without changing its data. Let t be the cycle in which
+the access phase of the write completes.
+
+At once (mode 0)
+  The index names a physical slot: 0 to n - 1 of a ring, where n is the code length of the job that last moved
+  it, or 0 to q of the bundle totals. The parity bit of that slot is inverted at the end of cycle t + 1. If the
+  ring moves in that cycle, the inversion applies to the word that moves into the slot. Between phases every ring
+  is at rest, and slot p then holds position (p - 15) mod n of a ring, or bundle (p - 15) mod (q + 1) of the
+  totals. A ring moves by 16 slots for each group it serves, so a flip during a phase lands on whichever word sits
+  in the slot at that moment.
+On the next write (mode 1)
+  The index names a position of a ring (0 to n - 1, a point for the channel and working LLR rings, a line for the
+  message ring) or a bundle (0 to q) of the totals. The next time its producer writes that position or bundle in
+  that context, the word is stored with an inverted parity bit: the loader for the channel ring, the bit update for
+  the working LLR ring, the line update for the message ring, and the accumulation of a line group for the bundle
+  totals (every line group writes every total of its context). One such injection can wait per store and context,
+  and a second write replaces a waiting one of the same store and context. Reset discards waiting injections.
+
+A flipped word that is written again before it is read is healed: its producer writes fresh parity, and no error
+is found. This is the case for a working LLR slot flipped after its last tap of a line phase, since the bit phase
+that follows rewrites every working LLR without reading it, for a message slot flipped after its bit phase, and
+for bundle totals flipped after a bit phase, since the next line phase starts them from zero. A flip into a
+context that holds no job is healed by the next job's writes in the same way: its load rewrites the channel ring,
+its first line phase the messages and the totals, and its first bit phase the working LLRs before any read.
+
+A write with an index past the range of its store (1023 or more for a ring, 33 or more for the bundle totals),
+with a reserved bit set, or with ``pstrb`` other than 0xF gets PSLVERR and has no effect. A write to
+``RESTART_LIMIT`` with a reserved bit set gets PSLVERR and has no effect, and one with ``pstrb[0]`` clear changes
+nothing and gets no PSLVERR.
 
 Profiles
 ========
@@ -556,6 +665,15 @@ effect. Reading a profile word whose parity fails returns the stored data with P
      - ``DROP_COUNT``
      - RW
      - [15:0] stray beats dropped, saturating; any write clears it
+   * - 0x01C
+     - ``RESTART_LIMIT``
+     - RW
+     - [1:0] restarts allowed per job after a state parity error, reset value 1
+   * - 0x020
+     - ``STATE_INJECT``
+     - WO
+     - [9:0] index, [13:12] store (0 channel ring, 1 working LLR ring, 2 line message ring, 3 bundle totals),
+       [16] context, [20] mode (0 at once, 1 on the next write)
    * - 0x040 + 4 s
      - ``LIVE[s]``
      - RO
@@ -575,11 +693,16 @@ effect. Reading a profile word whose parity fails returns the stored data with P
    * - 0x400
      - ``IRQ_STATUS``
      - RW1C
-     - [0] DONE, [1] UNCORRECTABLE, [2] ERROR, [3] DROP, [4] COMMIT
+     - [0] DONE, [1] UNCORRECTABLE, [2] ERROR, [3] DROP, [4] COMMIT, [5] STATE
    * - 0x404
      - ``IRQ_ENABLE``
      - RW
      - Same bits as ``IRQ_STATUS``
+   * - 0x408
+     - ``STATE_ERROR_LAST``
+     - RO
+     - [7:0] tag, [13:12] store, [16] context, [20] found in a bit phase (0 line phase), [31] an error was
+       recorded since reset
    * - 0x500 + 0x40 s
      - ``CORRECTED[s]``
      - RW
@@ -593,6 +716,10 @@ effect. Reading a profile word whose parity fails returns the stored data with P
      - RW
      - OK and UNCORRECTABLE completions of slot s with ``cpl_stage`` SOFT1 or SOFT3 and ``cpl_iterations`` i,
        i = 0 to 8; any write clears it
+   * - 0x52C + 0x40 s
+     - ``STATE_ERRORS[s]``
+     - RW
+     - State parity errors counted for jobs bound to slot s (see State parity); any write clears it
 
 A stray beat is counted in ``DROP_COUNT``, and raises ``IRQ_STATUS.DROP``, in the cycle after the beat is
 accepted. A write to ``DROP_COUNT`` clears it in its access cycle, and a clear wins over a count in the same cycle.
@@ -606,8 +733,8 @@ Interrupt
 =========
 
 ``IRQ_STATUS`` bits are set by events: DONE at every completion handshake, UNCORRECTABLE at an
-UNCORRECTABLE completion, ERROR at a PROFILE_ERROR, FRAMING_ERROR or INVALID completion, DROP at every
-stray beat, and COMMIT at every flip of an admission bank. Writing 1 clears a bit, and an event in the
+UNCORRECTABLE completion, ERROR at a PROFILE_ERROR, FRAMING_ERROR, INVALID or STATE_ERROR completion, DROP at
+every stray beat, COMMIT at every flip of an admission bank, and STATE at every counted state parity error. Writing 1 clears a bit, and an event in the
 same cycle as its clear leaves it set. A write to ``IRQ_STATUS`` clears its bits in the first cycle of the
 write's access phase. Both interrupt registers hold their bits in byte 0, so a write to either with ``pstrb[0]``
 clear changes nothing and gets no PSLVERR. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
@@ -664,6 +791,26 @@ Where requests meet
      - Everything in flight is dropped without completion (see Clock and reset).
    * - APB access or command in the first cycle after reset
      - Accepted.
+   * - State parity error in an attempt of an aborted job
+     - Counted. The job completes as ABORTED and does not restart.
+   * - State parity error in a speculative line phase whose job then gets a zero syndrome
+     - Counted. The job completes as OK with no restart.
+   * - State parity error in a bit phase whose syndrome is zero
+     - The attempt is corrupt. The job restarts, or completes as STATE_ERROR with no restart left.
+   * - Several reads find errors in one attempt
+     - One error is counted and at most one restart is made.
+   * - ``RESTART_LIMIT`` written while a job restarts
+     - No effect on that job, whose limit was latched at dispatch.
+   * - Abort of a job that waits to restart, or whose restart waits for its load
+     - ABORTED, with the restarts made so far in ``cpl_restarts``.
+   * - Parity flip on the bound bank before a restart
+     - PROFILE_ERROR at the restart's stage start.
+   * - Commit to the slot of a restarting job
+     - As for any live job: the job keeps its bank, and a second commit waits for the job's completion.
+   * - ``STATE_INJECT`` at once on a slot that is written before it is read
+     - Healed. No error.
+   * - ``STATE_INJECT`` and reset in the same cycle, or a waiting injection at reset
+     - Discarded.
 
 Performance
 ===========
