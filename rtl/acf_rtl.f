@@ -19,6 +19,9 @@ if/acf_svar_if.sv
 if/acf_llr_if.sv
 if/acf_chan_if.sv
 if/acf_load_if.sv
+if/acf_inject_if.sv
+if/acf_parity_if.sv
+if/acf_state_error_if.sv
 -F regs/acf_regs.f
 -F jobq/acf_jobq.f
 -F soft/acf_soft.f

@@ -17,6 +17,9 @@ interface acf_admit_if;
   logic [       SLOT_COUNT-1:0] admission_bank;
   logic [       SLOT_COUNT-1:0] slot_hold;
 
+  // Restarts allowed per job, latched at dispatch
+  logic [    RESTART_WIDTH-1:0] restart_limit;
+
   modport jobq(
       output admit_valid,
       output admit_slot,
@@ -26,7 +29,8 @@ interface acf_admit_if;
       output pending_count,
       output flight_count,
       input admission_bank,
-      input slot_hold
+      input slot_hold,
+      input restart_limit
   );
 
   modport regs(
@@ -38,6 +42,7 @@ interface acf_admit_if;
       input pending_count,
       input flight_count,
       output admission_bank,
-      output slot_hold
+      output slot_hold,
+      output restart_limit
   );
 endinterface

@@ -5,6 +5,7 @@ interface acf_load_if;
   logic                                            valid;
   logic                                            ready;
   logic  [JOB_INDEX_WIDTH-1:0]                     job;
+  logic  [  ATTEMPT_WIDTH-1:0]                     attempt;
   logic  [  CONTEXT_WIDTH-1:0]                     context_id;
   code_e                                           code;
   logic  [      POS_WIDTH-1:0]                     shortening;
@@ -16,6 +17,7 @@ interface acf_load_if;
       output valid,
       input ready,
       output job,
+      output attempt,
       output context_id,
       output code,
       output shortening,
@@ -28,6 +30,7 @@ interface acf_load_if;
       input valid,
       output ready,
       input job,
+      input attempt,
       input context_id,
       input code,
       input shortening,

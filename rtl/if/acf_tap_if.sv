@@ -1,11 +1,13 @@
-// Working LLR taps of one group of 16 lines: q points per line at fixed offsets from the ring head
+// Working LLR taps of one group of 16 lines: q points per line at fixed offsets from the ring head,
+// each with the stored parity bit of its slot
 interface acf_tap_if;
   import acf_pkg::*;
 
   logic                                              valid;
   group_t                                            group;
   logic   [LANE_COUNT-1:0][MAX_Q-1:0][LLR_WIDTH-1:0] taps;
+  logic   [LANE_COUNT-1:0][MAX_Q-1:0]                parity;
 
-  modport ring(output valid, output group, output taps);
-  modport lanes(input valid, input group, input taps);
+  modport ring(output valid, output group, output taps, output parity);
+  modport lanes(input valid, input group, input taps, input parity);
 endinterface

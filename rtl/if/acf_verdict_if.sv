@@ -1,12 +1,13 @@
-// End of a decoder or encoder run for one job
+// End of a decoder or encoder run for one job. The hard path and the encoder have one attempt only.
 interface acf_verdict_if;
   import acf_pkg::*;
 
   logic                       valid;
   logic [JOB_INDEX_WIDTH-1:0] job;
+  logic [  ATTEMPT_WIDTH-1:0] attempt;
   logic                       zero;
   logic [BIT_COUNT_WIDTH-1:0] corrected;
 
-  modport source(output valid, output job, output zero, output corrected);
-  modport sink(input valid, input job, input zero, input corrected);
+  modport source(output valid, output job, output attempt, output zero, output corrected);
+  modport sink(input valid, input job, input attempt, input zero, input corrected);
 endinterface

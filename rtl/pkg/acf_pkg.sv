@@ -45,6 +45,14 @@ package acf_pkg;
   localparam int unsigned ITER_WIDTH = 4;
   localparam int unsigned MAX_ITERATIONS = 8;
 
+  // State parity: attempts of a soft stage and restarts after a parity error
+  localparam int unsigned ATTEMPT_WIDTH = 2;
+  localparam int unsigned RESTART_WIDTH = 2;
+  localparam logic [RESTART_WIDTH-1:0] RESTART_LIMIT_RESET = 2'd1;
+
+  // Cycles after a slot's done by which every parity flag of its groups has reached job tracking
+  localparam int unsigned PARITY_DRAIN = 16;
+
   typedef enum logic [CODE_WIDTH-1:0] {
     CODE_63_45    = 2'd0,
     CODE_255_191  = 2'd1,
@@ -64,7 +72,8 @@ package acf_pkg;
     STATUS_PROFILE_ERROR = 3'd2,
     STATUS_FRAMING_ERROR = 3'd3,
     STATUS_INVALID       = 3'd4,
-    STATUS_ABORTED       = 3'd5
+    STATUS_ABORTED       = 3'd5,
+    STATUS_STATE_ERROR   = 3'd6
   } status_e;
 
   // Decoding stage that ended a job
@@ -128,9 +137,20 @@ package acf_pkg;
     logic signed [SVN_WIDTH-1:0] super_value;
   } svar_t;
 
-  // Position of a group in its phase
+  // Stores of the iterative path's working state, each word with an even parity bit
+  localparam int unsigned STORE_WIDTH = 2;
+  typedef enum logic [STORE_WIDTH-1:0] {
+    STORE_CHAN   = 2'd0,
+    STORE_LLR    = 2'd1,
+    STORE_MSG    = 2'd2,
+    STORE_BUNDLE = 2'd3
+  } store_e;
+
+  // Position of a group in its phase, with the job and attempt it serves
   typedef struct packed {
     logic [CONTEXT_WIDTH-1:0]    context_id;
+    logic [JOB_INDEX_WIDTH-1:0]  job;
+    logic [ATTEMPT_WIDTH-1:0]    attempt;
     logic [STEP_INDEX_WIDTH-1:0] step;
     logic                        first;
     logic                        last;
@@ -194,6 +214,8 @@ package acf_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_COMMIT_STATUS = 12'h010;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_PARITY_INJECT = 12'h014;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_DROP_COUNT = 12'h018;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_RESTART_LIMIT = 12'h01C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_STATE_INJECT = 12'h020;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_LIVE_BASE = 12'h040;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_PROFILE_BASE = 12'h100;
   localparam int unsigned PROFILE_SLOT_STRIDE = 'h40;
@@ -203,21 +225,38 @@ package acf_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_OUT_BASE = 12'h400;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_STATUS = 12'h400;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_ENABLE = 12'h404;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_STATE_ERROR_LAST = 12'h408;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_COUNTER_BASE = 12'h500;
   localparam int unsigned COUNTER_SLOT_STRIDE = 'h40;
   localparam int unsigned COUNTER_CORRECTED_OFFSET = 'h00;
   localparam int unsigned COUNTER_UNCORRECTABLE_OFFSET = 'h04;
   localparam int unsigned COUNTER_HISTOGRAM_OFFSET = 'h08;
   localparam int unsigned HISTOGRAM_BINS = MAX_ITERATIONS + 1;
+  localparam int unsigned COUNTER_STATE_ERRORS_OFFSET = 'h2C;
+
+  // STATE_INJECT fields
+  localparam int unsigned INJECT_INDEX_LSB = 0;
+  localparam int unsigned INJECT_STORE_LSB = 12;
+  localparam int unsigned INJECT_CONTEXT_BIT = 16;
+  localparam int unsigned INJECT_MODE_BIT = 20;
+  localparam logic [WORD_WIDTH-1:0] INJECT_WRITABLE_MASK = 32'h0011_33FF;
+
+  // STATE_ERROR_LAST fields
+  localparam int unsigned ERROR_LAST_TAG_LSB = 0;
+  localparam int unsigned ERROR_LAST_STORE_LSB = 12;
+  localparam int unsigned ERROR_LAST_CONTEXT_BIT = 16;
+  localparam int unsigned ERROR_LAST_BIT_PHASE_BIT = 20;
+  localparam int unsigned ERROR_LAST_VALID_BIT = 31;
   localparam logic [WORD_WIDTH-1:0] BLOCK_ID = 32'h4143_4631;
 
   // Interrupt status bits
-  localparam int unsigned IRQ_WIDTH = 5;
+  localparam int unsigned IRQ_WIDTH = 6;
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_UNCORRECTABLE = 1;
   localparam int unsigned IRQ_ERROR = 2;
   localparam int unsigned IRQ_DROP = 3;
   localparam int unsigned IRQ_COMMIT = 4;
+  localparam int unsigned IRQ_STATE = 5;
 
   // Where a job's output data comes from
   typedef enum logic [2:0] {
@@ -239,6 +278,7 @@ package acf_pkg;
   // Job fields that travel with a stream of words
   typedef struct packed {
     logic [JOB_INDEX_WIDTH-1:0] job;
+    logic [ATTEMPT_WIDTH-1:0]   attempt;
     code_e                      code;
     logic [POS_WIDTH-1:0]       shortening;
   } word_meta_t;
@@ -254,6 +294,7 @@ package acf_pkg;
     stage_e                     stage;
     logic [ITER_WIDTH-1:0]      iterations;
     logic [BIT_COUNT_WIDTH-1:0] corrected;
+    logic [RESTART_WIDTH-1:0]   restarts;
     logic [SLOT_WIDTH-1:0]      slot;
     logic                       bank;
     source_e                    source;

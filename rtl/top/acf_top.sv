@@ -50,6 +50,7 @@ module acf_top
     output logic [BIT_COUNT_WIDTH-1:0] cpl_corrected,
     output logic [     SLOT_WIDTH-1:0] cpl_slot,
     output logic                       cpl_bank,
+    output logic [  RESTART_WIDTH-1:0] cpl_restarts,
 
     output logic irq
 );
@@ -94,6 +95,13 @@ module acf_top
   acf_chan_if vnu_chan ();
   acf_llr_if vnu_llr ();
 
+  // State parity
+  acf_inject_if inject ();
+  acf_parity_if line_parity ();
+  acf_parity_if acc_parity ();
+  acf_parity_if bit_parity ();
+  acf_state_error_if state_error ();
+
   acf_regs u_regs (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -111,7 +119,8 @@ module acf_top
       .profile (profile.regs),
       .abort   (abort.source),
       .pass_mon(pass.monitor),
-      .stat    (stat.regs)
+      .stat    (stat.regs),
+      .inject  (inject.source)
   );
 
   acf_jobq u_jobq (
@@ -135,7 +144,11 @@ module acf_top
       .load        (load.scheduler),
       .phase       (phase.scheduler),
       .hard_done   (hard_done.jobq),
-      .soft_done   (soft_done.jobq)
+      .soft_done   (soft_done.jobq),
+      .line_parity (line_parity.sink),
+      .acc_parity  (acc_parity.sink),
+      .bit_parity  (bit_parity.sink),
+      .state_error (state_error.jobq)
   );
 
   acf_soft u_soft (
@@ -176,20 +189,24 @@ module acf_top
   );
 
   acf_line u_line (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .phase(phase.lanes),
-      .taps (line_taps.lanes),
-      .msg  (line_msg.source)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .phase (phase.lanes),
+      .taps  (line_taps.lanes),
+      .msg   (line_msg.source),
+      .parity(line_parity.source)
   );
 
   acf_bund u_bund (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .phase(phase.lanes),
-      .msg  (line_msg.sink),
-      .taps (bit_taps.lanes),
-      .svar (bit_svar.source)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .phase     (phase.lanes),
+      .msg       (line_msg.sink),
+      .taps      (bit_taps.lanes),
+      .svar      (bit_svar.source),
+      .inject    (inject.sink),
+      .acc_parity(acc_parity.source),
+      .bit_parity(bit_parity.source)
   );
 
   acf_vnu u_vnu (
@@ -232,7 +249,8 @@ module acf_top
       .line_msg      (line_msg.sink),
       .bit_taps      (bit_taps.ring),
       .vnu_chan      (vnu_chan.source),
-      .vnu_llr       (vnu_llr.sink)
+      .vnu_llr       (vnu_llr.sink),
+      .inject        (inject.sink)
   );
 
   acf_out u_out (
@@ -253,6 +271,7 @@ module acf_top
       .cpl_corrected (cpl_corrected),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
+      .cpl_restarts  (cpl_restarts),
       .irq           (irq),
       .hard_done     (hard_done.out),
       .soft_done     (soft_done.out),
@@ -261,7 +280,8 @@ module acf_top
       .read0_rd      (read0_rd.reader),
       .soft_rd       (soft_rd.reader),
       .abort         (abort.sink),
-      .stat          (stat.out)
+      .stat          (stat.out),
+      .state_error   (state_error.out)
   );
 
 endmodule
