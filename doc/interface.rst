@@ -464,6 +464,11 @@ parity error found by any of these reads marks the job's current attempt of its 
 is then decoded again from its reads, so a single upset in this state never changes a result: a job either
 completes with data equal to an error-free decode, or completes with status STATE_ERROR and no data.
 
+Each context holds the soft job that iterates in it and can hold one more job, whose channel ring is loaded while
+the first one iterates. A soft job is loaded into a context that holds no job, context 0 first, and otherwise into a
+context whose channel ring is free, context 0 first. A job that runs alone after the block has been idle therefore
+always decodes in context 0, and a second job that arrives while it iterates decodes in context 1.
+
 Attempts and restarts
 ---------------------
 
