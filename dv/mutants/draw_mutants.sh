@@ -2,6 +2,7 @@
 # Draws one-line RTL faults with shuf and appends them to the mutant table.
 # usage: draw_mutants.sh TABLE COUNT UNIT:TEST [UNIT:TEST ...]
 # UNIT is a folder of rtl/ (every file in it) or a folder and a file pattern such as mem/acf_mem_ring*
+# With DRAW_SINCE=<commit> only lines added or changed since that commit are candidates.
 set -euo pipefail
 
 table=$1
@@ -41,9 +42,17 @@ for pair in "$@"; do
     files=(rtl/"$unit"/*.sv)
   fi
   for file in "${files[@]}"; do
+    changed='.'
+    if [ -n "${DRAW_SINCE:-}" ]; then
+      changed=$(git diff -U0 "$DRAW_SINCE" -- "$file" | awk '/^@@/ {
+          split($3, range, ","); first = substr(range[1], 2) + 0; lines = (range[2] == "") ? 1 : range[2] + 0
+          for (n = first; n < first + lines; n++) printf "^%d:|", n }' | sed 's/|$//')
+      [ -n "$changed" ] || continue
+    fi
     # Loop headers are skipped. A moved generate bound adds an instance past the end of a range, which
     # lint rejects, and a moved procedural bound only writes past the end of an array, which no port sees.
-    grep -n . "$file" | grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`|for \()' |
+    grep -n . "$file" | grep -E -- "$changed" |
+      grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`|for \()' |
       while IFS= read -r numbered; do
         line=${numbered%%:*}
         text=${numbered#*:}
