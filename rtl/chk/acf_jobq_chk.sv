@@ -115,7 +115,22 @@ module acf_jobq_chk
     // Soft records
     input logic  soft_done_valid,
     input logic  soft_done_ready,
-    input done_t soft_done_rec
+    input done_t soft_done_rec,
+
+    // State parity and restarts
+    input parity_flag_t                                        line_flag,
+    input parity_flag_t                                        acc_flag,
+    input parity_flag_t                                        bit_flag,
+    input logic         [  RESTART_WIDTH-1:0]                  restart_limit,
+    input logic         [JOB_INDEX_WIDTH-1:0]                  phase_line_job,
+    input logic         [  ATTEMPT_WIDTH-1:0]                  phase_line_attempt,
+    input logic         [  ATTEMPT_WIDTH-1:0]                  soft_verdict_attempt,
+    input logic         [   FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt,
+    input logic         [   FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_restarts,
+    input logic         [   FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_limit,
+    input logic         [   FLIGHT_COUNT-1:0]                  job_corrupt,
+    input logic         [   FLIGHT_COUNT-1:0]                  job_held,
+    input logic         [   FLIGHT_COUNT-1:0]                  job_counted
 );
 
   // Failures, counted for the testbench summary
@@ -501,10 +516,25 @@ module acf_jobq_chk
     soft_previous <= soft_done_rec;
   end
 
+  // Restarts made when each job was last loaded
+  logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] load_restarts;
+  logic                                       load_again;
+
+  assign load_again = load_take && loaded[load_job] &&
+      job_restarts[load_job] != load_restarts[load_job];
+
   always_ff @(posedge clk) begin
     if (load_take) begin
       loaded[load_job] <= 1'b1;
       loaded_context[load_job] <= load_context;
+      load_restarts[load_job] <= job_restarts[load_job];
+    end
+    if (load_again) begin
+      load_seen[load_job] <= 1'b0;
+      load_zero[load_job] <= 1'b0;
+      bit_phases[load_job] <= '0;
+      soft_verdicts[load_job] <= '0;
+      soft_zero[load_job] <= 1'b0;
     end
     if (load_verdict_valid) begin
       load_seen[load_verdict_job] <= 1'b1;
@@ -610,7 +640,7 @@ module acf_jobq_chk
   else failed("a_load_stable");
   a_load_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    load_take |-> busy[load_job] && soft_entered[load_job] && !loaded[load_job] &&
+    load_take |-> busy[load_job] && soft_entered[load_job] && (!loaded[load_job] || load_again) &&
         job_closed[load_job] && soft_state[load_job] == SOFT_READY &&
         !ring_loading[load_context] &&
         !(slot_on && phase_line_active && phase_line_first && phase_line_context == load_context))
@@ -697,6 +727,167 @@ module acf_jobq_chk
       soft_previous
   ))))
   else failed("a_soft_stable");
+
+  // State parity: flags that name a job's current attempt
+  parity_flag_t [FLAG_SOURCES-1:0] flags;
+  logic         [FLIGHT_COUNT-1:0] flag_match;
+  logic         [FLIGHT_COUNT-1:0] flagged;
+  logic         [FLIGHT_COUNT-1:0] bit_quiet;
+  logic         [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] quiet_attempt;
+  logic         [CONTEXT_COUNT-1:0] line_ended;
+  int unsigned                      line_age [CONTEXT_COUNT];
+  logic         [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] line_ended_job;
+  logic         [CONTEXT_COUNT-1:0][ATTEMPT_WIDTH-1:0] line_ended_attempt;
+  logic                             stale_flag;
+
+  assign flags = {bit_flag, acc_flag, line_flag};
+
+  always_comb begin
+    flag_match = '0;
+    stale_flag = 1'b0;
+    for (int unsigned source = 0; source < FLAG_SOURCES; source++) begin
+      if (flags[source].valid) begin
+        if (flags[source].attempt == job_attempt[flags[source].job]) begin
+          flag_match[flags[source].job] = 1'b1;
+        end else begin
+          stale_flag = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A flag marks the attempt for the checks below when it cannot be held: every bit phase flag,
+  // and a line flag while the job iterates with no verdict due
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flagged <= '0;
+      bit_quiet <= '0;
+      line_ended <= '0;
+    end else begin
+      for (int unsigned source = 0; source < FLAG_SOURCES; source++) begin
+        if (flags[source].valid && flags[source].attempt == job_attempt[flags[source].job] &&
+            (flags[source].bit_phase || (soft_state[flags[source].job] == SOFT_HELD &&
+                                         !verdict_due[flags[source].job]))) begin
+          flagged[flags[source].job] <= 1'b1;
+        end
+      end
+      if (load_take) flagged[load_job] <= 1'b0;
+
+      if (soft_verdict_valid) begin
+        bit_quiet[soft_verdict_job] <= 1'b1;
+        quiet_attempt[soft_verdict_job] <= soft_verdict_attempt;
+      end
+      if (phase_start && phase_bit_active) bit_quiet[phase_bit_job] <= 1'b0;
+
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        line_age[index] <= line_age[index] + 1;
+        if (phase_done && slot_running && phase_line_active &&
+            phase_line_context == CONTEXT_WIDTH'(index)) begin
+          line_ended[index] <= 1'b1;
+          line_age[index] <= 0;
+          line_ended_job[index] <= phase_line_job;
+          line_ended_attempt[index] <= phase_line_attempt;
+        end
+      end
+    end
+  end
+
+  a_flagged_not_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid && soft_done_rec.status == STATUS_OK |-> !flagged[soft_done_rec.job])
+  else failed("a_flagged_not_ok");
+  a_restart_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_restarts[0] <= job_limit[0] && job_restarts[1] <= job_limit[1] &&
+        job_restarts[2] <= job_limit[2] && job_restarts[3] <= job_limit[3])
+  else failed("a_restart_limit");
+  a_bit_flag_by_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bit_flag.valid && bit_quiet[bit_flag.job] |-> bit_flag.attempt != quiet_attempt[bit_flag.job])
+  else failed("a_bit_flag_by_verdict");
+  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_line_drain
+    a_line_flag_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (line_flag.valid && line_flag.context_id == index || acc_flag.valid &&
+           acc_flag.context_id == index) && line_ended[index] &&
+          !(slot_on && phase_line_active && phase_line_context == index) &&
+          (line_flag.valid ? line_flag.job : acc_flag.job) == line_ended_job[index] &&
+          (line_flag.valid ? line_flag.attempt : acc_flag.attempt) == line_ended_attempt[index] |->
+          line_age[index] < PARITY_DRAIN)
+    else failed("a_line_flag_drain");
+  end
+
+  // Stale flags change nothing: an attempt turns corrupt or holds an error only after a flag
+  // that named it, or at the verdict of a held error
+  for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_flag_effect
+    a_corrupt_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(job_corrupt[job]) |-> $past(flag_match[job], 2) || $past(job_held[job]))
+    else failed("a_corrupt_cause");
+    a_held_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(job_held[job]) |-> $past(flag_match[job], 2))
+    else failed("a_held_cause");
+  end
+
+  // Cover points of state parity, reported and demanded like reset_iterate_load
+  localparam int unsigned ParityCovers = 7;
+  int unsigned parity_hits[ParityCovers];
+  logic [ParityCovers-1:0] parity_event;
+  logic soft_handshake;
+
+  initial parity_hits = '{default: 0};
+
+  function automatic string parity_cover_name(int unsigned index);
+    case (index)
+      0: return "restart_taken";
+      1: return "state_error_done";
+      2: return "spec_error_dropped";
+      3: return "stale_flag_dropped";
+      4: return "abort_meets_error";
+      5: return "restart_profile_error";
+      default: return "restart_limit_lowered";
+    endcase
+  endfunction
+
+  assign soft_handshake = soft_done_valid && soft_done_ready;
+
+  always_comb begin
+    parity_event[0] = load_again;
+    parity_event[1] = soft_handshake && soft_done_rec.status == STATUS_STATE_ERROR;
+    parity_event[2] = soft_handshake && soft_done_rec.status == STATUS_OK &&
+        job_counted[soft_done_rec.job];
+    parity_event[3] = stale_flag;
+    parity_event[4] = soft_handshake && soft_done_rec.status == STATUS_ABORTED &&
+        job_counted[soft_done_rec.job];
+    parity_event[5] = soft_handshake && soft_done_rec.status == STATUS_PROFILE_ERROR &&
+        soft_done_rec.restarts != '0;
+    parity_event[6] = 1'b0;
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      if (soft_state[job] == SOFT_RESTART && job_limit[job] > restart_limit) parity_event[6] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned index = 0; index < ParityCovers; index++) begin
+        if (parity_event[index]) parity_hits[index] <= parity_hits[index] + 1;
+      end
+    end
+  end
+
+  final begin
+    string demand;
+    for (int unsigned index = 0; index < ParityCovers; index++) begin
+      $display("CHECKER_COVER %s=%0d", parity_cover_name(index), parity_hits[index]);
+      if ($value$plusargs("CHECKER_COVER=%s", demand) &&
+          demanded(demand, parity_cover_name(index)) && parity_hits[index] == 0) begin
+        failures++;
+        $error("acf_jobq_chk: cover point %s was demanded and never reached",
+               parity_cover_name(index));
+      end
+    end
+  end
 
 endmodule
 

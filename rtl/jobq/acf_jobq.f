@@ -6,5 +6,7 @@ acf_jobq_table.sv
 acf_jobq_order.sv
 acf_jobq_soft_order.sv
 acf_jobq_slots.sv
+acf_jobq_flags.sv
+acf_jobq_restart.sv
 acf_jobq_soft.sv
 acf_jobq.sv

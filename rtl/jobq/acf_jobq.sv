@@ -4,7 +4,8 @@
 // four job indices, and are tracked against their pass close events and verdicts. Jobs of the
 // hard path hand their completion records to the output unit in admission order, and jobs of
 // the soft path go through the soft scheduler and complete in the order they entered it. Each
-// completion handshake frees the job index, the tag and the bank count.
+// completion handshake frees the job index, the tag and the bank count. The soft scheduler
+// also takes the state parity flags and restarts a job whose attempt they make corrupt.
 module acf_jobq
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -31,7 +32,11 @@ module acf_jobq
     acf_load_if.scheduler  load,
     acf_phase_if.scheduler phase,
     acf_done_if.jobq       hard_done,
-    acf_done_if.jobq       soft_done
+    acf_done_if.jobq       soft_done,
+    acf_parity_if.sink     line_parity,
+    acf_parity_if.sink     acc_parity,
+    acf_parity_if.sink     bit_parity,
+    acf_state_error_if.jobq state_error
 );
 
   // Register file
@@ -44,6 +49,7 @@ module acf_jobq
   logic release_bank;
   logic [PENDING_INDEX_WIDTH:0] pending_count;
   logic [JOB_INDEX_WIDTH:0] flight_count;
+  logic [RESTART_WIDTH-1:0] restart_limit;
 
   // Abort
   logic abort_valid;
@@ -92,10 +98,12 @@ module acf_jobq
   logic [JOB_INDEX_WIDTH-1:0] enc_verdict_job;
   logic load_verdict_valid;
   logic [JOB_INDEX_WIDTH-1:0] load_verdict_job;
+  logic [ATTEMPT_WIDTH-1:0] load_verdict_attempt;
   logic load_verdict_zero;
   logic [BIT_COUNT_WIDTH-1:0] load_verdict_corrected;
   logic soft_verdict_valid;
   logic [JOB_INDEX_WIDTH-1:0] soft_verdict_job;
+  logic [ATTEMPT_WIDTH-1:0] soft_verdict_attempt;
   logic soft_verdict_zero;
   logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected;
 
@@ -103,6 +111,7 @@ module acf_jobq
   logic load_valid;
   logic load_ready;
   logic [JOB_INDEX_WIDTH-1:0] load_job;
+  logic [ATTEMPT_WIDTH-1:0] load_attempt;
   logic [CONTEXT_WIDTH-1:0] load_context;
   code_e load_code;
   logic [POS_WIDTH-1:0] load_shortening;
@@ -112,17 +121,31 @@ module acf_jobq
   logic phase_start;
   logic phase_line_active;
   logic [CONTEXT_WIDTH-1:0] phase_line_context;
+  logic [JOB_INDEX_WIDTH-1:0] phase_line_job;
+  logic [ATTEMPT_WIDTH-1:0] phase_line_attempt;
   logic phase_line_first;
   code_e phase_line_code;
   logic [SCALE_WIDTH-1:0] phase_line_tau8;
   logic phase_bit_active;
   logic [CONTEXT_WIDTH-1:0] phase_bit_context;
   logic [JOB_INDEX_WIDTH-1:0] phase_bit_job;
+  logic [ATTEMPT_WIDTH-1:0] phase_bit_attempt;
   code_e phase_bit_code;
   logic [POS_WIDTH-1:0] phase_bit_shortening;
   logic [SCALE_WIDTH-1:0] phase_bit_tau8;
   logic [SCALE_WIDTH-1:0] phase_bit_lambda8;
   logic phase_done;
+
+  // State parity
+  parity_flag_t line_flag;
+  parity_flag_t acc_flag;
+  parity_flag_t bit_flag;
+  logic state_error_valid;
+  logic [TAG_WIDTH-1:0] state_error_tag;
+  logic [SLOT_WIDTH-1:0] state_error_slot;
+  logic [CONTEXT_WIDTH-1:0] state_error_context;
+  store_e state_error_store;
+  logic state_error_bit_phase;
 
   // Output unit
   logic done_valid;
@@ -173,6 +196,12 @@ module acf_jobq
   logic [FLIGHT_COUNT-1:0][ITER_WIDTH-1:0] iteration;
   logic [CONTEXT_COUNT-1:0] ring_free;
   logic [SOFT_POINTER_WIDTH-1:0] soft_count;
+  logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt;
+  logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_restarts;
+  logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_limit;
+  logic [FLIGHT_COUNT-1:0] job_corrupt;
+  logic [FLIGHT_COUNT-1:0] job_held;
+  logic [FLIGHT_COUNT-1:0] job_counted;
   // verilator lint_on UNUSEDSIGNAL
 
   // Interface unpacking
@@ -185,6 +214,7 @@ module acf_jobq
   assign admit.release_bank = release_bank;
   assign admit.pending_count = pending_count;
   assign admit.flight_count = flight_count;
+  assign restart_limit = admit.restart_limit;
 
   assign abort_valid = abort.valid;
   assign abort_tag = abort.tag;
@@ -223,16 +253,19 @@ module acf_jobq
 
   assign load_verdict_valid = load_verdict.valid;
   assign load_verdict_job = load_verdict.job;
+  assign load_verdict_attempt = load_verdict.attempt;
   assign load_verdict_zero = load_verdict.zero;
   assign load_verdict_corrected = load_verdict.corrected;
   assign soft_verdict_valid = soft_verdict.valid;
   assign soft_verdict_job = soft_verdict.job;
+  assign soft_verdict_attempt = soft_verdict.attempt;
   assign soft_verdict_zero = soft_verdict.zero;
   assign soft_verdict_corrected = soft_verdict.corrected;
 
   assign load.valid = load_valid;
   assign load_ready = load.ready;
   assign load.job = load_job;
+  assign load.attempt = load_attempt;
   assign load.context_id = load_context;
   assign load.code = load_code;
   assign load.shortening = load_shortening;
@@ -243,17 +276,52 @@ module acf_jobq
   assign phase.start = phase_start;
   assign phase.line_active = phase_line_active;
   assign phase.line_context = phase_line_context;
+  assign phase.line_job = phase_line_job;
+  assign phase.line_attempt = phase_line_attempt;
   assign phase.line_first = phase_line_first;
   assign phase.line_code = phase_line_code;
   assign phase.line_tau8 = phase_line_tau8;
   assign phase.bit_active = phase_bit_active;
   assign phase.bit_context = phase_bit_context;
   assign phase.bit_job = phase_bit_job;
+  assign phase.bit_attempt = phase_bit_attempt;
   assign phase.bit_code = phase_bit_code;
   assign phase.bit_shortening = phase_bit_shortening;
   assign phase.bit_tau8 = phase_bit_tau8;
   assign phase.bit_lambda8 = phase_bit_lambda8;
   assign phase_done = phase.done;
+
+  assign line_flag = '{
+          valid: line_parity.valid,
+          context_id: line_parity.context_id,
+          job: line_parity.job,
+          attempt: line_parity.attempt,
+          store: line_parity.store,
+          bit_phase: line_parity.bit_phase
+      };
+  assign acc_flag = '{
+          valid: acc_parity.valid,
+          context_id: acc_parity.context_id,
+          job: acc_parity.job,
+          attempt: acc_parity.attempt,
+          store: acc_parity.store,
+          bit_phase: acc_parity.bit_phase
+      };
+  assign bit_flag = '{
+          valid: bit_parity.valid,
+          context_id: bit_parity.context_id,
+          job: bit_parity.job,
+          attempt: bit_parity.attempt,
+          store: bit_parity.store,
+          bit_phase: bit_parity.bit_phase
+      };
+
+  assign state_error.valid = state_error_valid;
+  assign state_error.tag = state_error_tag;
+  assign state_error.slot = state_error_slot;
+  assign state_error.context_id = state_error_context;
+  assign state_error.store = state_error_store;
+  assign state_error.bit_phase = state_error_bit_phase;
 
   assign hard_done.valid = done_valid;
   assign done_ready = hard_done.ready;
@@ -444,6 +512,7 @@ module acf_jobq
       .job_result            (job_result),
       .abort_valid           (abort_valid),
       .abort_tag             (abort_tag),
+      .restart_limit         (restart_limit),
       .stage_req_valid       (stage_req_valid),
       .stage_req_slot        (stage_req_slot),
       .stage_req_bank        (stage_req_bank),
@@ -453,6 +522,7 @@ module acf_jobq
       .load_valid            (load_valid),
       .load_ready            (load_ready),
       .load_job              (load_job),
+      .load_attempt          (load_attempt),
       .load_context          (load_context),
       .load_code             (load_code),
       .load_shortening       (load_shortening),
@@ -461,26 +531,40 @@ module acf_jobq
       .load_map3             (load_map3),
       .load_verdict_valid    (load_verdict_valid),
       .load_verdict_job      (load_verdict_job),
+      .load_verdict_attempt  (load_verdict_attempt),
       .load_verdict_zero     (load_verdict_zero),
       .load_verdict_corrected(load_verdict_corrected),
       .soft_verdict_valid    (soft_verdict_valid),
       .soft_verdict_job      (soft_verdict_job),
+      .soft_verdict_attempt  (soft_verdict_attempt),
       .soft_verdict_zero     (soft_verdict_zero),
       .soft_verdict_corrected(soft_verdict_corrected),
       .phase_start           (phase_start),
       .phase_line_active     (phase_line_active),
       .phase_line_context    (phase_line_context),
+      .phase_line_job        (phase_line_job),
+      .phase_line_attempt    (phase_line_attempt),
       .phase_line_first      (phase_line_first),
       .phase_line_code       (phase_line_code),
       .phase_line_tau8       (phase_line_tau8),
       .phase_bit_active      (phase_bit_active),
       .phase_bit_context     (phase_bit_context),
       .phase_bit_job         (phase_bit_job),
+      .phase_bit_attempt     (phase_bit_attempt),
       .phase_bit_code        (phase_bit_code),
       .phase_bit_shortening  (phase_bit_shortening),
       .phase_bit_tau8        (phase_bit_tau8),
       .phase_bit_lambda8     (phase_bit_lambda8),
       .phase_done            (phase_done),
+      .line_flag             (line_flag),
+      .acc_flag              (acc_flag),
+      .bit_flag              (bit_flag),
+      .state_error_valid     (state_error_valid),
+      .state_error_tag       (state_error_tag),
+      .state_error_slot      (state_error_slot),
+      .state_error_context   (state_error_context),
+      .state_error_store     (state_error_store),
+      .state_error_bit_phase (state_error_bit_phase),
       .done_valid            (soft_done_valid),
       .done_ready            (soft_done_ready),
       .done_rec              (soft_done_rec),
@@ -488,7 +572,13 @@ module acf_jobq
       .verdict_due           (verdict_due),
       .iteration             (iteration),
       .ring_free             (ring_free),
-      .soft_count            (soft_count)
+      .soft_count            (soft_count),
+      .job_attempt           (job_attempt),
+      .job_restarts          (job_restarts),
+      .job_limit             (job_limit),
+      .job_corrupt           (job_corrupt),
+      .job_held              (job_held),
+      .job_counted           (job_counted)
   );
 
 endmodule

@@ -6,6 +6,8 @@ package acf_jobq_pkg;
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned ORDER_INDEX_WIDTH = 3;
   localparam int unsigned SOFT_POINTER_WIDTH = JOB_INDEX_WIDTH + 1;
+  localparam int unsigned DRAIN_WIDTH = $clog2(PARITY_DRAIN + 1);
+  localparam int unsigned FLAG_SOURCES = 3;
 
   // Read and pass counts
   localparam logic [READS_WIDTH-1:0] READS_ONE = 1;
@@ -66,8 +68,26 @@ package acf_jobq_pkg;
     SOFT_LOAD  = 3'd3,
     SOFT_HELD  = 3'd4,
     SOFT_FINAL = 3'd5,
-    SOFT_DONE  = 3'd6
+    SOFT_DONE    = 3'd6,
+    SOFT_RESTART = 3'd7
   } soft_state_e;
+
+  // State parity report of one checking unit
+  typedef struct packed {
+    logic                       valid;
+    logic [CONTEXT_WIDTH-1:0]   context_id;
+    logic [JOB_INDEX_WIDTH-1:0] job;
+    logic [ATTEMPT_WIDTH-1:0]   attempt;
+    store_e                     store;
+    logic                       bit_phase;
+  } parity_flag_t;
+
+  // Where a counted error was found
+  typedef struct packed {
+    logic [CONTEXT_WIDTH-1:0] context_id;
+    store_e                   store;
+    logic                     bit_phase;
+  } error_info_t;
 
   // Soft stage settings read at the stage start
   typedef struct packed {
@@ -81,6 +101,7 @@ package acf_jobq_pkg;
   // Outcome of a soft stage
   typedef struct packed {
     logic                       profile_error;
+    logic                       state_error;
     logic                       ok;
     logic [ITER_WIDTH-1:0]      iterations;
     logic [BIT_COUNT_WIDTH-1:0] corrected;
@@ -193,10 +214,11 @@ package acf_jobq_pkg;
   // Record of a job that completes in the soft path
   function automatic done_t soft_record(job_info_t info, job_result_t result,
                                         soft_outcome_t outcome, logic [JOB_INDEX_WIDTH-1:0] job,
-                                        logic abort_now);
+                                        logic abort_now, logic [RESTART_WIDTH-1:0] restarts);
     done_t rec;
 
     rec = bound_record(info, job);
+    rec.restarts = restarts;
 
     if (result.aborted || abort_now) begin
       rec.status = STATUS_ABORTED;
@@ -204,6 +226,8 @@ package acf_jobq_pkg;
       rec.status = STATUS_FRAMING_ERROR;
     end else if (outcome.profile_error) begin
       rec.status = STATUS_PROFILE_ERROR;
+    end else if (outcome.state_error) begin
+      rec.status = STATUS_STATE_ERROR;
     end else begin
       rec.stage = info.plan.soft3 ? STAGE_SOFT3 : STAGE_SOFT1;
       rec.iterations = outcome.iterations;

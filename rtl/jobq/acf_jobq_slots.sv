@@ -19,6 +19,7 @@ module acf_jobq_slots
     input logic  [CONTEXT_COUNT-1:0]                      bit_wait,
     input logic  [CONTEXT_COUNT-1:0]                      context_first,
     input logic  [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] context_job,
+    input logic  [CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] context_attempt,
     input code_e [CONTEXT_COUNT-1:0]                      context_code,
     input logic  [CONTEXT_COUNT-1:0][      POS_WIDTH-1:0] context_shortening,
     input logic  [CONTEXT_COUNT-1:0][    SCALE_WIDTH-1:0] context_tau8,
@@ -37,12 +38,15 @@ module acf_jobq_slots
     output logic                        phase_start,
     output logic                        phase_line_active,
     output logic  [  CONTEXT_WIDTH-1:0] phase_line_context,
+    output logic  [JOB_INDEX_WIDTH-1:0] phase_line_job,
+    output logic  [  ATTEMPT_WIDTH-1:0] phase_line_attempt,
     output logic                        phase_line_first,
     output code_e                       phase_line_code,
     output logic  [    SCALE_WIDTH-1:0] phase_line_tau8,
     output logic                        phase_bit_active,
     output logic  [  CONTEXT_WIDTH-1:0] phase_bit_context,
     output logic  [JOB_INDEX_WIDTH-1:0] phase_bit_job,
+    output logic  [  ATTEMPT_WIDTH-1:0] phase_bit_attempt,
     output code_e                       phase_bit_code,
     output logic  [      POS_WIDTH-1:0] phase_bit_shortening,
     output logic  [    SCALE_WIDTH-1:0] phase_bit_tau8,
@@ -93,11 +97,14 @@ module acf_jobq_slots
   always_ff @(posedge clk) begin
     if (launch) begin
       phase_line_context <= launch_line_context;
+      phase_line_job <= context_job[launch_line_context];
+      phase_line_attempt <= context_attempt[launch_line_context];
       phase_line_first <= context_first[launch_line_context];
       phase_line_code <= context_code[launch_line_context];
       phase_line_tau8 <= context_tau8[launch_line_context];
       phase_bit_context <= launch_bit_context;
       phase_bit_job <= context_job[launch_bit_context];
+      phase_bit_attempt <= context_attempt[launch_bit_context];
       phase_bit_code <= context_code[launch_bit_context];
       phase_bit_shortening <= context_shortening[launch_bit_context];
       phase_bit_tau8 <= context_tau8[launch_bit_context];

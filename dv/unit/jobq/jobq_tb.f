@@ -8,6 +8,8 @@
 ../../../rtl/if/acf_done_if.sv
 ../../../rtl/if/acf_load_if.sv
 ../../../rtl/if/acf_phase_if.sv
+../../../rtl/if/acf_parity_if.sv
+../../../rtl/if/acf_state_error_if.sv
 -F ../../../rtl/jobq/acf_jobq.f
 ../../../rtl/chk/acf_jobq_chk.sv
 jobq_tb.sv

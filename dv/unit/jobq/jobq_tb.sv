@@ -58,6 +58,12 @@ module jobq_tb;
     int                   bit_phases;
     bit                   verdict_wait;
     bit                   soft_over;
+    bit [1:0]             load_attempt;
+    bit [1:0]             bit_attempt;
+    int                   restarts;
+    bit                   corrupt;
+    int                   corrupt_cycle;
+    bit                   state_error;
   } command_t;
 
   // Clock and reset
@@ -91,6 +97,10 @@ module jobq_tb;
   acf_phase_if phase ();
   acf_done_if hard_done ();
   acf_done_if soft_done ();
+  acf_parity_if line_parity ();
+  acf_parity_if acc_parity ();
+  acf_parity_if bit_parity ();
+  acf_state_error_if state_error ();
 
   acf_jobq dut (
       .clk         (clk),
@@ -113,8 +123,43 @@ module jobq_tb;
       .load        (load.scheduler),
       .phase       (phase.scheduler),
       .hard_done   (hard_done.jobq),
-      .soft_done   (soft_done.jobq)
+      .soft_done   (soft_done.jobq),
+      .line_parity (line_parity.sink),
+      .acc_parity  (acc_parity.sink),
+      .bit_parity  (bit_parity.sink),
+      .state_error (state_error.jobq)
   );
+
+  // Parity flags, driven by the directed case only
+  logic [RESTART_WIDTH-1:0] seq_restart_limit;
+  logic                     seq_flag_valid;
+  bit   [              1:0] seq_flag_source;
+  logic [CONTEXT_WIDTH-1:0] seq_flag_context;
+  logic [JOB_INDEX_WIDTH-1:0] seq_flag_job;
+  logic [ATTEMPT_WIDTH-1:0] seq_flag_attempt;
+  store_e                   seq_flag_store;
+  int                       state_error_count;
+  bit   [    TAG_WIDTH-1:0] state_error_last_tag;
+
+  assign admit.restart_limit = seq_restart_limit;
+  assign line_parity.valid = seq_flag_valid && seq_flag_source == 2'd0;
+  assign acc_parity.valid = seq_flag_valid && seq_flag_source == 2'd1;
+  assign bit_parity.valid = seq_flag_valid && seq_flag_source == 2'd2;
+  assign line_parity.context_id = seq_flag_context;
+  assign acc_parity.context_id = seq_flag_context;
+  assign bit_parity.context_id = seq_flag_context;
+  assign line_parity.job = seq_flag_job;
+  assign acc_parity.job = seq_flag_job;
+  assign bit_parity.job = seq_flag_job;
+  assign line_parity.attempt = seq_flag_attempt;
+  assign acc_parity.attempt = seq_flag_attempt;
+  assign bit_parity.attempt = seq_flag_attempt;
+  assign line_parity.store = seq_flag_store;
+  assign acc_parity.store = STORE_BUNDLE;
+  assign bit_parity.store = seq_flag_store;
+  assign line_parity.bit_phase = 1'b0;
+  assign acc_parity.bit_phase = 1'b0;
+  assign bit_parity.bit_phase = 1'b1;
 
   // Knobs
   bit                       random_mode;
@@ -289,6 +334,7 @@ module jobq_tb;
 
     if (commands[id].aborted) begin
       rec.status = STATUS_ABORTED;
+      if (commands[id].soft_path) rec.restarts = RESTART_WIDTH'(commands[id].restarts);
     end else if (framing) begin
       rec.status = STATUS_FRAMING_ERROR;
     end else if (!commands[id].parity_ok) begin
@@ -302,10 +348,15 @@ module jobq_tb;
     end else if (commands[id].soft_path) begin
       // Soft stage: parity again at its start, then the load verdict, then one verdict per
       // iteration up to Kmax
+      rec.restarts = RESTART_WIDTH'(commands[id].restarts);
       rec.stage = stage_soft3(id) ? STAGE_SOFT3 : STAGE_SOFT1;
       rec.bit_count = BIT_COUNT_WIDTH'(int'(code_k(code)) - shortening);
       if (!commands[id].parity_at_close) begin
         rec.status = STATUS_PROFILE_ERROR;
+        rec.stage = STAGE_NONE;
+        rec.bit_count = '0;
+      end else if (commands[id].state_error) begin
+        rec.status = STATUS_STATE_ERROR;
         rec.stage = STAGE_NONE;
         rec.bit_count = '0;
       end else if (commands[id].script.load_zero) begin
@@ -537,6 +588,7 @@ module jobq_tb;
       id = context_jobs[context_index][index];
       if (commands[id].leave_cycle != 0 && commands[id].leave_cycle < start_cycle - 1) continue;
       if (commands[id].aborted && commands[id].abort_cycle <= start_cycle - 2) continue;
+      if (commands[id].corrupt && commands[id].corrupt_cycle <= start_cycle - 2) continue;
       return id;
     end
     return -1;
@@ -562,6 +614,10 @@ module jobq_tb;
         check(bits == kmax && lines == kmax, $sformatf(
               "command %0d failed at Kmax %0d after %0d line and %0d bit phases", id, kmax, lines,
               bits));
+      end
+      STATUS_STATE_ERROR: begin
+        check(commands[id].corrupt && commands[id].load_cycle != 0, $sformatf(
+              "command %0d ended as STATE_ERROR with no flag on its last attempt", id));
       end
       STATUS_ABORTED: begin
         check(bits <= kmax && lines <= bits + 1, $sformatf(
@@ -589,9 +645,24 @@ module jobq_tb;
       if (id < 0 || !commands[id].soft_path) begin
         fail($sformatf("load request for job %0d outside the soft path", load.job));
       end else begin
-        check(commands[id].soft_rank > last_load_rank, $sformatf(
-              "command %0d loaded out of soft order", id));
-        last_load_rank = commands[id].soft_rank;
+        if (commands[id].load_cycle != 0) begin
+          // A restart goes ahead of the soft order and starts a fresh attempt
+          check(commands[id].corrupt && load.attempt == commands[id].load_attempt + 2'd1,
+                $sformatf("command %0d loaded twice without a corrupt attempt", id));
+          commands[id].restarts++;
+          commands[id].corrupt = 1'b0;
+          commands[id].loaded = 1'b0;
+          commands[id].soft_over = 1'b0;
+          commands[id].verdict_wait = 1'b0;
+          commands[id].line_phases = 0;
+          commands[id].bit_phases = 0;
+          commands[id].leave_cycle = 0;
+        end else begin
+          check(commands[id].soft_rank > last_load_rank, $sformatf(
+                "command %0d loaded out of soft order", id));
+          last_load_rank = commands[id].soft_rank;
+        end
+        commands[id].load_attempt = load.attempt;
         check(
             load.code == cfg_code(commands[id].cfg) &&
                 int'(load.shortening) == cfg_shortening(commands[id].cfg) &&
@@ -600,6 +671,7 @@ module jobq_tb;
             $sformatf("load request fields of command %0d", id));
         for (int index = 0; index < context_jobs[context_index].size(); index++) begin
           int other = context_jobs[context_index][index];
+          if (other == id) continue;
           check(!(commands[other].leave_cycle == 0 && commands[other].line_phases == 0 &&
                   !commands[other].handed &&
                   !(commands[other].aborted && commands[other].abort_cycle < cycle - 1)),
@@ -677,6 +749,9 @@ module jobq_tb;
         if (id < 0 || !commands[id].loaded) begin
           fail($sformatf("bit phase of job %0d, which is not loaded", phase.bit_job));
         end else begin
+          commands[id].bit_attempt = phase.bit_attempt;
+          check(phase.bit_attempt == commands[id].load_attempt && !commands[id].corrupt,
+                $sformatf("bit phase of command %0d with attempt %0d", id, phase.bit_attempt));
           check(
               commands[id].load_context == int'(phase.bit_context) &&
                   !commands[id].verdict_wait && !commands[id].soft_over &&
@@ -921,6 +996,10 @@ module jobq_tb;
       on_dispatch();
       on_events();
       on_soft();
+      if (state_error.valid) begin
+        state_error_count++;
+        state_error_last_tag = state_error.tag;
+      end
 
       // Loader, ring controller and remainder unit of the soft path
       load.ready <= percent(load_ready_pct);
@@ -931,6 +1010,7 @@ module jobq_tb;
       if (id >= 0) begin
         load_verdict.valid <= 1'b1;
         load_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
+        load_verdict.attempt <= commands[id].load_attempt;
         load_verdict.zero <= commands[id].script.load_zero;
         load_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.corrected);
       end
@@ -938,6 +1018,7 @@ module jobq_tb;
       if (id >= 0) begin
         soft_verdict.valid <= 1'b1;
         soft_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
+        soft_verdict.attempt <= commands[id].bit_attempt;
         soft_verdict.zero <= commands[id].bit_phases == commands[id].script.soft_zero_at;
         soft_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.soft_corrected);
       end
@@ -991,6 +1072,7 @@ module jobq_tb;
           hard_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
           hard_verdict.zero <= commands[id].script.zero;
           hard_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.corrected);
+          hard_verdict.attempt <= '0;
         end
         id = take_verdict(enc_verdict_ids, enc_verdict_due);
         if (id >= 0) begin
@@ -998,6 +1080,7 @@ module jobq_tb;
           enc_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
           enc_verdict.zero <= 1'b1;
           enc_verdict.corrected <= '0;
+          enc_verdict.attempt <= '0;
         end
       end
 
@@ -1838,6 +1921,82 @@ module jobq_tb;
           "speculative line phase after the zero verdict's bit phase");
   endtask
 
+  // State parity flags from the bench: one flag for one cycle on the job's current line phase
+  task automatic wait_line_phase(int id);
+    int waited = 0;
+    while (commands[id].line_phases == 0 || !slot_busy) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("command %0d never ran a line phase", id));
+        $finish;
+      end
+    end
+  endtask
+
+  task automatic send_flag(int id, bit [1:0] source, store_e store, bit stale);
+    seq_flag_valid = 1'b1;
+    seq_flag_source = source;
+    seq_flag_context = CONTEXT_WIDTH'(commands[id].load_context);
+    seq_flag_job = JOB_INDEX_WIDTH'(commands[id].job);
+    seq_flag_attempt = stale ? commands[id].load_attempt - 2'd1 : commands[id].load_attempt;
+    seq_flag_store = store;
+    if (!stale) begin
+      commands[id].corrupt = 1'b1;
+      commands[id].corrupt_cycle = cycle + 1;
+    end
+    @(negedge clk);
+    seq_flag_valid = 1'b0;
+  endtask
+
+  task automatic test_state_parity();
+    int ids[3];
+    int events_before;
+    $display("[%0d] state parity flags: restart, STATE_ERROR and a stale flag", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    soft_script(1'b0, 2, 6);
+
+    // A flag on the first line phase restarts the job, which then decodes as usual
+    seq_restart_limit = 2'd1;
+    events_before = state_error_count;
+    decode(8'h60, 1, 2'd1, ids[0]);
+    wait_line_phase(ids[0]);
+    send_flag(ids[0], 2'd0, STORE_CHAN, 1'b0);
+    wait_idle();
+    expect_outcome(ids[0], STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(commands[ids[0]].accepted.restarts == 2'd1 && commands[ids[0]].accepted.iterations == 2,
+          $sformatf("restarted job: %s", show(commands[ids[0]].accepted)));
+    check(state_error_count == events_before + 1 && state_error_last_tag == 8'h60,
+          $sformatf("%0d state errors counted for one flag", state_error_count - events_before));
+
+    // With no restart allowed the same flag ends the job as STATE_ERROR
+    seq_restart_limit = 2'd0;
+    events_before = state_error_count;
+    decode(8'h61, 1, 2'd1, ids[1]);
+    commands[ids[1]].state_error = 1'b1;
+    wait_line_phase(ids[1]);
+    send_flag(ids[1], 2'd1, STORE_BUNDLE, 1'b0);
+    wait_idle();
+    expect_outcome(ids[1], STATUS_STATE_ERROR, STAGE_NONE, 1'b0);
+    check(commands[ids[1]].accepted.restarts == 2'd0, "STATE_ERROR record with restarts");
+    check(state_error_count == events_before + 1 && state_error_last_tag == 8'h61,
+          $sformatf("%0d state errors counted at limit 0", state_error_count - events_before));
+
+    // A flag that names an earlier attempt changes nothing
+    seq_restart_limit = 2'd1;
+    events_before = state_error_count;
+    decode(8'h62, 1, 2'd1, ids[2]);
+    wait_line_phase(ids[2]);
+    send_flag(ids[2], 2'd0, STORE_LLR, 1'b1);
+    wait_idle();
+    expect_outcome(ids[2], STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(commands[ids[2]].accepted.restarts == 2'd0 && state_error_count == events_before,
+          "stale flag restarted the job or was counted");
+    seq_restart_limit = RESTART_LIMIT_RESET;
+  endtask
+
   task automatic test_soft_interleave();
     int ids[10];
     int paired_before;
@@ -2044,6 +2203,14 @@ module jobq_tb;
     env_abort_tag = '0;
     env_complete_rec = '0;
     tag_pool = 255;
+    seq_restart_limit = RESTART_LIMIT_RESET;
+    seq_flag_valid = 1'b0;
+    seq_flag_source = '0;
+    seq_flag_context = '0;
+    seq_flag_job = '0;
+    seq_flag_attempt = '0;
+    seq_flag_store = STORE_CHAN;
+    state_error_count = 0;
     default_knobs();
     default_profiles();
     clear_model();
@@ -2071,6 +2238,7 @@ module jobq_tb;
     test_soft_interleave();
     test_soft_abort();
     test_soft_profile_error();
+    test_state_parity();
     random_traffic(1500, -1);
     random_traffic(800, 400);
 
