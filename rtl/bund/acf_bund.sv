@@ -2,7 +2,9 @@
 // line values into the bundle ring of its context, and in a bit phase every bit group reads the q
 // totals of each bit through fixed taps and subtracts each line's own value to give its super
 // values. A bundle ring moves once per group like the position rings, so lane l of a line group
-// always adds into slot l mod (q + 1) and the bit taps sit at (l - b_k) mod (q + 1).
+// always adds into slot l mod (q + 1) and the bit taps sit at (l - b_k) mod (q + 1). Every total
+// carries an even parity bit, written by the accumulator and checked wherever a total or message
+// tap is read, with the flags ORed in two registered stages beside the datapath.
 module acf_bund
   import acf_pkg::*;
   import acf_bund_pkg::*;
@@ -13,7 +15,11 @@ module acf_bund
     acf_phase_if.lanes   phase,
     acf_msg_if.sink      msg,
     acf_msg_tap_if.lanes taps,
-    acf_svar_if.source   svar
+    acf_svar_if.source   svar,
+
+    acf_inject_if.sink   inject,
+    acf_parity_if.source acc_parity,
+    acf_parity_if.source bit_parity
 );
 
   localparam int unsigned SMALL_BUNDLES = code_bundles(CODE_63_45);
@@ -60,11 +66,14 @@ module acf_bund
   end
 
   // Tap register. at_minimum is formed ahead of it, a compare of five bits against a constant,
-  // so each tap keeps one flop instead of the five-bit index.
+  // so each tap keeps one flop instead of the five-bit index. For the same reason we fold own_sign
+  // and min_index into the stored parity bit on the way in, and the check after the register
+  // covers the whole message with the fields the register keeps.
   logic                                  tap_valid_q;
   group_t                                tap_group_q;
   logic      [LANE_COUNT-1:0]            tap_own_sign_q;
   line_tap_t [LANE_COUNT-1:0][MAX_Q-1:0] tap_q;
+  logic      [LANE_COUNT-1:0][MAX_Q-1:0] tap_parity_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -80,10 +89,13 @@ module acf_bund
       for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
         tap_own_sign_q[lane] <= taps.taps[lane][0].own_sign;
         for (int unsigned k = 0; k < MAX_Q; k++) begin
-          tap_q[lane][k].sign       <= taps.taps[lane][k].sign;
-          tap_q[lane][k].min1       <= taps.taps[lane][k].min1;
-          tap_q[lane][k].min2       <= taps.taps[lane][k].min2;
+          tap_q[lane][k].sign <= taps.taps[lane][k].sign;
+          tap_q[lane][k].min1 <= taps.taps[lane][k].min1;
+          tap_q[lane][k].min2 <= taps.taps[lane][k].min2;
           tap_q[lane][k].at_minimum <= taps.taps[lane][k].min_index == BIT_INDEX_WIDTH'(k);
+          tap_parity_q[lane][k] <= ^{
+              taps.parity[lane][k], taps.taps[lane][k].own_sign, taps.taps[lane][k].min_index
+          };
         end
       end
     end
@@ -92,26 +104,188 @@ module acf_bund
   // Bundle rings. A bit group moves its ring in the cycle after its taps arrive, when the tap
   // register holds it, so that the totals line up with the registered taps.
   total_t [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] totals;
+  logic [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] total_parity;
+
+  // Pre-move slot of bundle b in the returning line group, tracked by a counter of the group's
+  // offset mod (q + 1). Only one line phase runs at a time, so one counter serves both contexts.
+  logic [BUNDLE_INDEX_WIDTH-1:0] line_offset_q;
+  logic [BUNDLE_INDEX_WIDTH-1:0] line_offset;
+
+  assign line_offset = msg.group.first ? first_offset(line_code_q) : line_offset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_offset_q <= '0;
+    end else if (msg.valid) begin
+      line_offset_q <= bundle_add(line_offset, step_offset(line_code_q), line_code_q);
+    end
+  end
+
+  // Injection requests for the totals
+  logic                          inject_here;
+  logic [BUNDLE_INDEX_WIDTH-1:0] inject_bundle;
+
+  assign inject_here   = inject.valid && inject.store == STORE_BUNDLE;
+  assign inject_bundle = BUNDLE_INDEX_WIDTH'(inject.index);
 
   for (genvar ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin : g_context
     localparam logic [CONTEXT_WIDTH-1:0] CONTEXT_ID = CONTEXT_WIDTH'(ctx);
 
-    logic line_here;
-    logic bit_here;
+    logic                          line_here;
+    logic                          bit_here;
+    logic                          inject_now;
+    logic                          inject_later;
+    logic                          waiting_q;
+    logic [BUNDLE_INDEX_WIDTH-1:0] waiting_bundle_q;
+    logic [BUNDLE_INDEX_WIDTH-1:0] waiting_slot;
+    logic [       MAX_BUNDLES-1:0] write_flip;
+    logic [       MAX_BUNDLES-1:0] slot_flip;
 
-    assign line_here = msg.valid && msg.group.context_id == CONTEXT_ID;
-    assign bit_here  = tap_valid_q && bit_context_q == CONTEXT_ID;
+    assign line_here    = msg.valid && msg.group.context_id == CONTEXT_ID;
+    assign bit_here     = tap_valid_q && bit_context_q == CONTEXT_ID;
+    assign inject_now   = inject_here && inject.context_id == CONTEXT_ID && inject.at_once;
+    assign inject_later = inject_here && inject.context_id == CONTEXT_ID && !inject.at_once;
+
+    // One waiting injection. A line group in the pulse cycle uses the older one, if any, and
+    // the new one waits for the next group.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting_q <= 1'b0;
+      end else if (inject_later) begin
+        waiting_q <= 1'b1;
+      end else if (line_here) begin
+        waiting_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (inject_later) begin
+        waiting_bundle_q <= inject_bundle;
+      end
+    end
+
+    assign waiting_slot = bundle_add(waiting_bundle_q, line_offset, line_code_q);
+
+    for (genvar slot = 0; slot < MAX_BUNDLES; slot++) begin : g_flip
+      assign write_flip[slot] = waiting_q && waiting_slot == BUNDLE_INDEX_WIDTH'(slot);
+      assign slot_flip[slot]  = inject_now && inject_bundle == BUNDLE_INDEX_WIDTH'(slot);
+    end
 
     acf_bund_ring u_ring (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .move  (line_here || bit_here),
-        .last  (line_here ? msg.group.last : tap_group_q.last),
-        .code  (line_here ? line_code_q : bit_code_q),
-        .clear (line_here && msg.group.first),
-        .add   (line_here ? line_add : '0),
-        .totals(totals[ctx])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .move      (line_here || bit_here),
+        .last      (line_here ? msg.group.last : tap_group_q.last),
+        .code      (line_here ? line_code_q : bit_code_q),
+        .write     (line_here),
+        .clear     (line_here && msg.group.first),
+        .add       (line_here ? line_add : '0),
+        .write_flip(write_flip),
+        .slot_flip (slot_flip),
+        .totals    (totals[ctx]),
+        .parity    (total_parity[ctx])
     );
+  end
+
+  // Stored totals that fail their parity, ahead of the context mux
+  logic [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] total_error;
+
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin
+      for (int unsigned slot = 0; slot < MAX_BUNDLES; slot++) begin
+        total_error[ctx][slot] = ^{totals[ctx][slot], total_parity[ctx][slot]};
+      end
+    end
+  end
+
+  // Accumulator reads of a line group after the first
+  logic                       acc_check_q;
+  logic [    MAX_BUNDLES-1:0] acc_error_q;
+  logic [  CONTEXT_WIDTH-1:0] acc_context_q;
+  logic [JOB_INDEX_WIDTH-1:0] acc_job_q;
+  logic [  ATTEMPT_WIDTH-1:0] acc_attempt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_check_q <= 1'b0;
+    end else begin
+      acc_check_q <= msg.valid && !msg.group.first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_error_q   <= total_error[msg.group.context_id] & bundle_mask(line_code_q);
+    acc_context_q <= msg.group.context_id;
+    acc_job_q     <= msg.group.job;
+    acc_attempt_q <= msg.group.attempt;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_parity.valid <= 1'b0;
+    end else begin
+      acc_parity.valid <= acc_check_q && acc_error_q != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_parity.context_id <= acc_context_q;
+    acc_parity.job        <= acc_job_q;
+    acc_parity.attempt    <= acc_attempt_q;
+    acc_parity.store      <= STORE_BUNDLE;
+    acc_parity.bit_phase  <= 1'b0;
+  end
+
+  // Bit group reads: message taps of valid lanes, and every total of the bit context
+  logic [LANE_COUNT-1:0] tap_error;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      tap_error[lane] = 1'b0;
+      for (int unsigned k = 0; k < MAX_Q; k++) begin
+        tap_error[lane] |= k < code_q(bit_code_q) &&
+            ^{tap_q[lane][k].sign, tap_q[lane][k].min1, tap_q[lane][k].min2, tap_parity_q[lane][k]};
+      end
+    end
+  end
+
+  logic                       bit_check_q;
+  logic [     LANE_COUNT-1:0] bit_tap_error_q;
+  logic [    MAX_BUNDLES-1:0] bit_total_error_q;
+  logic [  CONTEXT_WIDTH-1:0] bit_context_id_q;
+  logic [JOB_INDEX_WIDTH-1:0] bit_job_q;
+  logic [  ATTEMPT_WIDTH-1:0] bit_attempt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bit_check_q <= 1'b0;
+    end else begin
+      bit_check_q <= tap_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bit_tap_error_q   <= tap_error & tap_group_q.lane_valid;
+    bit_total_error_q <= total_error[bit_context_q] & bundle_mask(bit_code_q);
+    bit_context_id_q  <= tap_group_q.context_id;
+    bit_job_q         <= tap_group_q.job;
+    bit_attempt_q     <= tap_group_q.attempt;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bit_parity.valid <= 1'b0;
+    end else begin
+      bit_parity.valid <= bit_check_q && (bit_tap_error_q != '0 || bit_total_error_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bit_parity.context_id <= bit_context_id_q;
+    bit_parity.job        <= bit_job_q;
+    bit_parity.attempt    <= bit_attempt_q;
+    bit_parity.store      <= bit_tap_error_q != '0 ? STORE_MSG : STORE_BUNDLE;
+    bit_parity.bit_phase  <= 1'b1;
   end
 
   // Super values
@@ -151,14 +325,19 @@ module acf_bund
       phase.start,
       phase.line_active,
       phase.line_context,
+      phase.line_job,
+      phase.line_attempt,
       phase.line_first,
       phase.line_tau8,
       phase.bit_active,
       phase.bit_job,
+      phase.bit_attempt,
       phase.bit_shortening,
       phase.bit_tau8,
       phase.bit_lambda8,
-      phase.done
+      phase.done,
+      msg.parity,
+      inject.index[POS_WIDTH-1:BUNDLE_INDEX_WIDTH]
   };
 
 endmodule

@@ -8,21 +8,33 @@ module acf_bund_ring
     input  logic                     move,
     input  logic                     last,
     input  code_e                    code,
+    input  logic                     write,
     input  logic                     clear,
     input  total_t [MAX_BUNDLES-1:0] add,
-    output total_t [MAX_BUNDLES-1:0] totals
+    input  logic   [MAX_BUNDLES-1:0] write_flip,
+    input  logic   [MAX_BUNDLES-1:0] slot_flip,
+    output total_t [MAX_BUNDLES-1:0] totals,
+    output logic   [MAX_BUNDLES-1:0] parity
 );
 
   localparam int unsigned SMALL_BUNDLES = code_bundles(CODE_63_45);
   localparam int unsigned MEDIUM_BUNDLES = code_bundles(CODE_255_191);
 
+  // A total and its parity bit move as one word
+  typedef struct packed {
+    logic   parity;
+    total_t total;
+  } stored_t;
+
   // Add before the move. No saturation is needed, because a bundle holds q - 1 lines of at
-  // most 63, at most 1953 in all, and the total's width holds 2047.
-  total_t [MAX_BUNDLES-1:0] summed;
-  total_t [MAX_BUNDLES-1:0] moved;
+  // most 63, at most 1953 in all, and the total's width holds 2047. A line group writes fresh
+  // parity on every total, and a bit group carries the stored bit along unchecked.
+  stored_t [MAX_BUNDLES-1:0] summed;
+  stored_t [MAX_BUNDLES-1:0] moved;
 
   for (genvar slot = 0; slot < MAX_BUNDLES; slot++) begin : g_sum
-    assign summed[slot] = (clear ? total_t'(0) : totals[slot]) + add[slot];
+    assign summed[slot].total  = (clear ? total_t'(0) : totals[slot]) + add[slot];
+    assign summed[slot].parity = write ? ^summed[slot].total ^ write_flip[slot] : parity[slot];
   end
 
   // Move
@@ -64,7 +76,20 @@ module acf_bund_ring
     if (!rst_n) begin
       totals <= '0;
     end else if (move) begin
-      totals <= moved;
+      for (int unsigned slot = 0; slot < MAX_BUNDLES; slot++) begin
+        totals[slot] <= moved[slot].total;
+      end
+    end
+  end
+
+  // An at-once flip lands on the word that ends the cycle in its slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < MAX_BUNDLES; slot++) begin
+        parity[slot] <= (move ? moved[slot].parity : parity[slot]) ^ slot_flip[slot];
+      end
     end
   end
 

@@ -11,8 +11,12 @@ module acf_bund_chk
     acf_msg_if.sink      msg,
     acf_msg_tap_if.lanes taps,
     acf_svar_if.source   svar,
+    acf_inject_if.sink   inject,
+    acf_parity_if.source acc_parity,
+    acf_parity_if.source bit_parity,
 
-    input total_t [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] totals
+    input total_t [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] totals,
+    input logic   [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] total_parity
 );
 
   localparam int unsigned TOTAL_LIMIT = (MAX_Q - 1) * MSG_MAG_MAX;
@@ -67,6 +71,216 @@ module acf_bund_chk
     end
     return 1'b1;
   endfunction
+
+  // State parity. The expected reports are worked out here from the unit's inputs and its stored
+  // totals, and each report must match one exactly at a fixed latency.
+  localparam int unsigned ACC_LATENCY = 2;
+  localparam int unsigned BIT_LATENCY = 3;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [CONTEXT_WIDTH-1:0]   context_id;
+    logic [JOB_INDEX_WIDTH-1:0] job;
+    logic [ATTEMPT_WIDTH-1:0]   attempt;
+    store_e                     store;
+  } report_t;
+
+  function automatic logic totals_bad(total_t [MAX_BUNDLES-1:0] values,
+                                      logic [MAX_BUNDLES-1:0] bits, code_e code);
+    for (int unsigned slot = 0; slot < code_bundles(code); slot++) begin
+      if (^{values[slot], bits[slot]}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [MAX_BUNDLES-1:0] slots_bad(total_t [MAX_BUNDLES-1:0] values,
+                                                       logic [MAX_BUNDLES-1:0] bits, code_e code);
+    logic [MAX_BUNDLES-1:0] bad;
+    bad = '0;
+    for (int unsigned slot = 0; slot < code_bundles(code); slot++) begin
+      bad[slot] = ^{values[slot], bits[slot]};
+    end
+    return bad;
+  endfunction
+
+  function automatic logic message_taps_bad(line_msg_t [LANE_COUNT-1:0][MAX_Q-1:0] values,
+                                            logic [LANE_COUNT-1:0][MAX_Q-1:0] bits,
+                                            logic [LANE_COUNT-1:0] lane_valid, code_e code);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      for (int unsigned k = 0; k < code_q(code); k++) begin
+        if (lane_valid[lane] && ^{values[lane][k], bits[lane][k]}) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  report_t acc_due[ACC_LATENCY];
+  report_t bit_due[BIT_LATENCY];
+  logic    tap_bad_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < ACC_LATENCY; stage++) acc_due[stage] <= '0;
+    end else begin
+      acc_due[0].valid <= msg.valid && !msg.group.first && totals_bad(
+          totals[msg.group.context_id], total_parity[msg.group.context_id], phase.line_code
+      );
+      acc_due[0].context_id <= msg.group.context_id;
+      acc_due[0].job <= msg.group.job;
+      acc_due[0].attempt <= msg.group.attempt;
+      acc_due[0].store <= STORE_BUNDLE;
+      for (int unsigned stage = 1; stage < ACC_LATENCY; stage++) acc_due[stage] <= acc_due[stage-1];
+    end
+  end
+
+  // The totals of a bit group are read in the cycle after its taps, with the tap register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < BIT_LATENCY; stage++) bit_due[stage] <= '0;
+      tap_bad_q <= 1'b0;
+    end else begin
+      tap_bad_q <= taps.valid && message_taps_bad(
+          taps.taps, taps.parity, taps.group.lane_valid, phase.bit_code
+      );
+      bit_due[0].valid <= taps.valid;
+      bit_due[0].context_id <= taps.group.context_id;
+      bit_due[0].job <= taps.group.job;
+      bit_due[0].attempt <= taps.group.attempt;
+      bit_due[1] <= bit_due[0];
+      bit_due[1].valid <= bit_due[0].valid && (tap_bad_q || totals_bad(
+          totals[phase.bit_context], total_parity[phase.bit_context], phase.bit_code
+      ));
+      bit_due[1].store <= tap_bad_q ? STORE_MSG : STORE_BUNDLE;
+      for (int unsigned stage = 2; stage < BIT_LATENCY; stage++) bit_due[stage] <= bit_due[stage-1];
+    end
+  end
+
+  a_acc_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_parity.valid == acc_due[ACC_LATENCY-1].valid);
+
+  a_acc_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_parity.valid |-> !$isunknown(
+      {acc_parity.context_id, acc_parity.job, acc_parity.attempt}
+  ) && acc_parity.context_id == acc_due[ACC_LATENCY-1].context_id && acc_parity.job ==
+      acc_due[ACC_LATENCY-1].job && acc_parity.attempt == acc_due[ACC_LATENCY-1].attempt &&
+      acc_parity.store == STORE_BUNDLE && !acc_parity.bit_phase);
+
+  a_bit_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bit_parity.valid == bit_due[BIT_LATENCY-1].valid);
+
+  a_bit_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) bit_parity.valid |-> !$isunknown(
+      {bit_parity.context_id, bit_parity.job, bit_parity.attempt}
+  ) && bit_parity.context_id == bit_due[BIT_LATENCY-1].context_id && bit_parity.job ==
+      bit_due[BIT_LATENCY-1].job && bit_parity.attempt == bit_due[BIT_LATENCY-1].attempt &&
+      bit_parity.store == bit_due[BIT_LATENCY-1].store && bit_parity.bit_phase);
+
+  // No line group returns in the cycle of done, so with the fixed latency above the last report
+  // of a slot is out ACC_LATENCY - 1 cycles after done
+  a_acc_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) phase.done |-> !msg.valid);
+
+  initial begin
+    a_acc_latency : assert (ACC_LATENCY - 1 <= PARITY_DRAIN);
+  end
+
+  // Injection. A waiting injection per context is modelled here from the pulses alone.
+  logic tap_valid_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_valid_seen <= 1'b0;
+    end else begin
+      tap_valid_seen <= taps.valid;
+    end
+  end
+
+  for (genvar ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin : g_inject
+    localparam logic [CONTEXT_WIDTH-1:0] CONTEXT_ID = CONTEXT_WIDTH'(ctx);
+
+    logic line_here;
+    logic bit_move;
+    logic pulse_now;
+    logic pulse_later;
+    logic waiting_model;
+    logic [BUNDLE_INDEX_WIDTH-1:0] waiting_bundle_model;
+    logic [MAX_BUNDLES-1:0] write_expected;
+    logic [MAX_BUNDLES-1:0] flip_expected;
+
+    assign line_here = msg.valid && msg.group.context_id == CONTEXT_ID;
+    assign bit_move = tap_valid_seen && phase.bit_context == CONTEXT_ID;
+    assign pulse_now = inject.valid && inject.store == STORE_BUNDLE &&
+        inject.context_id == CONTEXT_ID && inject.at_once;
+    assign pulse_later = inject.valid && inject.store == STORE_BUNDLE &&
+        inject.context_id == CONTEXT_ID && !inject.at_once;
+
+    // After the move, bundle b sits in slot (b - group_base + move) mod (q + 1)
+    always_comb begin
+      int bundles;
+      int landing;
+      bundles = int'(code_bundles(phase.line_code));
+      landing = (int'(waiting_bundle_model) - int'(msg.group.group_base) +
+          (msg.group.last ? int'(LAST_MOVE) : int'(FULL_MOVE))) % bundles;
+      if (landing < 0) landing += bundles;
+      write_expected = '0;
+      if (waiting_model && int'(waiting_bundle_model) < bundles) write_expected[landing] = 1'b1;
+      flip_expected = '0;
+      if (32'(inject.index) < MAX_BUNDLES) flip_expected[int'(inject.index)] = 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting_model <= 1'b0;
+      end else if (pulse_later) begin
+        waiting_model <= 1'b1;
+        waiting_bundle_model <= BUNDLE_INDEX_WIDTH'(inject.index);
+      end else if (line_here) begin
+        waiting_model <= 1'b0;
+      end
+    end
+
+    // A line group leaves every total of its context with good parity, but for the one bundle
+    // that a waiting injection names
+    a_line_write_parity :
+    assert property (@(posedge clk) disable iff (!rst_n) line_here && !pulse_now |=> slots_bad(
+        totals[ctx], total_parity[ctx], $past(phase.line_code)
+    ) == $past(
+        write_expected
+    ));
+
+    // At once, off a move: exactly the named slot flips
+    a_inject_now :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pulse_now && !line_here && !bit_move |=>
+        (total_parity[ctx] ^ $past(
+        total_parity[ctx]
+    )) == $past(
+        flip_expected
+    ));
+
+    a_inject_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pulse_now || pulse_later |-> inject.index < POS_WIDTH'(MAX_BUNDLES));
+
+    c_inject_now :
+    cover property (@(posedge clk) disable iff (!rst_n) pulse_now);
+
+    c_inject_write :
+    cover property (@(posedge clk) disable iff (!rst_n) line_here && waiting_model);
+  end
+
+  c_acc_report :
+  cover property (@(posedge clk) disable iff (!rst_n) acc_parity.valid);
+
+  c_bit_report_msg :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bit_parity.valid && bit_parity.store == STORE_MSG);
+
+  c_bit_report_bundle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bit_parity.valid && bit_parity.store == STORE_BUNDLE);
 
   // Line groups
   a_msg_known :

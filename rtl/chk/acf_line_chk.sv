@@ -2,7 +2,8 @@
 module acf_line_chk
   import acf_pkg::*;
 #(
-    parameter int unsigned LATENCY = 4
+    parameter int unsigned LATENCY = 4,
+    parameter int unsigned CHECK_LATENCY = 3
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -10,9 +11,16 @@ module acf_line_chk
     input group_t                                               tap_group,
     input logic      [LANE_COUNT-1:0][MAX_Q-1:0][LLR_WIDTH-1:0] tap_values,
     input code_e                                                tap_code,
+    input logic      [LANE_COUNT-1:0][MAX_Q-1:0]                tap_parity,
+    input logic                                                 tap_first,
     input logic                                                 msg_valid,
     input group_t                                               msg_group,
-    input line_msg_t [LANE_COUNT-1:0]                           msg_values
+    input line_msg_t [LANE_COUNT-1:0]                           msg_values,
+    input logic      [LANE_COUNT-1:0]                           msg_parity,
+
+    // Bound with the unit's own modports, which the checker only reads
+    acf_phase_if.lanes   phase,
+    acf_parity_if.source parity
 );
 
   localparam logic [LLR_WIDTH-1:0] LLR_MOST_NEGATIVE = LLR_WIDTH'(1 << (LLR_WIDTH - 1));
@@ -73,6 +81,95 @@ module acf_line_chk
       msg_index_in_range[lane] = 32'(msg_values[lane].min_index) < code_q(msg_code);
     end
   end
+
+  // Tap parity, worked out from the unit's inputs, and the report it must give
+  typedef struct packed {
+    logic                       valid;
+    logic [CONTEXT_WIDTH-1:0]   context_id;
+    logic [JOB_INDEX_WIDTH-1:0] job;
+    logic [ATTEMPT_WIDTH-1:0]   attempt;
+    store_e                     store;
+  } report_t;
+
+  logic    [   LANE_COUNT-1:0] tap_bad;
+  report_t                     report_due      [CHECK_LATENCY];
+  logic    [   LANE_COUNT-1:0] msg_parity_good;
+  logic    [CHECK_LATENCY-1:0] report_pending;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      tap_bad[lane] = 1'b0;
+      for (int unsigned k = 0; k < code_q(tap_code); k++) begin
+        tap_bad[lane] |= tap_group.lane_valid[lane] && ^{tap_values[lane][k], tap_parity[lane][k]};
+      end
+      msg_parity_good[lane] = ^{msg_values[lane], msg_parity[lane]} == 1'b0;
+    end
+    for (int unsigned stage = 0; stage < CHECK_LATENCY; stage++) begin
+      report_pending[stage] = report_due[stage].valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < CHECK_LATENCY; stage++) begin
+        report_due[stage] <= '0;
+      end
+    end else begin
+      report_due[0].valid      <= tap_valid && tap_bad != '0;
+      report_due[0].context_id <= tap_group.context_id;
+      report_due[0].job        <= tap_group.job;
+      report_due[0].attempt    <= tap_group.attempt;
+      report_due[0].store      <= tap_first ? STORE_CHAN : STORE_LLR;
+      for (int unsigned stage = 1; stage < CHECK_LATENCY; stage++) begin
+        report_due[stage] <= report_due[stage-1];
+      end
+    end
+  end
+
+  // Exactly the groups with a bad tap are reported, CHECK_LATENCY cycles after their taps and
+  // with their own fields
+  a_parity_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parity.valid == report_due[CHECK_LATENCY-1].valid)
+  else begin
+    failures++;
+    $error("line parity report %b, expected %b", parity.valid, report_due[CHECK_LATENCY-1].valid);
+  end
+
+  a_parity_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) parity.valid |-> !$isunknown(
+      {parity.context_id, parity.job, parity.attempt, parity.store}
+  ) && parity.context_id == report_due[CHECK_LATENCY-1].context_id && parity.job ==
+      report_due[CHECK_LATENCY-1].job && parity.attempt == report_due[CHECK_LATENCY-1].attempt &&
+      parity.store == report_due[CHECK_LATENCY-1].store && !parity.bit_phase)
+  else begin
+    failures++;
+    $error("line parity report context %0d job %0d attempt %0d store %0d, expected %p",
+           parity.context_id, parity.job, parity.attempt, parity.store,
+           report_due[CHECK_LATENCY-1]);
+  end
+
+  // Every report of a slot is out before its done, well inside PARITY_DRAIN
+  a_reports_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) phase.done |-> report_pending == '0)
+  else begin
+    failures++;
+    $error("line parity report still due at done");
+  end
+
+  // Messages leave with even parity
+  a_msg_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_parity_good == '1)
+  else begin
+    failures++;
+    $error("line message with bad parity, lanes %b", ~msg_parity_good);
+  end
+
+  c_report_chan :
+  cover property (@(posedge clk) disable iff (!rst_n) parity.valid && parity.store == STORE_CHAN);
+
+  c_report_llr :
+  cover property (@(posedge clk) disable iff (!rst_n) parity.valid && parity.store == STORE_LLR);
 
   // Group in
   a_tap_group_known :

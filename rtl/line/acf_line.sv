@@ -1,7 +1,9 @@
 // Line unit of the iterative decoder. Every cycle with valid taps carries one group of 16 lines,
 // and each lane turns the q working LLRs of its line into a line message. The taps come straight
 // from the ring muxes over long wires, so we register them before any logic. Messages leave
-// LINE_LATENCY cycles after their taps with the group they came with, and nothing stalls.
+// LINE_LATENCY cycles after their taps with the group they came with, and nothing stalls. Beside
+// the datapath we check the stored parity of every tap out of the tap register and report a group
+// with any bad tap three cycles after its taps, well before the message leaves.
 module acf_line
   import acf_pkg::*;
   import acf_line_pkg::*;
@@ -11,7 +13,9 @@ module acf_line
 
     acf_phase_if.lanes phase,
     acf_tap_if.lanes   taps,
-    acf_msg_if.source  msg
+    acf_msg_if.source  msg,
+
+    acf_parity_if.source parity
 );
 
   // Boundary
@@ -19,9 +23,12 @@ module acf_line
   group_t                                               tap_group;
   logic      [LANE_COUNT-1:0][MAX_Q-1:0][LLR_WIDTH-1:0] tap_values;
   code_e                                                tap_code;
+  logic      [LANE_COUNT-1:0][MAX_Q-1:0]                tap_parity;
+  logic                                                 tap_first;
   logic                                                 msg_valid;
   group_t                                               msg_group;
   line_msg_t [LANE_COUNT-1:0]                           msg_values;
+  logic      [LANE_COUNT-1:0]                           msg_parity;
 
   // Line stage, one ahead of the message register
   localparam int unsigned LINE_STAGE = LINE_LATENCY - 2;
@@ -34,6 +41,8 @@ module acf_line
   code_e                                               held_code;
   logic   [ SCALE_WIDTH-1:0]                           held_tau8;
   logic   [  LANE_COUNT-1:0][MAX_Q-1:0][LLR_WIDTH-1:0] held_taps;
+  logic   [  LANE_COUNT-1:0][MAX_Q-1:0]                held_parity;
+  logic                                                held_first;
 
   // Quad and line stages
   code_e                                               quad_code;
@@ -44,10 +53,13 @@ module acf_line
   assign tap_group  = taps.group;
   assign tap_values = taps.taps;
   assign tap_code   = phase.line_code;
+  assign tap_parity = taps.parity;
+  assign tap_first  = phase.line_first;
 
   assign msg.valid  = msg_valid;
   assign msg.group  = msg_group;
   assign msg.msg    = msg_values;
+  assign msg.parity = msg_parity;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -69,12 +81,14 @@ module acf_line
 
   // Taps and phase fields
   always_ff @(posedge clk) begin
-    held_code <= tap_code;
-    held_tau8 <= phase.line_tau8;
-    held_taps <= tap_values;
-    quad_code <= held_code;
-    quad_tau8 <= held_tau8;
-    line_tau8 <= quad_tau8;
+    held_code   <= tap_code;
+    held_tau8   <= phase.line_tau8;
+    held_taps   <= tap_values;
+    held_parity <= tap_parity;
+    held_first  <= tap_first;
+    quad_code   <= held_code;
+    quad_tau8   <= held_tau8;
+    line_tau8   <= quad_tau8;
   end
 
   // Lanes
@@ -86,8 +100,61 @@ module acf_line
         .quad_code      (quad_code),
         .line_tau8      (line_tau8),
         .line_lane_valid(group_delay[LINE_STAGE].lane_valid[lane]),
-        .msg            (msg_values[lane])
+        .msg            (msg_values[lane]),
+        .msg_parity     (msg_parity[lane])
     );
+  end
+
+  // Tap parity, one flag per lane
+  logic [     LANE_COUNT-1:0] lane_error;
+  logic [     LANE_COUNT-1:0] lane_error_q;
+  logic                       lane_check_q;
+  logic                       lane_first_q;
+  logic [  CONTEXT_WIDTH-1:0] lane_context_q;
+  logic [JOB_INDEX_WIDTH-1:0] lane_job_q;
+  logic [  ATTEMPT_WIDTH-1:0] lane_attempt_q;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      lane_error[lane] = 1'b0;
+      for (int unsigned k = 0; k < MAX_Q; k++) begin
+        lane_error[lane] |= code_tap_mask(held_code) [k] &&
+            ^{held_taps[lane][k], held_parity[lane][k]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_check_q <= 1'b0;
+    end else begin
+      lane_check_q <= valid_delay[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_error_q   <= lane_error & group_delay[0].lane_valid;
+    lane_first_q   <= held_first;
+    lane_context_q <= group_delay[0].context_id;
+    lane_job_q     <= group_delay[0].job;
+    lane_attempt_q <= group_delay[0].attempt;
+  end
+
+  // Group flag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity.valid <= 1'b0;
+    end else begin
+      parity.valid <= lane_check_q && lane_error_q != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    parity.context_id <= lane_context_q;
+    parity.job        <= lane_job_q;
+    parity.attempt    <= lane_attempt_q;
+    parity.store      <= lane_first_q ? STORE_CHAN : STORE_LLR;
+    parity.bit_phase  <= 1'b0;
   end
 
 endmodule

@@ -14,7 +14,8 @@ module acf_line_lane
     input logic  [SCALE_WIDTH-1:0]                line_tau8,
     input logic                                   line_lane_valid,
 
-    output line_msg_t msg
+    output line_msg_t msg,
+    output logic      msg_parity
 );
 
   localparam int unsigned PAIR_COUNT = MAX_Q / 2;
@@ -97,16 +98,22 @@ module acf_line_lane
     line_min      <= line_select;
   end
 
-  // Scale and hold. A masked lane leaves an all-zero message.
+  // Scale and hold. A masked lane leaves an all-zero message, whose parity is 0.
   always_ff @(posedge clk) begin
     if (line_lane_valid) begin
-      msg.own_sign  <= line_own_sign;
-      msg.sign      <= line_sign;
-      msg.min1      <= scale_by_tau(line_min.min1, line_tau8);
-      msg.min2      <= scale_by_tau(line_min.min2, line_tau8);
+      msg.own_sign <= line_own_sign;
+      msg.sign <= line_sign;
+      msg.min1 <= scale_by_tau(line_min.min1, line_tau8);
+      msg.min2 <= scale_by_tau(line_min.min2, line_tau8);
       msg.min_index <= line_min.index;
+      msg_parity <= ^{line_own_sign, line_sign, line_min.index} ^ scaled_parity(
+          line_min.min1, line_tau8
+      ) ^ scaled_parity(
+          line_min.min2, line_tau8
+      );
     end else begin
-      msg <= '0;
+      msg        <= '0;
+      msg_parity <= 1'b0;
     end
   end
 

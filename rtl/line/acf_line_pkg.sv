@@ -56,6 +56,17 @@ package acf_line_pkg;
     return scaled > SCALED_WIDTH'(MSG_MAG_MAX) ? MSG_MAG_MAX : MSG_MAG_WIDTH'(scaled);
   endfunction
 
+  // Parity of scale_by_tau's result. A saturated magnitude is all ones, six of them, so its
+  // parity is 0 and only the unsaturated case needs the XOR.
+  function automatic logic scaled_parity(logic [MSG_MAG_WIDTH-1:0] magnitude,
+                                         logic [SCALE_WIDTH-1:0] factor8);
+    logic [TAU_PRODUCT_WIDTH-1:0] product;
+    logic [     SCALED_WIDTH-1:0] scaled;
+    product = TAU_PRODUCT_WIDTH'(magnitude) * TAU_PRODUCT_WIDTH'(factor8);
+    scaled  = SCALED_WIDTH'((product + TAU_PRODUCT_WIDTH'(TAU_ROUND)) >> TAU_SHIFT);
+    return scaled > SCALED_WIDTH'(MSG_MAG_MAX) ? ^MSG_MAG_MAX : ^scaled[MSG_MAG_WIDTH-1:0];
+  endfunction
+
   // Taps 0 to q - 1 of the code
   function automatic logic [MAX_Q-1:0] code_tap_mask(code_e code);
     return MAX_Q'((64'(1) << code_q(code)) - 1);

@@ -16,6 +16,7 @@ module core_tb;
   localparam int unsigned END_CYCLES = 40;
   localparam int unsigned DRAIN_BUDGET = 8;
   localparam int unsigned ERROR_PRINT_LIMIT = 40;
+  localparam int unsigned INJECT_EVERY = 5;
 
   logic clk;
   logic rst_n;
@@ -30,6 +31,10 @@ module core_tb;
   acf_chan_if vnu_chan ();
   acf_llr_if vnu_llr ();
   acf_word_if #(.WIDTH(LANE_COUNT)) syn_words ();
+  acf_inject_if inject ();
+  acf_parity_if line_parity ();
+  acf_parity_if acc_parity ();
+  acf_parity_if bit_parity ();
 
   logic chan_rd_en;
   logic [CHAN_ADDR_WIDTH-1:0] chan_rd_addr;
@@ -45,26 +50,31 @@ module core_tb;
       .line_msg     (line_msg.sink),
       .bit_taps     (bit_taps.ring),
       .vnu_llr      (vnu_llr.sink),
+      .inject       (inject.sink),
       .chan_rd_en   (chan_rd_en),
       .chan_rd_addr (chan_rd_addr),
       .chan_rd_group(chan_rd_group)
   );
 
   acf_line u_line (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .phase(phase.lanes),
-      .taps (line_taps.lanes),
-      .msg  (line_msg.source)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .phase (phase.lanes),
+      .taps  (line_taps.lanes),
+      .msg   (line_msg.source),
+      .parity(line_parity.source)
   );
 
   acf_bund u_bund (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .phase(phase.lanes),
-      .msg  (line_msg.sink),
-      .taps (bit_taps.lanes),
-      .svar (svar.source)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .phase     (phase.lanes),
+      .msg       (line_msg.sink),
+      .taps      (bit_taps.lanes),
+      .svar      (svar.source),
+      .inject    (inject.sink),
+      .acc_parity(acc_parity.source),
+      .bit_parity(bit_parity.source)
   );
 
   acf_vnu u_vnu (
@@ -135,6 +145,19 @@ module core_tb;
   int syn_phase[$];
   int syn_step;
 
+  // Parity reports the bench's own injections call for, in order, per stream
+  typedef struct {
+    int     job;
+    store_e store;
+  } report_t;
+  report_t acc_due[$];
+  report_t bit_due[$];
+  int line_slots;
+  int bit_slots;
+  int acc_injections;
+  int bit_injections;
+  longint unsigned done_seen;
+
   // Results
   longint unsigned checks;
   int unsigned errors;
@@ -165,9 +188,15 @@ module core_tb;
     return code_n[code] - int'(PARTIAL_LANES) - int'(LANE_COUNT) * step;
   endfunction
 
-  function automatic group_t group_of(input int code, input int context_id, input int step);
+  function automatic logic [ATTEMPT_WIDTH-1:0] attempt_of(input int job);
+    return ATTEMPT_WIDTH'(job + 1);
+  endfunction
+
+  function automatic group_t group_of(input int code, input int job, input int step);
     group_t group;
-    group.context_id = CONTEXT_WIDTH'(context_id);
+    group.context_id = CONTEXT_WIDTH'(job_context[job]);
+    group.job = JOB_INDEX_WIDTH'(job_slot[job]);
+    group.attempt = attempt_of(job);
     group.step = STEP_INDEX_WIDTH'(step);
     group.first = step == 0;
     group.last = step == steps_of(code) - 1;
@@ -309,12 +338,15 @@ module core_tb;
   task automatic scramble_phase_fields();
     phase.line_active = 1'b0;
     phase.line_context = CONTEXT_WIDTH'($urandom);
+    phase.line_job = JOB_INDEX_WIDTH'($urandom);
+    phase.line_attempt = ATTEMPT_WIDTH'($urandom);
     phase.line_first = 1'($urandom);
     phase.line_code = code_e'($urandom_range(2));
     phase.line_tau8 = SCALE_WIDTH'($urandom);
     phase.bit_active = 1'b0;
     phase.bit_context = CONTEXT_WIDTH'($urandom);
     phase.bit_job = JOB_INDEX_WIDTH'($urandom);
+    phase.bit_attempt = ATTEMPT_WIDTH'($urandom);
     phase.bit_code = code_e'($urandom_range(2));
     phase.bit_shortening = POS_WIDTH'($urandom);
     phase.bit_tau8 = SCALE_WIDTH'($urandom);
@@ -327,6 +359,26 @@ module core_tb;
     load_chan.meta = word_meta_t'($urandom);
     load_chan.llr = {$urandom, $urandom, $urandom};
     load_chan.read0 = LANE_COUNT'($urandom);
+    load_chan.parity = LANE_COUNT'($urandom);
+  endtask
+
+  task automatic idle_inject();
+    inject.valid = 1'b0;
+    inject.at_once = 1'($urandom);
+    inject.context_id = CONTEXT_WIDTH'($urandom);
+    inject.store = store_e'($urandom);
+    inject.index = POS_WIDTH'($urandom);
+  endtask
+
+  // One STATE_INJECT pulse on the totals, in the cycle before a slot starts
+  task automatic inject_bundle(input bit at_once, input int context_id, input int index);
+    inject.valid = 1'b1;
+    inject.at_once = at_once;
+    inject.context_id = CONTEXT_WIDTH'(context_id);
+    inject.store = STORE_BUNDLE;
+    inject.index = POS_WIDTH'(index);
+    @(negedge clk);
+    idle_inject();
   endtask
 
   // Soft loader: one group of 16 channel LLRs a cycle in step order, with the odd idle cycle
@@ -344,8 +396,9 @@ module core_tb;
           repeat ($urandom_range(1, 3)) @(negedge clk);
         end
         load_chan.valid = 1'b1;
-        load_chan.group = group_of(code, job_context[job], step);
+        load_chan.group = group_of(code, job, step);
         load_chan.meta.job = JOB_INDEX_WIDTH'(job_slot[job]);
+        load_chan.meta.attempt = attempt_of(job);
         load_chan.meta.code = code_e'(code);
         load_chan.meta.shortening = POS_WIDTH'(job_shortening[job]);
         load_chan.llr = {$urandom, $urandom, $urandom};
@@ -356,6 +409,7 @@ module core_tb;
             load_chan.llr[lane] = CHAN_LLR_WIDTH'(chan_values[job_chan_base[job]+position]);
             load_chan.read0[lane] = read0_values[job_chan_base[job]+position] != 0;
           end
+          load_chan.parity[lane] = ^load_chan.llr[lane];
         end
         address = {JOB_INDEX_WIDTH'(job_slot[job]), STEP_INDEX_WIDTH'(step)};
         chan_memory_llr[address] = load_chan.llr;
@@ -386,6 +440,23 @@ module core_tb;
       end
       repeat (slot.gap) @(negedge clk);
 
+      // Directed parity errors in the totals, healed again before any other read. A bundle
+      // injected on the next write is written bad by the first line group and read by the second,
+      // and a slot flipped at once ahead of a bit phase is read by every bit group.
+      if (slot.line_on) line_slots++;
+      if (slot.bit_on) bit_slots++;
+      if (slot.line_on && line_slots % INJECT_EVERY == 2) begin
+        inject_bundle(1'b0, job_context[slot.line_job], $urandom_range(0, code_q[job_code[slot.line_job]]));
+        acc_due.push_back('{job: slot.line_job, store: STORE_BUNDLE});
+        acc_injections++;
+      end else if (slot.bit_on && bit_slots % INJECT_EVERY == 4) begin
+        inject_bundle(1'b1, job_context[slot.bit_job], $urandom_range(0, code_q[job_code[slot.bit_job]]));
+        for (int step = 0; step < steps_of(job_code[slot.bit_job]); step++) begin
+          bit_due.push_back('{job: slot.bit_job, store: STORE_BUNDLE});
+        end
+        bit_injections++;
+      end
+
       line_code = slot.line_on ? job_code[slot.line_job] : 0;
       bit_code = slot.bit_on ? job_code[slot.bit_job] : 0;
       phase.start = 1'b1;
@@ -393,6 +464,8 @@ module core_tb;
       phase.bit_active = slot.bit_on;
       if (slot.line_on) begin
         phase.line_context = CONTEXT_WIDTH'(job_context[slot.line_job]);
+        phase.line_job = JOB_INDEX_WIDTH'(job_slot[slot.line_job]);
+        phase.line_attempt = attempt_of(slot.line_job);
         phase.line_first = slot.line_first;
         phase.line_code = code_e'(line_code);
         phase.line_tau8 = SCALE_WIDTH'(job_tau[slot.line_job]);
@@ -400,6 +473,7 @@ module core_tb;
       if (slot.bit_on) begin
         phase.bit_context = CONTEXT_WIDTH'(job_context[slot.bit_job]);
         phase.bit_job = JOB_INDEX_WIDTH'(job_slot[slot.bit_job]);
+        phase.bit_attempt = attempt_of(slot.bit_job);
         phase.bit_code = code_e'(bit_code);
         phase.bit_shortening = POS_WIDTH'(job_shortening[slot.bit_job]);
         phase.bit_tau8 = SCALE_WIDTH'(job_tau[slot.bit_job]);
@@ -427,6 +501,7 @@ module core_tb;
         if (waited > SLOT_WATCHDOG) $fatal(1, "slot %0d: no done after %0d cycles", index, SLOT_WATCHDOG);
       end while (!phase.done);
       done_cycle = cycle;
+      done_seen = cycle;
       @(negedge clk);
 
       // Every issued group has come back by done
@@ -478,7 +553,7 @@ module core_tb;
         automatic int job = current.line_job;
         automatic int code = job_code[job];
         automatic int step = line_tap_step;
-        check(line_taps.group == group_of(code, job_context[job], step), $sformatf(
+        check(line_taps.group == group_of(code, job, step), $sformatf(
               "line taps job %0d: group %p, expected step %0d", job, line_taps.group, step));
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int line = group_base_of(code, step) + lane;
@@ -506,7 +581,7 @@ module core_tb;
         automatic int job = current.line_job;
         automatic int code = job_code[job];
         automatic int step = line_msg_step;
-        check(line_msg.group == group_of(code, job_context[job], step), $sformatf(
+        check(line_msg.group == group_of(code, job, step), $sformatf(
               "line messages job %0d: group %p, expected step %0d", job, line_msg.group, step));
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int line = group_base_of(code, step) + lane;
@@ -516,6 +591,9 @@ module core_tb;
           check(line_msg.msg[lane] == expected, $sformatf(
                 "%s: %p, expected %p", where("line message", job, current.line_phase, step, lane),
                 line_msg.msg[lane], expected));
+          check(line_msg.parity[lane] == ^line_msg.msg[lane], $sformatf(
+                "%s: parity %b", where("line message", job, current.line_phase, step, lane),
+                line_msg.parity[lane]));
         end
         line_msg_step++;
       end
@@ -531,7 +609,7 @@ module core_tb;
         automatic int job = current.bit_job;
         automatic int code = job_code[job];
         automatic int step = bit_tap_step;
-        check(bit_taps.group == group_of(code, job_context[job], step), $sformatf(
+        check(bit_taps.group == group_of(code, job, step), $sformatf(
               "message taps job %0d: group %p, expected step %0d", job, bit_taps.group, step));
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int position = group_base_of(code, step) + lane;
@@ -559,7 +637,7 @@ module core_tb;
         automatic int job = current.bit_job;
         automatic int code = job_code[job];
         automatic int step = svar_step;
-        check(svar.group == group_of(code, job_context[job], step), $sformatf(
+        check(svar.group == group_of(code, job, step), $sformatf(
               "super values job %0d: group %p, expected step %0d", job, svar.group, step));
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int position = group_base_of(code, step) + lane;
@@ -622,6 +700,7 @@ module core_tb;
     vnu_chan.meta.shortening = phase.bit_shortening;
     vnu_chan.llr = req2_llr;
     vnu_chan.read0 = req2_read0;
+    vnu_chan.parity = '0;
   end
 
   always @(posedge clk) begin
@@ -632,7 +711,7 @@ module core_tb;
         automatic int job = current.bit_job;
         automatic int code = job_code[job];
         automatic int step = chan_step;
-        check(chan_rd_group == group_of(code, job_context[job], step), $sformatf(
+        check(chan_rd_group == group_of(code, job, step), $sformatf(
               "channel read job %0d: group %p, expected step %0d", job, chan_rd_group, step));
         check(chan_rd_addr == {JOB_INDEX_WIDTH'(job_slot[job]), STEP_INDEX_WIDTH'(step)}, $sformatf(
               "channel read job %0d step %0d: address %0h", job, step, chan_rd_addr));
@@ -650,7 +729,7 @@ module core_tb;
         automatic int job = current.bit_job;
         automatic int code = job_code[job];
         automatic int step = llr_step;
-        check(vnu_llr.group == group_of(code, job_context[job], step), $sformatf(
+        check(vnu_llr.group == group_of(code, job, step), $sformatf(
               "LLR groups job %0d: group %p, expected step %0d", job, vnu_llr.group, step));
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int position = group_base_of(code, step) + lane;
@@ -714,6 +793,45 @@ module core_tb;
     if (rst_n && phase.done && !slot_open) fail("done outside a slot");
   end
 
+  // Parity reports: the line unit sees no corrupted tap here, and each bundle report must be the
+  // next one due, with its job's fields, in time
+  function automatic void check_report(input string stream, ref report_t due[$],
+                                       input logic [CONTEXT_WIDTH-1:0] context_id,
+                                       input logic [JOB_INDEX_WIDTH-1:0] job,
+                                       input logic [ATTEMPT_WIDTH-1:0] attempt, input store_e store,
+                                       input logic bit_phase, input logic want_bit_phase,
+                                       input bit in_time);
+    report_t wanted;
+    if (due.size() == 0) begin
+      fail($sformatf("%s parity report with none due: context %0d job %0d attempt %0d store %0d",
+                     stream, context_id, job, attempt, store));
+      return;
+    end
+    wanted = due.pop_front();
+    check(context_id == CONTEXT_WIDTH'(job_context[wanted.job]) &&
+          job == JOB_INDEX_WIDTH'(job_slot[wanted.job]) && attempt == attempt_of(wanted.job) &&
+          store == wanted.store && bit_phase == want_bit_phase, $sformatf(
+          "%s parity report context %0d job %0d attempt %0d store %0d bit %b, expected job %0d",
+          stream, context_id, job, attempt, store, bit_phase, wanted.job));
+    check(in_time, $sformatf("%s parity report for job %0d out of time", stream, wanted.job));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && line_parity.valid) begin
+      fail($sformatf("line parity report with clean taps: context %0d job %0d store %0d",
+                     line_parity.context_id, line_parity.job, line_parity.store));
+    end
+    if (rst_n && acc_parity.valid) begin
+      check_report("accumulator", acc_due, acc_parity.context_id, acc_parity.job,
+                   acc_parity.attempt, acc_parity.store, acc_parity.bit_phase, 1'b0,
+                   slot_open || cycle <= done_seen + PARITY_DRAIN);
+    end
+    if (rst_n && bit_parity.valid) begin
+      check_report("bit", bit_due, bit_parity.context_id, bit_parity.job, bit_parity.attempt,
+                   bit_parity.store, bit_parity.bit_phase, 1'b1, slot_open);
+    end
+  end
+
   initial begin
     cycle = 0;
     checks = 0;
@@ -728,6 +846,12 @@ module core_tb;
     phase.start = 1'b0;
     scramble_phase_fields();
     idle_load();
+    idle_inject();
+    line_slots = 0;
+    bit_slots = 0;
+    acc_injections = 0;
+    bit_injections = 0;
+    done_seen = 0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -739,6 +863,11 @@ module core_tb;
     join
     repeat (END_CYCLES) @(negedge clk);
     check(syn_job.size() == 0, $sformatf("%0d bit phases sent no or too few hard-decision words", syn_job.size()));
+    check(acc_injections > 0 && bit_injections > 0, $sformatf(
+          "%0d accumulator and %0d bit-phase injections made", acc_injections, bit_injections));
+    check(acc_due.size() == 0 && bit_due.size() == 0, $sformatf(
+          "%0d accumulator and %0d bit parity reports never came", acc_due.size(), bit_due.size()));
+    $display("core_tb: %0d accumulator and %0d bit-phase injections", acc_injections, bit_injections);
 
     for (int code = 0; code < int'(CODE_COUNT); code++) begin
       if (phase_slots[code] != 0) begin

@@ -130,6 +130,14 @@ def check_ties(code, llr, targets, shortening):
 
 def build(rng):
     cs = CaseSet(rng)
+
+    # A channel word of the longest code in each context first, so that every message slot holds a
+    # written word with its parity before a bit phase reads it
+    longest = max(codes.CODES, key=lambda code_id: codes.CODES[code_id].n)
+    for _ in range(2):
+        chan = rng.integers(-CHAN_MAX, CHAN_MAX + 1, codes.CODES[longest].n)
+        cs.add_channel("channel_first", longest, 0, chan)
+
     for code_id, code in codes.CODES.items():
         n, k, q = code.n, code.k, code.q
         some = int(rng.integers(1, k - 1))

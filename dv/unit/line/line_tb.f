@@ -6,6 +6,8 @@
 ../../../rtl/if/acf_msg_if.sv
 ../../../rtl/if/acf_msg_tap_if.sv
 ../../../rtl/if/acf_llr_if.sv
+../../../rtl/if/acf_inject_if.sv
+../../../rtl/if/acf_parity_if.sv
 -F ../../../rtl/mem/acf_mem_rings.f
 -F ../../../rtl/line/acf_line.f
 ../../../rtl/chk/acf_mem_rings_chk.sv

@@ -3,12 +3,15 @@
 
 module line_tb;
   import acf_pkg::*;
+  import acf_code_tables_pkg::*;
 
   localparam int unsigned MAX_CASES = 64;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned SLOT_TIMEOUT = 4000;
   localparam int unsigned MAX_SLOT_GAP = 3;
   localparam int unsigned LOAD_GAP_ODDS = 4;
+  localparam int unsigned CORRUPT_ODDS = 3;
+  localparam int unsigned PARITY_LATENCY = 3;
 
   typedef struct {
     group_t          group;
@@ -24,6 +27,8 @@ module line_tb;
   acf_msg_if line_msg ();
   acf_msg_tap_if bit_taps ();
   acf_llr_if vnu_llr ();
+  acf_inject_if inject ();
+  acf_parity_if line_parity ();
 
   logic                         chan_rd_en;
   logic   [CHAN_ADDR_WIDTH-1:0] chan_rd_addr;
@@ -38,6 +43,7 @@ module line_tb;
       .line_msg     (line_msg.sink),
       .bit_taps     (bit_taps.ring),
       .vnu_llr      (vnu_llr.sink),
+      .inject       (inject.sink),
       .chan_rd_en   (chan_rd_en),
       .chan_rd_addr (chan_rd_addr),
       .chan_rd_group(chan_rd_group)
@@ -48,7 +54,8 @@ module line_tb;
       .rst_n(rst_n),
       .phase(phase.lanes),
       .taps (line_taps.lanes),
-      .msg  (line_msg.source)
+      .msg   (line_msg.source),
+      .parity(line_parity.source)
   );
 
   // Vectors
@@ -58,8 +65,17 @@ module line_tb;
   logic            [SCALE_WIDTH-1:0] case_tau8      [MAX_CASES];
   logic                              case_first     [MAX_CASES];
   logic            [  POS_WIDTH-1:0] case_shortening[MAX_CASES];
-  int                                case_value     [MAX_CASES] [MAX_N];
-  line_msg_t                         case_expect    [MAX_CASES] [MAX_N];
+  int                                case_value     [MAX_CASES] [    MAX_N];
+  line_msg_t                         case_expect    [MAX_CASES] [    MAX_N];
+
+  // Parity corruption: the point written with a wrong parity bit, or -1, and the line groups
+  // whose taps read it
+  int                                case_corrupt   [MAX_CASES];
+  bit                                case_flagged   [MAX_CASES] [MAX_STEPS];
+  int unsigned                       reports_due;
+  int unsigned                       reports_seen;
+  int unsigned                       corrupt_cases;
+  longint unsigned                   tap_cycle      [MAX_STEPS];
 
   // Slot state seen by the monitors
   int                                line_case;
@@ -126,13 +142,54 @@ module line_tb;
         end
       end
       lines_due += unsigned'(n);
+      plan_corruption(c);
     end
     $fclose(fd);
+  endfunction
+
+  function automatic int unsigned base_of(code_e code, int unsigned k);
+    case (code)
+      CODE_63_45:   return BASE_LINE_63[k];
+      CODE_255_191: return BASE_LINE_255[k];
+      default:      return BASE_LINE_1023[k];
+    endcase
+  endfunction
+
+  // Line u reads point (u + b_k) mod n, and line u returns in the group of step (n - u) / 16
+  function automatic void plan_corruption(int c);
+    int n;
+    int line;
+    n = int'(code_n(case_code[c]));
+    for (int step = 0; step < MAX_STEPS; step++) case_flagged[c][step] = 1'b0;
+    case_corrupt[c] = -1;
+    if (c != 0 && $urandom_range(0, CORRUPT_ODDS - 1) != 0) return;
+    case_corrupt[c] = $urandom_range(0, n - 1);
+    corrupt_cases++;
+    for (int unsigned k = 0; k < code_q(case_code[c]); k++) begin
+      line = (case_corrupt[c] - int'(base_of(case_code[c], k)) + n) % n;
+      case_flagged[c][(n-line)/LANE_COUNT] = 1'b1;
+    end
+    for (int step = 0; step < MAX_STEPS; step++) reports_due += case_flagged[c][step];
+  endfunction
+
+  function automatic logic [JOB_INDEX_WIDTH-1:0] job_of(int index);
+    return JOB_INDEX_WIDTH'(index);
+  endfunction
+
+  function automatic logic [ATTEMPT_WIDTH-1:0] attempt_of(int index);
+    return ATTEMPT_WIDTH'(index / 4);
+  endfunction
+
+  // Parity bit the producer writes for position p of case c
+  function automatic logic stored_parity(int c, int position, logic [LLR_WIDTH-1:0] value);
+    return ^value ^ (position == case_corrupt[c]);
   endfunction
 
   function automatic group_t expected_group(code_e code, int index, int unsigned step);
     group_t group;
     group.context_id = context_of(index);
+    group.job = job_of(index);
+    group.attempt = attempt_of(index);
     group.step = STEP_INDEX_WIDTH'(step);
     group.first = step == 0;
     group.last = step == int'(code_steps(code)) - 1;
@@ -148,7 +205,8 @@ module line_tb;
     word_meta_t meta;
     int position;
     code = case_code[index];
-    meta.job = '0;
+    meta.job = job_of(index);
+    meta.attempt = attempt_of(index);
     meta.code = code;
     meta.shortening = case_shortening[index];
     for (int unsigned step = 0; step < code_steps(code); step++) begin
@@ -164,11 +222,15 @@ module line_tb;
       for (int lane = 0; lane < LANE_COUNT; lane++) begin
         position = int'(group.group_base) + lane;
         if (group.lane_valid[lane]) begin
-          load_chan.llr[lane]   = CHAN_LLR_WIDTH'(case_value[index][position]);
-          load_chan.read0[lane] = case_value[index][position] < 0;
+          load_chan.llr[lane]    = CHAN_LLR_WIDTH'(case_value[index][position]);
+          load_chan.read0[lane]  = case_value[index][position] < 0;
+          load_chan.parity[lane] = stored_parity(
+              index, position, LLR_WIDTH'(load_chan.llr[lane])
+          );
         end else begin
-          load_chan.llr[lane]   = '0;
-          load_chan.read0[lane] = 1'b0;
+          load_chan.llr[lane]    = '0;
+          load_chan.read0[lane]  = 1'b0;
+          load_chan.parity[lane] = 1'b0;
         end
       end
       @(posedge clk);
@@ -192,13 +254,16 @@ module line_tb;
     phase.bit_active = bit_index >= 0;
     if (line_index >= 0) begin
       phase.line_context = context_of(line_index);
+      phase.line_job = job_of(line_index);
+      phase.line_attempt = attempt_of(line_index);
       phase.line_first = case_first[line_index];
       phase.line_code = case_code[line_index];
       phase.line_tau8 = case_tau8[line_index];
     end
     if (bit_index >= 0) begin
       phase.bit_context = context_of(bit_index);
-      phase.bit_job = '0;
+      phase.bit_job = job_of(bit_index);
+      phase.bit_attempt = attempt_of(bit_index);
       phase.bit_code = case_code[bit_index];
       phase.bit_shortening = case_shortening[bit_index];
       phase.bit_tau8 = SCALE_WIDTH'(SCALE_ONE);
@@ -275,7 +340,8 @@ module line_tb;
       vnu_llr.valid = 1'b0;
       if (bit_queue.size() != 0 && bit_queue[0].due <= cycle && bit_case >= 0) begin
         group = bit_queue.pop_front().group;
-        meta.job = '0;
+        meta.job = job_of(bit_case);
+        meta.attempt = attempt_of(bit_case);
         meta.code = case_code[bit_case];
         meta.shortening = case_shortening[bit_case];
         vnu_llr.valid = 1'b1;
@@ -284,11 +350,13 @@ module line_tb;
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           position = int'(group.group_base) + lane;
           if (group.lane_valid[lane]) begin
-            vnu_llr.llr[lane]  = LLR_WIDTH'(case_value[bit_case][position]);
-            vnu_llr.hard[lane] = case_value[bit_case][position] < 0;
+            vnu_llr.llr[lane]    = LLR_WIDTH'(case_value[bit_case][position]);
+            vnu_llr.hard[lane]   = case_value[bit_case][position] < 0;
+            vnu_llr.parity[lane] = stored_parity(bit_case, position, vnu_llr.llr[lane]);
           end else begin
-            vnu_llr.llr[lane]  = '0;
-            vnu_llr.hard[lane] = 1'b0;
+            vnu_llr.llr[lane]    = '0;
+            vnu_llr.hard[lane]   = 1'b0;
+            vnu_llr.parity[lane] = 1'b0;
           end
         end
         bit_returns++;
@@ -309,6 +377,16 @@ module line_tb;
           fail($sformatf("case %0d: line group %0d is %p", line_case, line_groups, line_msg.group));
         end
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
+          if (line_msg.parity[lane] !== ^line_msg.msg[lane]) begin
+            fail($sformatf(
+                 "case %0d: line group %0d lane %0d has parity %b for message %h",
+                 line_case,
+                 line_groups,
+                 lane,
+                 line_msg.parity[lane],
+                 line_msg.msg[lane]
+                 ));
+          end
           if (line_msg.group.lane_valid[lane]) begin
             line   = int'(line_msg.group.group_base) + lane;
             seen   = line_msg.msg[lane];
@@ -344,21 +422,75 @@ module line_tb;
     end
   end
 
+  // Tap parity reports: one for each group that reads the corrupted point, with that group's
+  // fields, and none for any other group
+  always @(posedge clk) begin
+    if (rst_n && line_taps.valid && line_case >= 0) begin
+      tap_cycle[line_taps.group.step] = cycle;
+    end
+  end
+
+  always @(posedge clk) begin
+    int step;
+    if (rst_n && line_parity.valid) begin
+      reports_seen++;
+      step = -1;
+      for (int s = 0; s < MAX_STEPS; s++) begin
+        if (tap_cycle[s] + PARITY_LATENCY == cycle) step = s;
+      end
+      if (line_case < 0) begin
+        fail("line parity report outside a line phase");
+      end else if (step < 0 || !case_flagged[line_case][step]) begin
+        fail($sformatf(
+             "case %0d: parity report for step %0d, which reads no corrupted point", line_case, step
+             ));
+      end else if (line_parity.context_id != context_of(
+              line_case
+          ) || line_parity.job != job_of(
+              line_case
+          ) || line_parity.attempt != attempt_of(
+              line_case
+          ) || line_parity.bit_phase ||
+              line_parity.store != (case_first[line_case] ? STORE_CHAN : STORE_LLR)) begin
+        fail($sformatf(
+             "case %0d: parity report context %0d job %0d attempt %0d store %0d bit %b",
+             line_case,
+             line_parity.context_id,
+             line_parity.job,
+             line_parity.attempt,
+             line_parity.store,
+             line_parity.bit_phase
+             ));
+      end else begin
+        case_flagged[line_case][step] = 1'b0;
+        checks++;
+      end
+    end
+  end
+
   task automatic idle_inputs();
     phase.start          = 1'b0;
     phase.line_active    = 1'b0;
     phase.line_context   = '0;
+    phase.line_job       = '0;
+    phase.line_attempt   = '0;
     phase.line_first     = 1'b0;
     phase.line_code      = CODE_63_45;
     phase.line_tau8      = SCALE_WIDTH'(SCALE_ONE);
     phase.bit_active     = 1'b0;
     phase.bit_context    = '0;
     phase.bit_job        = '0;
+    phase.bit_attempt    = '0;
     phase.bit_code       = CODE_63_45;
     phase.bit_shortening = '0;
     phase.bit_tau8       = SCALE_WIDTH'(SCALE_ONE);
     phase.bit_lambda8    = SCALE_WIDTH'(SCALE_ONE);
     load_chan.valid      = 1'b0;
+    inject.valid         = 1'b0;
+    inject.at_once       = 1'b0;
+    inject.context_id    = '0;
+    inject.store         = STORE_CHAN;
+    inject.index         = '0;
   endtask
 
   // Case c is held in context c mod 2. Slot s runs the line phase of case s - 1 and the bit phase
@@ -406,11 +538,20 @@ module line_tb;
            u_rings.u_chk.failures
            ));
     end
-    if (checks != lines_due) begin
-      fail($sformatf("%0d lines checked, %0d expected", checks, lines_due));
+    if (checks != lines_due + reports_due || reports_seen != reports_due) begin
+      fail($sformatf(
+           "%0d checks, %0d expected; %0d parity reports, %0d expected",
+           checks,
+           lines_due + reports_due,
+           reports_seen,
+           reports_due
+           ));
+    end
+    if (corrupt_cases == 0 || reports_due == 0) begin
+      fail("no case had a corrupted point");
     end
     if (errors == 0) begin
-      $display("TEST PASSED line checks=%0d", checks);
+      $display("TEST PASSED line checks=%0d parity_reports=%0d", checks, reports_seen);
     end else begin
       $error("TEST FAILED line errors=%0d checks=%0d", errors, checks);
     end
