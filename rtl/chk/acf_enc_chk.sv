@@ -14,7 +14,10 @@ module acf_enc_chk
     input logic                               write_valid,
     input logic       [REGION_ADDR_WIDTH-1:0] write_addr,
     input logic                               done_valid,
-    input logic       [  JOB_INDEX_WIDTH-1:0] done_job
+    input logic       [  JOB_INDEX_WIDTH-1:0] done_job,
+
+    // Bound with the unit's own modport, which the checker only reads
+    acf_verdict_if.source done
 );
 
   localparam int unsigned DONE_LATENCY_MAX = 11;
@@ -124,6 +127,10 @@ module acf_enc_chk
   a_done_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
     done_valid |-> !(write_valid && write_job == done_job));
+
+  // Encoder jobs have one attempt only
+  a_done_attempt_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) done.valid |-> done.attempt == '0);
 
   a_done_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)

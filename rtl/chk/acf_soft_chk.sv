@@ -225,6 +225,12 @@ module acf_soft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (!hard_words.valid || hard_words.count == '0) && (!enc_words.valid || enc_words.count == '0));
 
+  // The hard path and the encoder have one attempt only
+  a_stream_attempt_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!hard_words.valid || hard_words.meta.attempt == '0)
+      && (!enc_words.valid || enc_words.meta.attempt == '0));
+
   // Read buffer writes stay inside a held job's region
   a_read_buffer_region :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,6 +242,7 @@ module acf_soft_chk
   // Loader: shadow of the request being loaded
   logic                                                loading;
   logic  [ JOB_INDEX_WIDTH-1:0]                        load_job;
+  logic  [   ATTEMPT_WIDTH-1:0]                        load_attempt;
   logic  [   CONTEXT_WIDTH-1:0]                        load_context;
   code_e                                               load_code;
   logic  [       POS_WIDTH-1:0]                        load_shortening;
@@ -249,6 +256,7 @@ module acf_soft_chk
   logic  [      PASS_COUNT-1:0][REGION_ADDR_WIDTH-1:0] load_addr;
   logic  [      LANE_COUNT-1:0]                        load_hard;
   logic  [      LANE_COUNT-1:0]                        load_hard_wire;
+  logic  [      LANE_COUNT-1:0]                        load_parity;
 
   assign load_take = load.valid && load.ready;
   assign load_granted = {
@@ -263,6 +271,12 @@ module acf_soft_chk
   always_comb begin
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       load_hard[lane] = load_chan.llr[lane][CHAN_LLR_WIDTH-1] && load_chan.group.lane_valid[lane];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      load_parity[lane] = ^load_chan.llr[lane];
     end
   end
 
@@ -281,6 +295,7 @@ module acf_soft_chk
   always_ff @(posedge clk) begin
     if (load_take) begin
       load_job        <= load.job;
+      load_attempt    <= load.attempt;
       load_context    <= load.context_id;
       load_code       <= load.code;
       load_shortening <= load.shortening;
@@ -298,7 +313,8 @@ module acf_soft_chk
   a_load_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       load.valid && !load.ready |=> load.valid && $stable(
-      {load.job, load.context_id, load.code, load.shortening, load.three_reads, load.map1, load.map3}
+      {load.job, load.attempt, load.context_id, load.code, load.shortening, load.three_reads,
+       load.map1, load.map3}
   ));
 
   // The next request may be taken in the cycle the last group leaves
@@ -324,6 +340,7 @@ module acf_soft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       load_chan.valid |-> load_chan.group.step == load_step
       && load_chan.group.context_id == load_context
+      && load_chan.group.job == load_job && load_chan.group.attempt == load_attempt
       && load_chan.group.first == (load_step == '0)
       && load_chan.group.last == (STEP_COUNT_WIDTH'(load_step) == code_steps(
       load_code
@@ -332,8 +349,13 @@ module acf_soft_chk
   ) && load_chan.group.lane_valid == step_lanes(
       load_step
   ) && load_chan.meta == word_meta_t
-'{job: load_job, code: load_code, shortening: load_shortening}
+'{job: load_job, attempt: load_attempt, code: load_code, shortening: load_shortening}
   );
+
+  // Even parity of every channel LLR as it leaves, masked and shortened lanes included
+  a_load_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_chan.valid |-> load_chan.parity == load_parity);
 
   a_load_masked_lane :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,10 +12,12 @@ module acf_syn_chk
     input logic                        word_first,
     input logic                        word_last,
     input logic  [JOB_INDEX_WIDTH-1:0] word_job,
+    input logic  [  ATTEMPT_WIDTH-1:0] word_attempt,
     input code_e                       word_code,
     input logic  [BIT_COUNT_WIDTH-1:0] word_count,
     input logic                        verdict_valid,
     input logic  [JOB_INDEX_WIDTH-1:0] verdict_job,
+    input logic  [  ATTEMPT_WIDTH-1:0] verdict_attempt,
     input logic                        verdict_zero,
     input logic  [BIT_COUNT_WIDTH-1:0] verdict_corrected
 );
@@ -25,19 +27,22 @@ module acf_syn_chk
   logic                        word_take;
   logic                        pass_open;
   logic  [JOB_INDEX_WIDTH-1:0] pass_job;
+  logic  [  ATTEMPT_WIDTH-1:0] pass_attempt;
   code_e                       pass_code;
 
   assign word_take = word_valid && word_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pass_open <= 1'b0;
-      pass_job  <= '0;
-      pass_code <= CODE_63_45;
+      pass_open    <= 1'b0;
+      pass_job     <= '0;
+      pass_attempt <= '0;
+      pass_code    <= CODE_63_45;
     end else if (word_take) begin
-      pass_open <= !word_last;
-      pass_job  <= word_job;
-      pass_code <= word_code;
+      pass_open    <= !word_last;
+      pass_job     <= word_job;
+      pass_attempt <= word_attempt;
+      pass_code    <= word_code;
     end
   end
 
@@ -49,12 +54,12 @@ module acf_syn_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     word_valid && !word_ready |=> word_valid &&
       $stable(
-      {word_data, word_first, word_last, word_job, word_code, word_count}
+      {word_data, word_first, word_last, word_job, word_attempt, word_code, word_count}
   ));
 
   a_word_known :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> !$isunknown(
-      {word_data, word_first, word_last, word_job, word_code}
+      {word_data, word_first, word_last, word_job, word_attempt, word_code}
   ));
 
   a_first_opens_pass :
@@ -62,7 +67,8 @@ module acf_syn_chk
 
   a_fields_constant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    word_take && pass_open |-> word_job == pass_job && word_code == pass_code);
+    word_take && pass_open |-> word_job == pass_job && word_attempt == pass_attempt &&
+      word_code == pass_code);
 
   // Exactly one verdict per job, a fixed time after its last word
   a_verdict_follows_last :
@@ -70,6 +76,8 @@ module acf_syn_chk
     word_take && word_last |-> ##VERDICT_LATENCY verdict_valid &&
       verdict_job == $past(
       word_job, VERDICT_LATENCY
+  ) && verdict_attempt == $past(
+      word_attempt, VERDICT_LATENCY
   ) && verdict_corrected == $past(
       word_count, VERDICT_LATENCY
   ));
@@ -81,7 +89,7 @@ module acf_syn_chk
 
   a_verdict_known :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> !$isunknown(
-      {verdict_job, verdict_zero, verdict_corrected}
+      {verdict_job, verdict_attempt, verdict_zero, verdict_corrected}
   ));
 
 endmodule

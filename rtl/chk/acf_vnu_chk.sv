@@ -88,6 +88,14 @@ module acf_vnu_chk
     return 1'b1;
   endfunction
 
+  function automatic logic parity_agrees(logic [LANE_COUNT-1:0][LLR_WIDTH-1:0] values,
+                                         logic [LANE_COUNT-1:0] parity);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      if (parity[lane] != ^values[lane]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic logic unused_taps_zero(svar_t [LANE_COUNT-1:0][MAX_Q-1:0] values, code_e code);
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       for (int unsigned k = 0; k < MAX_Q; k++) begin
@@ -147,13 +155,23 @@ module acf_vnu_chk
 
   a_llr_known :
   assert property (@(posedge clk) disable iff (!rst_n) llr.valid |-> !$isunknown(
-      {llr.group, llr.meta, llr.llr, llr.hard}
+      {llr.group, llr.meta, llr.llr, llr.parity, llr.hard}
   ));
 
   a_llr_meta :
   assert property (@(posedge clk) disable iff (!rst_n)
-    llr.valid |-> llr.meta.job == phase.bit_job && llr.meta.code == phase.bit_code &&
-      llr.meta.shortening == phase.bit_shortening);
+    llr.valid |-> llr.meta.job == phase.bit_job && llr.meta.attempt == phase.bit_attempt &&
+      llr.meta.code == phase.bit_code && llr.meta.shortening == phase.bit_shortening);
+
+  a_llr_group_attempt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr.valid |-> llr.group.job == llr.meta.job && llr.group.attempt == llr.meta.attempt);
+
+  // Even parity of every lane as it leaves, masked lanes included
+  a_llr_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) llr.valid |-> parity_agrees(
+      llr.llr, llr.parity
+  ));
 
   // Range, shortened lanes at +63, words agree with the hard decisions, masked lanes left out
   a_lanes_agree :

@@ -236,7 +236,12 @@ module acf_enc
 
   assign done.valid     = done_valid;
   assign done.job       = done_job;
+  assign done.attempt   = '0;
   assign done.zero      = 1'b1;
   assign done.corrected = '0;
+
+  // Encoder jobs have one attempt only
+  logic unused_attempt;
+  assign unused_attempt = ^entry_meta.attempt;
 
 endmodule

@@ -226,6 +226,7 @@ module acf_soft_ingress
     stream_word.first           = word_index == '0;
     stream_word.last            = at_last_word;
     stream_word.meta.job        = head.job;
+    stream_word.meta.attempt    = '0;
     stream_word.meta.code       = head.code;
     stream_word.meta.shortening = head.shortening;
     stream_word.count           = '0;

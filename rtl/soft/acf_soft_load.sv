@@ -21,9 +21,11 @@ module acf_soft_load
   localparam int unsigned LEAD_WIDTH = POS_WIDTH;
   localparam int unsigned LANE_COUNT_WIDTH = LANE_INDEX_WIDTH + 1;
 
-  // Job registers, held from the request until the last group leaves
+  // Job registers, held from the request until the last group leaves. Nothing else outlives a
+  // load, which lets a restart load the same job again.
   logic                                             busy;
   logic  [ JOB_INDEX_WIDTH-1:0]                     job;
+  logic  [   ATTEMPT_WIDTH-1:0]                     attempt;
   logic  [   CONTEXT_WIDTH-1:0]                     context_id;
   code_e                                            code;
   logic  [       POS_WIDTH-1:0]                     shortening;
@@ -50,6 +52,7 @@ module acf_soft_load
   always_ff @(posedge clk) begin
     if (start) begin
       job <= load.job;
+      attempt <= load.attempt;
       context_id <= load.context_id;
       code <= load.code;
       shortening <= load.shortening;
@@ -211,6 +214,7 @@ module acf_soft_load
 
   // Group stage: half of the virtual word, lane l at bit 15 - l of the half
   logic [      LANE_COUNT-1:0][CHAN_LLR_WIDTH-1:0] lane_llr;
+  logic [      LANE_COUNT-1:0]                     lane_parity;
   logic [      LANE_COUNT-1:0]                     lane_read0;
   logic [      LANE_COUNT-1:0]                     lane_hard;
   logic [      LANE_COUNT-1:0]                     lane_valid;
@@ -227,9 +231,10 @@ module acf_soft_load
   // Shortened positions and step 0's masked lane map to +15 with read 0 clear, so they never count
   always_comb begin
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-      lane_llr[lane]   = word_llr[{word_upper, LANE_INDEX_WIDTH'(LANE_COUNT-1-lane)}];
+      lane_llr[lane] = word_llr[{word_upper, LANE_INDEX_WIDTH'(LANE_COUNT-1-lane)}];
+      lane_parity[lane] = ^lane_llr[lane];
       lane_read0[lane] = word_read0[{word_upper, LANE_INDEX_WIDTH'(LANE_COUNT-1-lane)}];
-      lane_hard[lane]  = lane_llr[lane][CHAN_LLR_WIDTH-1] && lane_valid[lane];
+      lane_hard[lane] = lane_llr[lane][CHAN_LLR_WIDTH-1] && lane_valid[lane];
     end
     differ_count = '0;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
@@ -258,20 +263,23 @@ module acf_soft_load
     if (emit) begin
       load_chan.group <= '{
           context_id: context_id,
+          job: job,
+          attempt: attempt,
           step: emit_step,
           first: emit_first,
           last: emit_last,
           group_base: step_base(code, emit_step),
           lane_valid: lane_valid
       };
-      load_chan.meta <= '{job: job, code: code, shortening: shortening};
+      load_chan.meta <= '{job: job, attempt: attempt, code: code, shortening: shortening};
       load_chan.llr <= lane_llr;
+      load_chan.parity <= lane_parity;
       load_chan.read0 <= lane_read0;
       load_words.data <= {<<{lane_hard}};
       load_words.raw <= {<<{lane_hard}};
       load_words.first <= emit_first;
       load_words.last <= emit_last;
-      load_words.meta <= '{job: job, code: code, shortening: shortening};
+      load_words.meta <= '{job: job, attempt: attempt, code: code, shortening: shortening};
       load_words.count <= emit_last ? next_count : '0;
     end
   end

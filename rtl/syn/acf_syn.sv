@@ -36,10 +36,12 @@ module acf_syn
       .word_first       (hard_words.first),
       .word_last        (hard_words.last),
       .word_job         (hard_words.meta.job),
+      .word_attempt     (hard_words.meta.attempt),
       .word_code        (hard_words.meta.code),
       .word_count       (hard_words.count),
       .verdict_valid    (hard_verdict.valid),
       .verdict_job      (hard_verdict.job),
+      .verdict_attempt  (hard_verdict.attempt),
       .verdict_zero     (hard_verdict.zero),
       .verdict_corrected(hard_verdict.corrected)
   );
@@ -55,10 +57,12 @@ module acf_syn
       .word_first       (soft_words.first),
       .word_last        (soft_words.last),
       .word_job         (soft_words.meta.job),
+      .word_attempt     (soft_words.meta.attempt),
       .word_code        (soft_words.meta.code),
       .word_count       (soft_words.count),
       .verdict_valid    (soft_verdict.valid),
       .verdict_job      (soft_verdict.job),
+      .verdict_attempt  (soft_verdict.attempt),
       .verdict_zero     (soft_verdict.zero),
       .verdict_corrected(soft_verdict.corrected)
   );
@@ -74,10 +78,12 @@ module acf_syn
       .word_first       (load_words.first),
       .word_last        (load_words.last),
       .word_job         (load_words.meta.job),
+      .word_attempt     (load_words.meta.attempt),
       .word_code        (load_words.meta.code),
       .word_count       (load_words.count),
       .verdict_valid    (load_verdict.valid),
       .verdict_job      (load_verdict.job),
+      .verdict_attempt  (load_verdict.attempt),
       .verdict_zero     (load_verdict.zero),
       .verdict_corrected(load_verdict.corrected)
   );

@@ -19,12 +19,14 @@ module acf_syn_engine
     input  logic                        word_first,
     input  logic                        word_last,
     input  logic  [JOB_INDEX_WIDTH-1:0] word_job,
+    input  logic  [  ATTEMPT_WIDTH-1:0] word_attempt,
     input  code_e                       word_code,
     input  logic  [BIT_COUNT_WIDTH-1:0] word_count,
 
     // Verdict
     output logic                       verdict_valid,
     output logic [JOB_INDEX_WIDTH-1:0] verdict_job,
+    output logic [  ATTEMPT_WIDTH-1:0] verdict_attempt,
     output logic                       verdict_zero,
     output logic [BIT_COUNT_WIDTH-1:0] verdict_corrected
 );
@@ -35,6 +37,7 @@ module acf_syn_engine
   logic                        entry_first;
   logic                        entry_last;
   logic  [JOB_INDEX_WIDTH-1:0] entry_job;
+  logic  [  ATTEMPT_WIDTH-1:0] entry_attempt;
   code_e                       entry_code;
   logic  [BIT_COUNT_WIDTH-1:0] entry_count;
 
@@ -46,6 +49,7 @@ module acf_syn_engine
   // Check stage
   logic                        check_valid;
   logic  [JOB_INDEX_WIDTH-1:0] check_job;
+  logic  [  ATTEMPT_WIDTH-1:0] check_attempt;
   logic  [BIT_COUNT_WIDTH-1:0] check_count;
 
   assign word_ready = 1'b1;
@@ -61,12 +65,13 @@ module acf_syn_engine
 
   always_ff @(posedge clk) begin
     if (word_valid) begin
-      entry_data  <= word_data;
-      entry_first <= word_first;
-      entry_last  <= word_last;
-      entry_job   <= word_job;
-      entry_code  <= word_code;
-      entry_count <= word_count;
+      entry_data    <= word_data;
+      entry_first   <= word_first;
+      entry_last    <= word_last;
+      entry_job     <= word_job;
+      entry_attempt <= word_attempt;
+      entry_code    <= word_code;
+      entry_count   <= word_count;
     end
   end
 
@@ -99,11 +104,13 @@ module acf_syn_engine
 
   always_ff @(posedge clk) begin
     if (entry_valid && entry_last) begin
-      check_job   <= entry_job;
-      check_count <= entry_count;
+      check_job     <= entry_job;
+      check_attempt <= entry_attempt;
+      check_count   <= entry_count;
     end
     if (check_valid) begin
       verdict_job       <= check_job;
+      verdict_attempt   <= check_attempt;
       verdict_zero      <= ~|remainder;
       verdict_corrected <= check_count;
     end

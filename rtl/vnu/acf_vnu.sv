@@ -1,8 +1,9 @@
 // Bit update of the iterative path, 16 bits a cycle. Each bit sums its q terms and its channel
 // LLR into U over three register stages and scales U by lambda in a fourth. The output stage pins
-// shortened positions to +63 and sends the hard decisions to the remainder engine, with the number
-// of positions that differ from read 0 on the phase's last word. The latency is fixed, so the ring
-// controller only counts the groups that come back.
+// shortened positions to +63, adds the even parity bit of every new LLR for the working LLR ring
+// and sends the hard decisions to the remainder engine, with the number of positions that differ
+// from read 0 on the phase's last word. The latency is fixed, so the ring controller only counts
+// the groups that come back.
 module acf_vnu
   import acf_pkg::*;
   import acf_vnu_pkg::*;
@@ -120,6 +121,7 @@ module acf_vnu
 
   // New LLRs and hard decisions. Masked lanes leave as zero.
   llr_t [LANE_COUNT-1:0] llr_next;
+  logic [LANE_COUNT-1:0] parity_next;
   logic [LANE_COUNT-1:0] hard_next;
   logic [LANE_COUNT-1:0] differs;
 
@@ -138,8 +140,9 @@ module acf_vnu
       end
     end
 
+    assign parity_next[lane] = ^llr_next[lane];
     assign hard_next[lane] = counted && hard_decision(scaled_llr[lane]);
-    assign differs[lane]   = counted && hard_next[lane] != scale_read0_q[lane];
+    assign differs[lane] = counted && hard_next[lane] != scale_read0_q[lane];
   end
 
   // Differences from read 0 over the phase
@@ -170,9 +173,11 @@ module acf_vnu
     if (scale_valid_q) begin
       llr.group           <= scale_group_q;
       llr.meta.job        <= phase.bit_job;
+      llr.meta.attempt    <= phase.bit_attempt;
       llr.meta.code       <= phase.bit_code;
       llr.meta.shortening <= phase.bit_shortening;
       llr.llr             <= llr_next;
+      llr.parity          <= parity_next;
       llr.hard            <= hard_next;
       syn_words.count     <= scale_group_q.last ? phase_differences : '0;
     end
@@ -189,16 +194,20 @@ module acf_vnu
   assign syn_words.last  = llr.group.last;
   assign syn_words.meta  = llr.meta;
 
-  // The remainder engine is always ready, which the checker asserts
+  // The remainder engine is always ready, which the checker asserts. The channel LLR memory keeps
+  // no parity, and its chan.parity is tied to zero.
   logic unused_inputs;
   assign unused_inputs = ^{
       syn_words.ready,
       chan.valid,
       chan.group,
       chan.meta,
+      chan.parity,
       phase.start,
       phase.line_active,
       phase.line_context,
+      phase.line_job,
+      phase.line_attempt,
       phase.line_first,
       phase.line_code,
       phase.line_tau8,

@@ -109,6 +109,7 @@ module enc_tb;
     word_meta_t meta;
     logic accepted;
     meta.job = JOB_INDEX_WIDTH'(job % FLIGHT_COUNT);
+    meta.attempt = '0;
     meta.code = code_e'(job_code[job]);
     meta.shortening = POS_WIDTH'(job_shortening[job]);
     @(negedge clk);
@@ -209,8 +210,14 @@ module enc_tb;
     checks++;
     if (done.job != JOB_INDEX_WIDTH'(region))
       fail($sformatf("job %0d: completion names region %0d", job, done.job));
-    if (!done.zero || done.corrected != '0)
-      fail($sformatf("job %0d: completion zero %0b corrected %0d", job, done.zero, done.corrected));
+    if (!done.zero || done.corrected != '0 || done.attempt != '0)
+      fail($sformatf(
+           "job %0d: completion zero %0b corrected %0d attempt %0d",
+           job,
+           done.zero,
+           done.corrected,
+           done.attempt
+           ));
     if (region_writes[region] != job_out_words[job])
       fail($sformatf(
            "job %0d: %0d staging writes, expected %0d",

@@ -127,6 +127,8 @@ module acf_mlgd_tb;
   function automatic word_meta_t meta_of(vector_index_t v, job_t job);
     word_meta_t meta;
     meta.job = job;
+    // The hard path always sends attempt 0, but any value must pass through unchanged
+    meta.attempt = ATTEMPT_WIDTH'(v);
     meta.code = vec_code[v];
     meta.shortening = vec_shortening[v];
     return meta;

@@ -200,6 +200,7 @@ module soft_tb;
         seen.shortening = int'(hard_words.meta.shortening);
         hard_cycle.push_back(cycle);
         check(hard_words.count == '0, "hard word count not zero");
+        check(hard_words.meta.attempt == '0, "hard word attempt not zero");
         if (expect_hard.size() == 0) begin
           fail($sformatf("unexpected hard word %s", word_text(seen)));
         end else begin
@@ -219,6 +220,7 @@ module soft_tb;
         seen.shortening = int'(enc_words.meta.shortening);
         enc_cycle.push_back(cycle);
         check(enc_words.count == '0, "encoder word count not zero");
+        check(enc_words.meta.attempt == '0, "encoder word attempt not zero");
         if (expect_enc.size() == 0) begin
           fail($sformatf("unexpected encoder word %s", word_text(seen)));
         end else begin
@@ -1164,6 +1166,7 @@ module soft_tb;
     u_load_tb.read_cases(path);
     @(negedge clk);
     u_load_tb.run_cases("loader");
+    u_load_tb.run_restarts("loader restarts");
   endtask
 
   task automatic test_load_reset();

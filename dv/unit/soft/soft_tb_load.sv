@@ -47,6 +47,7 @@ module soft_tb_load
     logic [15:0] data;
     int          step;
     int          job;
+    int          attempt;
     int          context_id;
     int          code;
     int          shortening;
@@ -208,16 +209,19 @@ module soft_tb_load
           want = expect_groups.pop_front();
           check(
               load_chan.group.step == want.step && load_chan.meta.job == want.job
+                && load_chan.meta.attempt == want.attempt
+                && load_chan.group.job == want.job && load_chan.group.attempt == want.attempt
                 && load_chan.group.context_id == want.context_id
                 && load_chan.meta.code == want.code && load_chan.meta.shortening == want.shortening
                 && load_chan.group.first == (want.step == 0) && load_chan.group.last == want.last
                 && load_words.first == (want.step == 0) && load_words.last == want.last
                 && load_words.meta == load_chan.meta,
               $sformatf(
-              "case %0d step %0d: group fields job %0d step %0d last %0b",
+              "case %0d step %0d: group fields job %0d attempt %0d step %0d last %0b",
               want.case_index,
               want.step,
               load_chan.meta.job,
+              load_chan.meta.attempt,
               load_chan.group.step,
               load_chan.group.last
               ));
@@ -233,6 +237,15 @@ module soft_tb_load
                   $signed(
                       load_chan.llr[lane]
                   ),
+                  want.llr[lane]
+                  ));
+            // Even parity of the expected LLR in its 5-bit form
+            check(load_chan.parity[lane] == ^CHAN_LLR_WIDTH'(want.llr[lane]), $sformatf(
+                  "case %0d step %0d lane %0d: parity %0b with LLR %0d",
+                  want.case_index,
+                  want.step,
+                  lane,
+                  load_chan.parity[lane],
                   want.llr[lane]
                   ));
           end
@@ -273,7 +286,7 @@ module soft_tb_load
     end
   endfunction
 
-  function automatic void expect_case(int index);
+  function automatic void expect_case(int index, int attempt);
     load_case_t item = cases[index];
     for (int step = 0; step < item.steps; step++) begin
       load_group_t group;
@@ -282,6 +295,7 @@ module soft_tb_load
       group.data = item.data[step];
       group.step = step;
       group.job = item.job;
+      group.attempt = attempt;
       group.context_id = item.context_id;
       group.code = item.code;
       group.shortening = item.shortening;
@@ -295,6 +309,7 @@ module soft_tb_load
   task automatic idle();
     load.valid = 1'b0;
     load.job = '0;
+    load.attempt = '0;
     load.context_id = '0;
     load.code = CODE_63_45;
     load.shortening = '0;
@@ -303,11 +318,14 @@ module soft_tb_load
     load.map3 = '0;
   endtask
 
-  // Present one request at a falling edge and hold it until the handshake
-  task automatic request(int index);
+  // Present one request at a falling edge and hold it until the handshake. A negative attempt
+  // number picks one at random.
+  task automatic request(int index, int attempt = -1);
     load_case_t item = cases[index];
+    if (attempt < 0) attempt = $urandom_range((1 << ATTEMPT_WIDTH) - 1);
     load.valid = 1'b1;
     load.job = item.job;
+    load.attempt = attempt;
     load.context_id = item.context_id;
     load.code = code_e'(item.code);
     load.shortening = item.shortening;
@@ -325,7 +343,7 @@ module soft_tb_load
       end
     end
     take_cycle.push_back(cycle);
-    expect_case(index);
+    expect_case(index, attempt);
     @(negedge clk);
     idle();
   endtask
@@ -375,6 +393,41 @@ module soft_tb_load
              cycle, name, cases.size(), groups_seen, out_reads, out_refused);
     $display("  (1023,813) load, request to last group: %0d cycles idle, %0d with bank 0 contended",
              worst_idle, worst_busy);
+  endtask
+
+  // Restarts: a job loaded again from its unchanged region under the next attempt number, right
+  // after its first load or after another job's load
+  task automatic run_restarts(string name);
+    int restarts = 0;
+    phase_name = name;
+    take_cycle.delete();
+    last_cycle.delete();
+    foreach (cases[index]) begin
+      int attempt = $urandom_range((1 << ATTEMPT_WIDTH) - 1);
+      int other;
+      if (index % 4 != 0) continue;
+      preload(index);
+      request(index, attempt);
+      if ($urandom_range(1) == 0) begin
+        other = (index + 1) % cases.size();
+        // A job index other than the restarted one, so its preload leaves that region alone
+        if (cases[other].job != cases[index].job) begin
+          preload(other);
+          request(other);
+        end
+      end else if ($urandom_range(1) == 0) begin
+        wait_drained();
+        repeat ($urandom_range(6)) @(negedge clk);
+      end
+      for (int again = 1; again <= 1 + $urandom_range(1); again++) begin
+        request(index, (attempt + again) % (1 << ATTEMPT_WIDTH));
+        restarts++;
+      end
+      // The next restarted case reuses this job index, so its preload waits for these loads
+      wait_drained();
+    end
+    check(restarts > 0, "no restart was loaded");
+    $display("[%0d] phase %s: %0d restarts, %0d groups in all", cycle, name, restarts, groups_seen);
   endtask
 
   // Loads cut by a reset leave nothing behind

@@ -37,8 +37,9 @@ module syn_tb;
   );
 
   syn_tb_engine #(
-      .WIDTH(WORD_WIDTH),
-      .NAME ("hard")
+      .WIDTH      (WORD_WIDTH),
+      .NAME       ("hard"),
+      .ONE_ATTEMPT(1'b1)
   ) u_hard (
       .clk     (clk),
       .rst_n   (rst_n),

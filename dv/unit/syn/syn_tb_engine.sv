@@ -4,7 +4,8 @@ module syn_tb_engine
 #(
     parameter int unsigned WIDTH = WORD_WIDTH,
     parameter string NAME = "hard",
-    parameter bit GAPS_TO_END = 1'b0
+    parameter bit GAPS_TO_END = 1'b0,
+    parameter bit ONE_ATTEMPT = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +23,7 @@ module syn_tb_engine
   typedef struct {
     int unsigned job;
     logic [JOB_INDEX_WIDTH-1:0] region;
+    logic [ATTEMPT_WIDTH-1:0] attempt;
     logic zero;
     logic [BIT_COUNT_WIDTH-1:0] count;
   } expect_t;
@@ -35,6 +37,7 @@ module syn_tb_engine
   logic [WIDTH-1:0] word_list[$];
   expect_t expected[$];
   int unsigned drive_job;
+  logic [ATTEMPT_WIDTH-1:0] drive_attempt;
   bit reset_seen;
 
   task automatic fail(input string message);
@@ -89,6 +92,7 @@ module syn_tb_engine
     word_meta_t meta;
     logic accepted;
     meta.job = JOB_INDEX_WIDTH'(job % FLIGHT_COUNT);
+    meta.attempt = ONE_ATTEMPT ? '0 : ATTEMPT_WIDTH'($urandom);
     meta.code = code_e'(job_code[job]);
     meta.shortening = POS_WIDTH'(job_shortening[job]);
     sent = 1'b0;
@@ -100,13 +104,14 @@ module syn_tb_engine
       end
       if (!rst_n || reset_seen) return;
       @(negedge clk);
-      drive_job   = job;
+      drive_job = job;
+      drive_attempt = meta.attempt;
       words.valid = 1'b1;
-      words.data  = word_list[job_base[job]+index];
-      words.raw   = 'x;
+      words.data = word_list[job_base[job]+index];
+      words.raw = 'x;
       words.first = index == 0;
-      words.last  = index == job_words[job] - 1;
-      words.meta  = meta;
+      words.last = index == job_words[job] - 1;
+      words.meta = meta;
       words.count = index == job_words[job] - 1 ? BIT_COUNT_WIDTH'(job_count[job]) : 'x;
       do begin
         #1 accepted = words.ready;
@@ -164,6 +169,7 @@ module syn_tb_engine
       if (words.valid && words.ready && words.last) begin
         entry.job = drive_job;
         entry.region = words.meta.job;
+        entry.attempt = drive_attempt;
         entry.zero = job_zero[drive_job];
         entry.count = words.count;
         expected.push_back(entry);
@@ -174,17 +180,22 @@ module syn_tb_engine
         end else begin
           entry = expected.pop_front();
           checks++;
-          if (verdict.job != entry.region || verdict.zero !== entry.zero ||
-              verdict.corrected !== entry.count) begin
+          if (verdict.job != entry.region || verdict.attempt !== entry.attempt ||
+              verdict.zero !== entry.zero || verdict.corrected !== entry.count) begin
             fail($sformatf(
-                 "job %0d code %0d s %0d: verdict job %0d zero %0b count %0d, expected %0d %0b %0d",
+                 {
+                   "job %0d code %0d s %0d: verdict job %0d attempt %0d zero %0b count %0d, ",
+                   "expected %0d %0d %0b %0d"
+                 },
                  entry.job,
                  job_code[entry.job],
                  job_shortening[entry.job],
                  verdict.job,
+                 verdict.attempt,
                  verdict.zero,
                  verdict.corrected,
                  entry.region,
+                 entry.attempt,
                  entry.zero,
                  entry.count
                  ));

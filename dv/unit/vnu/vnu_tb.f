@@ -8,6 +8,8 @@
 ../../../rtl/if/acf_svar_if.sv
 ../../../rtl/if/acf_llr_if.sv
 ../../../rtl/if/acf_chan_if.sv
+../../../rtl/if/acf_inject_if.sv
+../../../rtl/if/acf_parity_if.sv
 -F ../../../rtl/mem/acf_mem_rings.f
 -F ../../../rtl/bund/acf_bund.f
 -F ../../../rtl/vnu/acf_vnu.f

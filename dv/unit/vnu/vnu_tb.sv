@@ -19,6 +19,9 @@ module vnu_tb;
   acf_chan_if vnu_chan ();
   acf_llr_if vnu_llr ();
   acf_word_if #(.WIDTH(LANE_COUNT)) soft_words ();
+  acf_inject_if inject ();
+  acf_parity_if acc_parity ();
+  acf_parity_if bit_parity ();
 
   logic                         chan_rd_en;
   logic   [CHAN_ADDR_WIDTH-1:0] chan_rd_addr;
@@ -33,18 +36,22 @@ module vnu_tb;
       .line_msg     (line_msg.sink),
       .bit_taps     (bit_taps.ring),
       .vnu_llr      (vnu_llr.sink),
+      .inject       (inject.sink),
       .chan_rd_en   (chan_rd_en),
       .chan_rd_addr (chan_rd_addr),
       .chan_rd_group(chan_rd_group)
   );
 
   acf_bund u_bund (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .phase(phase.lanes),
-      .msg  (line_msg.sink),
-      .taps (bit_taps.lanes),
-      .svar (svar.source)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .phase     (phase.lanes),
+      .msg       (line_msg.sink),
+      .taps      (bit_taps.lanes),
+      .svar      (svar.source),
+      .inject    (inject.sink),
+      .acc_parity(acc_parity.source),
+      .bit_parity(bit_parity.source)
   );
 
   acf_vnu u_vnu (
@@ -57,7 +64,14 @@ module vnu_tb;
       .syn_words(soft_words.source)
   );
 
-  assign soft_words.ready = 1'b1;
+  assign soft_words.ready  = 1'b1;
+
+  // No injection, so every stored parity bit is right
+  assign inject.valid      = 1'b0;
+  assign inject.at_once    = 1'b0;
+  assign inject.context_id = '0;
+  assign inject.store      = STORE_CHAN;
+  assign inject.index      = '0;
 
   initial begin
     clk = 1'b0;
@@ -77,6 +91,7 @@ module vnu_tb;
     int unsigned phases;
     int unsigned chan_base;
     int unsigned phase_base;
+    int unsigned attempt;
   } job_t;
 
   job_t        jobs         [$];
@@ -141,6 +156,7 @@ module vnu_tb;
       ));
       job.code = code_e'(code);
       job.load = load != 0;
+      job.attempt = $urandom_range((1 << ATTEMPT_WIDTH) - 1);
       n = code_n(job.code);
       job.chan_base = chan_data.size();
       job.phase_base = llr_base.size();
@@ -234,6 +250,10 @@ module vnu_tb;
   assign line_msg.group = line_pipe_group[line_latency-1];
   assign line_msg.msg   = line_pipe_msg[line_latency-1];
 
+  for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_msg_parity
+    assign line_msg.parity[lane] = ^line_msg.msg[lane];
+  end
+
   always @(posedge clk) begin
     if (rst_n && line_msg.valid) line_groups_back++;
   end
@@ -252,6 +272,16 @@ module vnu_tb;
             int expected;
             point = (line_taps.group.group_base + lane + base_point(job.code, k)) % n;
             expected = taps_data[taps_base[line_phase]+point];
+            checks++;
+            if (line_taps.parity[lane][k] != ^line_taps.taps[lane][k]) begin
+              fail($sformatf(
+                   "%s: line tap of point %0d has parity %0b with %0d",
+                   job.name,
+                   point,
+                   line_taps.parity[lane][k],
+                   signed'(line_taps.taps[lane][k])
+                   ));
+            end
             checks++;
             if (signed'(line_taps.taps[lane][k]) != expected) begin
               fail($sformatf(
@@ -315,9 +345,25 @@ module vnu_tb;
 
   assign vnu_chan.valid = chan_pipe_valid[SRAM_READ_LATENCY-1];
   assign vnu_chan.group = chan_pipe_group[SRAM_READ_LATENCY-1];
-  assign vnu_chan.llr   = chan_pipe_llr[SRAM_READ_LATENCY-1];
+  assign vnu_chan.llr = chan_pipe_llr[SRAM_READ_LATENCY-1];
   assign vnu_chan.read0 = chan_pipe_read0[SRAM_READ_LATENCY-1];
-  assign vnu_chan.meta  = '0;
+  assign vnu_chan.meta = '0;
+  assign vnu_chan.parity = '0;
+
+  // Every parity bit is right, so the bundle unit must never report an error
+  always @(posedge clk) begin
+    if (rst_n) begin
+      checks++;
+      if (acc_parity.valid || bit_parity.valid) begin
+        fail($sformatf(
+             "parity error reported, accumulator %0b bit phase %0b store %0d",
+             acc_parity.valid,
+             bit_parity.valid,
+             bit_parity.valid ? bit_parity.store : acc_parity.store
+             ));
+      end
+    end
+  end
 
   // New LLRs and hard decision words against the model
   always @(posedge clk) begin
@@ -342,8 +388,12 @@ module vnu_tb;
              ));
       end
       checks++;
-      if (vnu_llr.meta.job != JOB_INDEX_WIDTH'(job.job) || vnu_llr.meta.code != job.code ||
-          vnu_llr.meta.shortening != POS_WIDTH'(job.shortening) || soft_words.meta != vnu_llr.meta) begin
+      if (vnu_llr.meta.job != JOB_INDEX_WIDTH'(job.job) ||
+          vnu_llr.meta.attempt != ATTEMPT_WIDTH'(job.attempt) || vnu_llr.meta.code != job.code ||
+          vnu_llr.meta.shortening != POS_WIDTH'(job.shortening) ||
+          vnu_llr.group.job != JOB_INDEX_WIDTH'(job.job) ||
+          vnu_llr.group.attempt != ATTEMPT_WIDTH'(job.attempt) ||
+          soft_words.meta != vnu_llr.meta) begin
         fail($sformatf("%s: step %0d job fields", job.name, bit_words));
       end
       checks++;
@@ -354,6 +404,16 @@ module vnu_tb;
       for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
         logic hard;
         hard = soft_words.data[LANE_COUNT-1-lane];
+        checks++;
+        if (vnu_llr.parity[lane] != ^vnu_llr.llr[lane]) begin
+          fail($sformatf(
+               "%s: lane %0d parity %0b with LLR %0d",
+               job.name,
+               lane,
+               vnu_llr.parity[lane],
+               signed'(vnu_llr.llr[lane])
+               ));
+        end
         if (vnu_llr.group.lane_valid[lane]) begin
           int unsigned position;
           int expected;
@@ -396,12 +456,15 @@ module vnu_tb;
     phase.start          = 1'b0;
     phase.line_active    = 1'b0;
     phase.line_context   = '0;
+    phase.line_job       = '0;
+    phase.line_attempt   = '0;
     phase.line_first     = 1'b0;
     phase.line_code      = CODE_63_45;
     phase.line_tau8      = '0;
     phase.bit_active     = 1'b0;
     phase.bit_context    = '0;
     phase.bit_job        = '0;
+    phase.bit_attempt    = '0;
     phase.bit_code       = CODE_63_45;
     phase.bit_shortening = '0;
     phase.bit_tau8       = '0;
@@ -415,12 +478,15 @@ module vnu_tb;
     for (int unsigned step = 0; step < code_steps(job.code); step++) begin
       load_chan.valid            = 1'b1;
       load_chan.group.context_id = CONTEXT_WIDTH'(job.context_id);
+      load_chan.group.job        = JOB_INDEX_WIDTH'(job.job);
+      load_chan.group.attempt    = ATTEMPT_WIDTH'(job.attempt);
       load_chan.group.step       = STEP_INDEX_WIDTH'(step);
       load_chan.group.first      = step == 0;
       load_chan.group.last       = step + 1 == code_steps(job.code);
       load_chan.group.group_base = step_base(job.code, STEP_INDEX_WIDTH'(step));
       load_chan.group.lane_valid = step_lanes(STEP_INDEX_WIDTH'(step));
       load_chan.meta.job         = JOB_INDEX_WIDTH'(job.job);
+      load_chan.meta.attempt     = ATTEMPT_WIDTH'(job.attempt);
       load_chan.meta.code        = job.code;
       load_chan.meta.shortening  = POS_WIDTH'(job.shortening);
       for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
@@ -432,6 +498,7 @@ module vnu_tb;
           load_chan.llr[lane]   = CHAN_LLR_WIDTH'(chan_data[job.chan_base+position]);
           load_chan.read0[lane] = read0_data[job.chan_base+position];
         end
+        load_chan.parity[lane] = ^load_chan.llr[lane];
       end
       @(negedge clk);
     end
@@ -460,6 +527,8 @@ module vnu_tb;
       line_job_fields    = jobs[line_index];
       phase.line_active  = 1'b1;
       phase.line_context = CONTEXT_WIDTH'(line_job_fields.context_id);
+      phase.line_job     = JOB_INDEX_WIDTH'(line_job_fields.job);
+      phase.line_attempt = ATTEMPT_WIDTH'(line_job_fields.attempt);
       phase.line_first   = first;
       phase.line_code    = line_job_fields.code;
       phase.line_tau8    = SCALE_WIDTH'(line_job_fields.tau8);
@@ -469,6 +538,7 @@ module vnu_tb;
       phase.bit_active     = 1'b1;
       phase.bit_context    = CONTEXT_WIDTH'(bit_job_fields.context_id);
       phase.bit_job        = JOB_INDEX_WIDTH'(bit_job_fields.job);
+      phase.bit_attempt    = ATTEMPT_WIDTH'(bit_job_fields.attempt);
       phase.bit_code       = bit_job_fields.code;
       phase.bit_shortening = POS_WIDTH'(bit_job_fields.shortening);
       phase.bit_tau8       = SCALE_WIDTH'(bit_job_fields.tau8);
@@ -592,6 +662,8 @@ module vnu_tb;
       fail($sformatf("reset came outside the slot, %0d bit groups back", bit_groups_back));
     end
     reset_design();
+    // The second run stands in for a restart, under the next attempt number
+    foreach (again[i]) jobs[again[i]].attempt = (jobs[again[i]].attempt + 1) % (1 << ATTEMPT_WIDTH);
     run_jobs(again);
 
     $display("vnu_tb: %0d jobs, %0d checks, %0d errors", jobs.size() + again.size(), checks,
