@@ -11,15 +11,19 @@
 #define ACF_COMMIT_STATUS           0x010u
 #define ACF_PARITY_INJECT           0x014u
 #define ACF_DROP_COUNT              0x018u
+#define ACF_RESTART_LIMIT           0x01Cu
+#define ACF_STATE_INJECT            0x020u
 #define ACF_LIVE(slot)              (0x040u + 4u * (slot))
 #define ACF_STAGING(slot, word)     (0x100u + 0x40u * (slot) + 4u * (word))
 #define ACF_BANK0(slot, word)       (0x110u + 0x40u * (slot) + 4u * (word))
 #define ACF_BANK1(slot, word)       (0x120u + 0x40u * (slot) + 4u * (word))
 #define ACF_IRQ_STATUS              0x400u
 #define ACF_IRQ_ENABLE              0x404u
+#define ACF_STATE_ERROR_LAST        0x408u
 #define ACF_CORRECTED(slot)         (0x500u + 0x40u * (slot))
 #define ACF_UNCORRECTABLE(slot)     (0x504u + 0x40u * (slot))
 #define ACF_HISTOGRAM(slot, iter)   (0x508u + 0x40u * (slot) + 4u * (iter))
+#define ACF_STATE_ERRORS(slot)      (0x52Cu + 0x40u * (slot))
 
 #define ACF_ID_VALUE                0x41434631u
 #define ACF_SLOTS                   8u
@@ -43,6 +47,30 @@
 
 /* DROP_COUNT */
 #define ACF_DROP_COUNT_VALUE(v)     ((v) & 0xFFFFu)
+
+/* RESTART_LIMIT: restarts allowed per job, latched at dispatch */
+#define ACF_RESTART_LIMIT_VALUE(v)  ((v) & 3u)
+#define ACF_RESTART_LIMIT_RESET     1u
+
+/* STATE_INJECT: index is a slot at once, or a position or bundle on the next write */
+#define ACF_STATE_INJECT_WORD(store, index, context, next_write)                                \
+  (((uint32_t)(index) & 0x3FFu) | (((uint32_t)(store) & 3u) << 12) |                            \
+   (((uint32_t)(context) & 1u) << 16) | (((uint32_t)(next_write) & 1u) << 20))
+#define ACF_STATE_CHAN              0u
+#define ACF_STATE_LLR               1u
+#define ACF_STATE_MSG               2u
+#define ACF_STATE_BUNDLE            3u
+#define ACF_INJECT_AT_ONCE          0u
+#define ACF_INJECT_NEXT_WRITE       1u
+#define ACF_RING_SLOTS              1023u
+#define ACF_BUNDLE_SLOTS            33u
+
+/* STATE_ERROR_LAST */
+#define ACF_ERROR_LAST_TAG(v)       ((v) & 0xFFu)
+#define ACF_ERROR_LAST_STORE(v)     (((v) >> 12) & 3u)
+#define ACF_ERROR_LAST_CONTEXT(v)   (((v) >> 16) & 1u)
+#define ACF_ERROR_LAST_BIT_PHASE(v) (((v) >> 20) & 1u)
+#define ACF_ERROR_LAST_VALID(v)     (((v) >> 31) & 1u)
 
 /* LIVE */
 #define ACF_LIVE_BANK0(v)           ((v) & 0x1Fu)
@@ -75,6 +103,7 @@
 #define ACF_IRQ_ERROR               (1u << 2)
 #define ACF_IRQ_DROP                (1u << 3)
 #define ACF_IRQ_COMMIT              (1u << 4)
+#define ACF_IRQ_STATE               (1u << 5)
 
 /* Command and completion fields */
 #define ACF_OP_DECODE               0u
@@ -85,6 +114,7 @@
 #define ACF_STATUS_FRAMING_ERROR    3u
 #define ACF_STATUS_INVALID          4u
 #define ACF_STATUS_ABORTED          5u
+#define ACF_STATUS_STATE_ERROR      6u
 #define ACF_STAGE_NONE              0u
 #define ACF_STAGE_HARD              1u
 #define ACF_STAGE_SOFT1             2u

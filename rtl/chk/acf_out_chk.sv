@@ -6,40 +6,48 @@ module acf_out_chk
     localparam int unsigned PREFETCH_INDEX_WIDTH = $clog2(PREFETCH_DEPTH),
     localparam int unsigned PREFETCH_COUNT_WIDTH = PREFETCH_INDEX_WIDTH + 1
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic  [          WORD_WIDTH-1:0] m_axis_tdata,
-    input logic                             m_axis_tvalid,
-    input logic                             m_axis_tready,
-    input logic                             m_axis_tlast,
-    input logic  [      OUT_USER_WIDTH-1:0] m_axis_tuser,
-    input logic                             cpl_valid,
-    input logic                             cpl_ready,
-    input logic  [           TAG_WIDTH-1:0] cpl_tag,
-    input logic  [        STATUS_WIDTH-1:0] cpl_status,
-    input logic                             cpl_retry,
-    input logic  [         STAGE_WIDTH-1:0] cpl_stage,
-    input logic  [          ITER_WIDTH-1:0] cpl_iterations,
-    input logic  [     BIT_COUNT_WIDTH-1:0] cpl_corrected,
-    input logic  [          SLOT_WIDTH-1:0] cpl_slot,
-    input logic                             cpl_bank,
-    input logic                             irq,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic   [          WORD_WIDTH-1:0] m_axis_tdata,
+    input logic                              m_axis_tvalid,
+    input logic                              m_axis_tready,
+    input logic                              m_axis_tlast,
+    input logic   [      OUT_USER_WIDTH-1:0] m_axis_tuser,
+    input logic                              cpl_valid,
+    input logic                              cpl_ready,
+    input logic   [           TAG_WIDTH-1:0] cpl_tag,
+    input logic   [        STATUS_WIDTH-1:0] cpl_status,
+    input logic                              cpl_retry,
+    input logic   [         STAGE_WIDTH-1:0] cpl_stage,
+    input logic   [          ITER_WIDTH-1:0] cpl_iterations,
+    input logic   [     BIT_COUNT_WIDTH-1:0] cpl_corrected,
+    input logic   [          SLOT_WIDTH-1:0] cpl_slot,
+    input logic                              cpl_bank,
+    input logic   [       RESTART_WIDTH-1:0] cpl_restarts,
+    input logic                              irq,
     // verilator lint_off UNUSEDSIGNAL
     // Only some fields of the records are checked here
-    input done_t                            record,
-    input logic  [      WORD_INDEX_WIDTH:0] record_words,
-    input logic                             streaming,
-    input logic                             take,
-    input done_t                            incoming,
+    input done_t                             record,
+    input logic   [      WORD_INDEX_WIDTH:0] record_words,
+    input logic                              streaming,
+    input logic                              take,
+    input logic                              pick_soft,
+    input done_t                             incoming,
     // verilator lint_on UNUSEDSIGNAL
-    input logic  [PREFETCH_COUNT_WIDTH-1:0] prefetch_count,
-    input logic  [PREFETCH_INDEX_WIDTH-1:0] prefetch_head,
-    input logic  [PREFETCH_INDEX_WIDTH-1:0] prefetch_tail,
-    input logic                             prefetch_push,
-    input logic                             prefetch_pop,
-    input logic  [PREFETCH_COUNT_WIDTH-1:0] reads_in_flight,
-    input logic                             response_expected,
-    input logic                             response_present
+    input logic   [PREFETCH_COUNT_WIDTH-1:0] prefetch_count,
+    input logic   [PREFETCH_INDEX_WIDTH-1:0] prefetch_head,
+    input logic   [PREFETCH_INDEX_WIDTH-1:0] prefetch_tail,
+    input logic                              prefetch_push,
+    input logic                              prefetch_pop,
+    input logic   [PREFETCH_COUNT_WIDTH-1:0] reads_in_flight,
+    input logic                              response_expected,
+    input logic                              response_present,
+    input logic                              error_valid,
+    input logic   [           TAG_WIDTH-1:0] error_tag,
+    input logic   [          SLOT_WIDTH-1:0] error_slot,
+    input logic   [       CONTEXT_WIDTH-1:0] error_context,
+    input store_e                            error_store,
+    input logic                              error_bit_phase
 );
 
   // Failures seen, read by unit testbenches
@@ -71,7 +79,17 @@ module acf_out_chk
   a_cpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid && !cpl_ready |=> cpl_valid && $stable(
-      {cpl_tag, cpl_status, cpl_retry, cpl_stage, cpl_iterations, cpl_corrected, cpl_slot, cpl_bank}
+      {
+        cpl_tag,
+        cpl_status,
+        cpl_retry,
+        cpl_stage,
+        cpl_iterations,
+        cpl_corrected,
+        cpl_slot,
+        cpl_bank,
+        cpl_restarts
+      }
   ))
   else begin
     failures++;
@@ -115,6 +133,54 @@ module acf_out_chk
   else begin
     failures++;
     $error("completion with %0d iterations", cpl_iterations);
+  end
+
+  // A status without data carries no beats and no decoding figures
+  a_no_data_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && cpl_status inside {STATUS_PROFILE_ERROR, STATUS_FRAMING_ERROR, STATUS_INVALID,
+                                      STATUS_ABORTED, STATUS_STATE_ERROR} |->
+      record_words == '0 && cpl_stage == STAGE_NONE && !cpl_retry && cpl_iterations == '0 &&
+      cpl_corrected == '0)
+  else begin
+    failures++;
+    $error("completion with status %0d reports data or decoding figures", cpl_status);
+  end
+
+  // Restarts: none in the hard path, and kept through an abort
+  a_hard_no_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !pick_soft |-> incoming.restarts == '0)
+  else begin
+    failures++;
+    $error("hard-path record with %0d restarts", incoming.restarts);
+  end
+
+  a_restarts_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> record.restarts == $past(
+      incoming.restarts
+  ))
+  else begin
+    failures++;
+    $error("restart count changed on intake");
+  end
+
+  a_state_error_soft :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && incoming.status == STATUS_STATE_ERROR |-> pick_soft &&
+      incoming.source == SOURCE_NONE)
+  else begin
+    failures++;
+    $error("STATE_ERROR record outside the soft path or with data");
+  end
+
+  a_state_error_known :
+  assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> !$isunknown(
+      {error_tag, error_slot, error_context, error_store, error_bit_phase}
+  ))
+  else begin
+    failures++;
+    $error("state parity error reported with unknown fields");
   end
 
   // Record intake

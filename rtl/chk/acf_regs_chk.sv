@@ -33,7 +33,15 @@ module acf_regs_chk
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
     input logic                 profile_req_valid,
-    input logic                 profile_rsp_valid
+    input logic                 profile_rsp_valid,
+
+    // Restart limit and state parity injection
+    input logic   [RESTART_WIDTH-1:0] restart_limit,
+    input logic                       inject_valid,
+    input logic                       inject_at_once,
+    input logic   [CONTEXT_WIDTH-1:0] inject_context,
+    input store_e                     inject_state_store,
+    input logic   [    POS_WIDTH-1:0] inject_index
 );
 
   localparam int unsigned LIVE_LIMIT = PENDING_DEPTH + FLIGHT_COUNT;
@@ -53,11 +61,43 @@ module acf_regs_chk
   logic                                profile_req_q;
   int unsigned                         failures = 0;
 
+  // Bus view of RESTART_LIMIT and STATE_INJECT
+  logic                                limit_access;
+  logic                                limit_refused;
+  logic                                limit_accepted;
+  logic                                limit_expected;
+  logic        [    RESTART_WIDTH-1:0] limit_expected_value;
+  logic        [       WORD_WIDTH-1:0] written_bytes;
+  logic                                state_inject_access;
+  logic                                state_inject_refused;
+  logic                                state_inject_accepted;
+  logic        [        POS_WIDTH-1:0] state_inject_index;
+  logic                                state_inject_bundle;
+  logic                                inject_expected;
+  logic        [       WORD_WIDTH-1:0] inject_expected_word;
+
   assign apb_done = psel && penable && pready;
   assign abort_accepted = apb_done && pwrite && paddr == REG_ABORT && !pslverr;
   assign commit_accepted = apb_done && pwrite && paddr == REG_COMMIT && !pslverr;
   assign commit_slot = pwdata[SLOT_WIDTH-1:0];
   assign apb_payload = {paddr, pwrite, pwdata, pstrb};
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < STRB_WIDTH; byte_index++) begin
+      written_bytes[byte_index*8+:8] = pstrb[byte_index] ? pwdata[byte_index*8+:8] : 8'h00;
+    end
+  end
+
+  assign limit_access = apb_done && pwrite && paddr == REG_RESTART_LIMIT;
+  assign limit_refused = pstrb[0] && (written_bytes >> RESTART_WIDTH) != '0;
+  assign limit_accepted = limit_access && !pslverr && pstrb[0];
+
+  assign state_inject_access = apb_done && pwrite && paddr == REG_STATE_INJECT;
+  assign state_inject_index = pwdata[INJECT_INDEX_LSB+:POS_WIDTH];
+  assign state_inject_bundle = pwdata[INJECT_STORE_LSB+:STORE_WIDTH] == STORE_BUNDLE;
+  assign state_inject_refused = pstrb != '1 || (pwdata & ~INJECT_WRITABLE_MASK) != '0 ||
+      32'(state_inject_index) >= (state_inject_bundle ? MAX_Q + 1 : MAX_N);
+  assign state_inject_accepted = state_inject_access && !pslverr;
 
   // A reset released at a clock edge already reads high when that edge's attempts are judged,
   // and $past looks one cycle further back. We check a cycle only when it and the one before it
@@ -86,6 +126,19 @@ module acf_regs_chk
 
   always_ff @(posedge clk) begin
     profile_req_q <= profile_req_valid;
+  end
+
+  // Restart limit and injection expected from the bus
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_expected  <= 1'b0;
+      inject_expected <= 1'b0;
+    end else begin
+      limit_expected  <= limit_accepted;
+      inject_expected <= state_inject_accepted;
+    end
+    limit_expected_value <= pwdata[RESTART_WIDTH-1:0];
+    inject_expected_word <= pwdata;
   end
 
   // Commits accepted on the bus and not yet seen as a flip
@@ -144,6 +197,47 @@ module acf_regs_chk
   abort_fires_a :
   assert property (@(posedge clk) disable iff (!settled) abort_accepted |=> abort_valid)
   else fail("abort_fires_a");
+
+  // Restart limit
+  limit_reset_value_a :
+  assert property (@(posedge clk) rst_n && !reset_history[0] |-> restart_limit == RESTART_LIMIT_RESET)
+  else fail("limit_reset_value_a");
+
+  limit_refusal_a :
+  assert property (@(posedge clk) disable iff (!settled) limit_access |-> pslverr == limit_refused)
+  else fail("limit_refusal_a");
+
+  limit_written_a :
+  assert property (@(posedge clk) disable iff (!settled)
+    limit_expected |-> restart_limit == limit_expected_value)
+  else fail("limit_written_a");
+
+  limit_held_a :
+  assert property (@(posedge clk) disable iff (!settled) !limit_expected |-> $stable(restart_limit))
+  else fail("limit_held_a");
+
+  // State parity injection
+  inject_refusal_a :
+  assert property (@(posedge clk) disable iff (!settled)
+    state_inject_access |-> pslverr == state_inject_refused)
+  else fail("inject_refusal_a");
+
+  inject_single_pulse_a :
+  assert property (@(posedge clk) disable iff (!settled) inject_valid |=> !inject_valid)
+  else fail("inject_single_pulse_a");
+
+  inject_after_write_a :
+  assert property (@(posedge clk) disable iff (!settled) inject_valid == inject_expected)
+  else fail("inject_after_write_a");
+
+  inject_fields_a :
+  assert property (@(posedge clk) disable iff (!settled)
+    inject_valid |->
+      inject_index == inject_expected_word[INJECT_INDEX_LSB+:POS_WIDTH] &&
+      inject_state_store == store_e'(inject_expected_word[INJECT_STORE_LSB+:STORE_WIDTH]) &&
+      inject_context == inject_expected_word[INJECT_CONTEXT_BIT+:CONTEXT_WIDTH] &&
+      inject_at_once == !inject_expected_word[INJECT_MODE_BIT])
+  else fail("inject_fields_a");
 
   // Profile read port
   profile_rsp_next_a :

@@ -26,6 +26,7 @@ module acf_top_chk
     input logic [BIT_COUNT_WIDTH-1:0] cpl_corrected,
     input logic [     SLOT_WIDTH-1:0] cpl_slot,
     input logic                       cpl_bank,
+    input logic [  RESTART_WIDTH-1:0] cpl_restarts,
 
     acf_admit_if    admit,
     acf_dispatch_if dispatch,
@@ -49,6 +50,9 @@ module acf_top_chk
   // Last hard verdict of each job index, and a zero soft verdict since its dispatch
   logic [FLIGHT_COUNT-1:0] verdict_zero;
   logic [FLIGHT_COUNT-1:0] soft_zero;
+
+  // Restart limit of each job index, taken at its dispatch
+  logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] latched_limit;
 
   // A phase slot runs from its start to its done pulse
   logic slot_running;
@@ -82,7 +86,10 @@ module acf_top_chk
       if (hard_verdict.valid) verdict_zero[hard_verdict.job] <= hard_verdict.zero;
       if (load_verdict.valid && load_verdict.zero) soft_zero[load_verdict.job] <= 1'b1;
       if (soft_verdict.valid && soft_verdict.zero) soft_zero[soft_verdict.job] <= 1'b1;
-      if (dispatch.valid && dispatch.ready) soft_zero[dispatch.job] <= 1'b0;
+      if (dispatch.valid && dispatch.ready) begin
+        soft_zero[dispatch.job] <= 1'b0;
+        latched_limit[dispatch.job] <= admit.restart_limit;
+      end
       if (completed_valid && completed.owner) outstanding[completed.tag] <= 1'b0;
       if (admitted) begin
         outstanding[cmd_tag] <= 1'b1;
@@ -131,7 +138,8 @@ module acf_top_chk
   // A completion at the port is the record that left the output unit
   a_port_matches_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cpl_handshake |-> completed_valid && cpl_tag == completed.tag && cpl_status == completed.status)
+                   cpl_handshake |-> completed_valid && cpl_tag == completed.tag && cpl_status == completed.status &&
+                   cpl_restarts == completed.restarts)
   else failures++;
 
   // OK from the hard path only after a zero verdict of that job
@@ -194,8 +202,32 @@ module acf_top_chk
   a_no_data_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cpl_valid && cpl_status inside {STATUS_PROFILE_ERROR, STATUS_FRAMING_ERROR, STATUS_INVALID,
-                                                   STATUS_ABORTED} |->
+                                                   STATUS_ABORTED, STATUS_STATE_ERROR} |->
                    cpl_stage == STAGE_NONE && !cpl_retry && cpl_iterations == '0 && cpl_corrected == '0)
+  else failures++;
+
+  // Restarts: none outside the soft path, never past the job's own limit, and exactly that limit
+  // when the job ends as STATE_ERROR
+  a_hard_no_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hard_done.complete_valid |-> hard_done.complete_rec.restarts == '0)
+  else failures++;
+
+  a_hard_ok_no_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_valid && cpl_status == STATUS_OK && cpl_stage == STAGE_HARD |-> cpl_restarts == '0)
+  else failures++;
+
+  a_restarts_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   soft_done.complete_valid |->
+                   soft_done.complete_rec.restarts <= latched_limit[soft_done.complete_rec.job])
+  else failures++;
+
+  a_state_error_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   completed_valid && completed.status == STATUS_STATE_ERROR |->
+                   soft_done.complete_valid && completed.restarts == latched_limit[completed.job])
   else failures++;
 
   // Releases never exceed admissions, and a bank takes admissions again only once drained
@@ -245,6 +277,8 @@ module acf_top_chk
       cpl_slot
   ) && $stable(
       cpl_bank
+  ) && $stable(
+      cpl_restarts
   ))
   else failures++;
 

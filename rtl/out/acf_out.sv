@@ -2,7 +2,8 @@
 // between the paths when both have one, streams the job's data from its staging or read-buffer
 // region and then presents its completion. Reads start in the cycle a record is taken and run
 // ahead into a small prefetch FIFO, so the next job's first beat follows a completion handshake
-// after two idle cycles. The unit also holds the per-slot counters and the interrupt registers.
+// after two idle cycles. The unit also holds the per-slot counters, the last state parity error
+// and the interrupt registers.
 module acf_out
   import acf_pkg::*;
 (
@@ -25,6 +26,7 @@ module acf_out
     output logic [BIT_COUNT_WIDTH-1:0] cpl_corrected,
     output logic [     SLOT_WIDTH-1:0] cpl_slot,
     output logic                       cpl_bank,
+    output logic [  RESTART_WIDTH-1:0] cpl_restarts,
 
     output logic irq,
 
@@ -36,8 +38,9 @@ module acf_out
     acf_sram_rd_if.reader read0_rd,
     acf_sram_rd_if.reader soft_rd,
 
-    acf_abort_if.sink abort,
-    acf_stat_if.out   stat
+    acf_abort_if.sink      abort,
+    acf_stat_if.out        stat,
+    acf_state_error_if.out state_error
 );
 
   localparam int unsigned PREFETCH_DEPTH = 4;
@@ -320,23 +323,45 @@ module acf_out
   assign cpl_corrected = record.corrected;
   assign cpl_slot = record.slot;
   assign cpl_bank = record.bank;
+  assign cpl_restarts = record.restarts;
 
   assign hard_done.complete_valid = cpl_handshake && record_path == PATH_HARD;
   assign soft_done.complete_valid = cpl_handshake && record_path == PATH_SOFT;
   assign hard_done.complete_rec = record;
   assign soft_done.complete_rec = record;
 
+  // Counted state parity errors
+  logic                       error_valid;
+  logic   [    TAG_WIDTH-1:0] error_tag;
+  logic   [   SLOT_WIDTH-1:0] error_slot;
+  logic   [CONTEXT_WIDTH-1:0] error_context;
+  store_e                     error_store;
+  logic                       error_bit_phase;
+
+  assign error_valid = state_error.valid;
+  assign error_tag = state_error.tag;
+  assign error_slot = state_error.slot;
+  assign error_context = state_error.context_id;
+  assign error_store = state_error.store;
+  assign error_bit_phase = state_error.bit_phase;
+
   acf_out_regs u_regs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cpl_handshake (cpl_handshake),
-      .cpl_status    (record.status),
-      .cpl_stage     (record.stage),
-      .cpl_iterations(record.iterations),
-      .cpl_corrected (record.corrected),
-      .cpl_slot      (record.slot),
-      .irq           (irq),
-      .stat          (stat)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cpl_handshake  (cpl_handshake),
+      .cpl_status     (record.status),
+      .cpl_stage      (record.stage),
+      .cpl_iterations (record.iterations),
+      .cpl_corrected  (record.corrected),
+      .cpl_slot       (record.slot),
+      .error_valid    (error_valid),
+      .error_tag      (error_tag),
+      .error_slot     (error_slot),
+      .error_context  (error_context),
+      .error_store    (error_store),
+      .error_bit_phase(error_bit_phase),
+      .irq            (irq),
+      .stat           (stat)
   );
 
 endmodule

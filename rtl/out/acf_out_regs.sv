@@ -1,4 +1,5 @@
-// Per-slot completion counters and interrupt registers, at 0x400 and above
+// Per-slot completion and state parity error counters, the last state parity error and the
+// interrupt registers, at 0x400 and above
 module acf_out_regs
   import acf_pkg::*;
 (
@@ -12,6 +13,13 @@ module acf_out_regs
     input logic    [BIT_COUNT_WIDTH-1:0] cpl_corrected,
     input logic    [     SLOT_WIDTH-1:0] cpl_slot,
 
+    input logic                       error_valid,
+    input logic   [    TAG_WIDTH-1:0] error_tag,
+    input logic   [   SLOT_WIDTH-1:0] error_slot,
+    input logic   [CONTEXT_WIDTH-1:0] error_context,
+    input store_e                     error_store,
+    input logic                       error_bit_phase,
+
     output logic irq,
 
     acf_stat_if.out stat
@@ -23,6 +31,7 @@ module acf_out_regs
   localparam int unsigned CORRECTED_WORD = COUNTER_CORRECTED_OFFSET >> REG_WORD_LSB;
   localparam int unsigned UNCORRECTABLE_WORD = COUNTER_UNCORRECTABLE_OFFSET >> REG_WORD_LSB;
   localparam int unsigned HISTOGRAM_WORD = COUNTER_HISTOGRAM_OFFSET >> REG_WORD_LSB;
+  localparam int unsigned STATE_ERRORS_WORD = COUNTER_STATE_ERRORS_OFFSET >> REG_WORD_LSB;
   localparam logic [APB_ADDR_WIDTH-1:0] COUNTER_END =
       REG_COUNTER_BASE + APB_ADDR_WIDTH'(SLOT_COUNT * COUNTER_SLOT_STRIDE);
 
@@ -72,6 +81,7 @@ module acf_out_regs
   logic                                   access_write;
   logic                                   irq_status_hit;
   logic                                   irq_enable_hit;
+  logic                                   error_last_hit;
   logic [COUNTER_SLOT_LSB+SLOT_WIDTH-1:0] counter_offset;
   logic [                 SLOT_WIDTH-1:0] counter_slot;
   logic [         COUNTER_WORD_WIDTH-1:0] counter_word;
@@ -81,13 +91,18 @@ module acf_out_regs
   assign access_write = stat.req && stat.write;
   assign irq_status_hit = stat.addr == REG_IRQ_STATUS;
   assign irq_enable_hit = stat.addr == REG_IRQ_ENABLE;
+  assign error_last_hit = stat.addr == REG_STATE_ERROR_LAST;
   assign counter_offset = (COUNTER_SLOT_LSB + SLOT_WIDTH)'(stat.addr - REG_COUNTER_BASE);
   assign counter_slot = counter_offset[COUNTER_SLOT_LSB+:SLOT_WIDTH];
   assign counter_word = counter_offset[REG_WORD_LSB+:COUNTER_WORD_WIDTH];
   assign counter_hit = stat.addr >= REG_COUNTER_BASE && stat.addr < COUNTER_END &&
       counter_offset[REG_WORD_LSB-1:0] == '0 &&
-      counter_word < COUNTER_WORD_WIDTH'(HISTOGRAM_WORD + HISTOGRAM_BINS);
-  assign mapped = irq_status_hit || irq_enable_hit || counter_hit;
+      counter_word <= COUNTER_WORD_WIDTH'(STATE_ERRORS_WORD);
+  assign mapped = irq_status_hit || irq_enable_hit || error_last_hit || counter_hit;
+
+  if (STATE_ERRORS_WORD != HISTOGRAM_WORD + HISTOGRAM_BINS) begin : g_counter_map_check
+    $error("the counters of a slot must sit in consecutive words");
+  end
 
   // Counters
   counter_t [     SLOT_COUNT-1:0]                     corrected_count;
@@ -96,6 +111,8 @@ module acf_out_regs
   logic     [     SLOT_COUNT-1:0]                     corrected_carry;
   logic     [     SLOT_COUNT-1:0]                     uncorrectable_carry;
   logic     [     SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] histogram_carry;
+  counter_t [     SLOT_COUNT-1:0]                     state_count;
+  logic     [     SLOT_COUNT-1:0]                     state_carry;
   logic                                               count_corrected;
   logic                                               count_uncorrectable;
   logic                                               count_histogram;
@@ -135,6 +152,33 @@ module acf_out_regs
   assign count_uncorrectable = event_valid && event_uncorrectable;
   assign count_histogram = event_valid && event_histogram;
 
+  // State parity errors are registered the same way, so that the counter, the last error and the
+  // interrupt bit all change in the cycle after the error is reported
+  logic                       error_event_valid;
+  logic   [    TAG_WIDTH-1:0] error_event_tag;
+  logic   [   SLOT_WIDTH-1:0] error_event_slot;
+  logic   [CONTEXT_WIDTH-1:0] error_event_context;
+  store_e                     error_event_store;
+  logic                       error_event_bit_phase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_event_valid <= 1'b0;
+    end else begin
+      error_event_valid <= error_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (error_valid) begin
+      error_event_tag <= error_tag;
+      error_event_slot <= error_slot;
+      error_event_context <= error_context;
+      error_event_store <= error_store;
+      error_event_bit_phase <= error_bit_phase;
+    end
+  end
+
   // A clear written in the same cycle as an update wins, and drops a pending carry with it
   logic           [SLOT_COUNT-1:0]                     clear_corrected;
   logic           [SLOT_COUNT-1:0]                     clear_uncorrectable;
@@ -145,6 +189,9 @@ module acf_out_regs
   counter_state_t [SLOT_COUNT-1:0]                     next_corrected;
   counter_state_t [SLOT_COUNT-1:0]                     next_uncorrectable;
   counter_state_t [SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] next_histogram;
+  logic           [SLOT_COUNT-1:0]                     clear_state;
+  amount_t        [SLOT_COUNT-1:0]                     add_state;
+  counter_state_t [SLOT_COUNT-1:0]                     next_state;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
@@ -177,6 +224,11 @@ module acf_out_regs
           clear_histogram[slot][bin]
         );
       end
+      clear_state[slot] = access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
+          counter_word == COUNTER_WORD_WIDTH'(STATE_ERRORS_WORD);
+      add_state[slot] = amount_t'(error_event_valid && error_event_slot == SLOT_WIDTH'(slot));
+      next_state[slot] =
+          counter_step(state_count[slot], state_carry[slot], add_state[slot], clear_state[slot]);
     end
   end
 
@@ -188,6 +240,8 @@ module acf_out_regs
       corrected_carry <= '0;
       uncorrectable_carry <= '0;
       histogram_carry <= '0;
+      state_count <= '0;
+      state_carry <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
         {corrected_carry[slot], corrected_count[slot]} <= next_corrected[slot];
@@ -195,8 +249,42 @@ module acf_out_regs
         for (int unsigned bin = 0; bin < HISTOGRAM_BINS; bin++) begin
           {histogram_carry[slot][bin], histogram_count[slot][bin]} <= next_histogram[slot][bin];
         end
+        {state_carry[slot], state_count[slot]} <= next_state[slot];
       end
     end
+  end
+
+  // Last state parity error
+  logic                       last_recorded;
+  logic   [    TAG_WIDTH-1:0] last_tag;
+  store_e                     last_store;
+  logic   [CONTEXT_WIDTH-1:0] last_context;
+  logic                       last_bit_phase;
+  logic   [   WORD_WIDTH-1:0] error_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_recorded <= 1'b0;
+      last_tag <= '0;
+      last_store <= STORE_CHAN;
+      last_context <= '0;
+      last_bit_phase <= 1'b0;
+    end else if (error_event_valid) begin
+      last_recorded <= 1'b1;
+      last_tag <= error_event_tag;
+      last_store <= error_event_store;
+      last_context <= error_event_context;
+      last_bit_phase <= error_event_bit_phase;
+    end
+  end
+
+  always_comb begin
+    error_last = '0;
+    error_last[ERROR_LAST_TAG_LSB+:TAG_WIDTH] = last_tag;
+    error_last[ERROR_LAST_STORE_LSB+:STORE_WIDTH] = last_store;
+    error_last[ERROR_LAST_CONTEXT_BIT+:CONTEXT_WIDTH] = last_context;
+    error_last[ERROR_LAST_BIT_PHASE_BIT] = last_bit_phase;
+    error_last[ERROR_LAST_VALID_BIT] = last_recorded;
   end
 
   // Interrupt status and enable. An event in the same cycle as its clear leaves the bit set.
@@ -211,9 +299,11 @@ module acf_out_regs
     irq_event[IRQ_DONE] = cpl_handshake;
     irq_event[IRQ_UNCORRECTABLE] = cpl_handshake && cpl_status == STATUS_UNCORRECTABLE;
     irq_event[IRQ_ERROR] = cpl_handshake && (cpl_status == STATUS_PROFILE_ERROR ||
-        cpl_status == STATUS_FRAMING_ERROR || cpl_status == STATUS_INVALID);
+        cpl_status == STATUS_FRAMING_ERROR || cpl_status == STATUS_INVALID ||
+        cpl_status == STATUS_STATE_ERROR);
     irq_event[IRQ_DROP] = stat.event_drop;
     irq_event[IRQ_COMMIT] = stat.event_commit;
+    irq_event[IRQ_STATE] = error_event_valid;
   end
 
   assign irq_clear = (access_write && irq_status_hit && stat.strb[0]) ?
@@ -259,6 +349,10 @@ module acf_out_regs
         read_carry = histogram_carry[counter_slot][bin];
       end
     end
+    if (counter_word == COUNTER_WORD_WIDTH'(STATE_ERRORS_WORD)) begin
+      read_count = state_count[counter_slot];
+      read_carry = state_carry[counter_slot];
+    end
   end
 
   // Register read, answered in the next cycle
@@ -266,6 +360,7 @@ module acf_out_regs
     read_value = '0;
     if (irq_status_hit) read_value = WORD_WIDTH'(irq_status);
     if (irq_enable_hit) read_value = WORD_WIDTH'(irq_enable);
+    if (error_last_hit) read_value = error_last;
     if (counter_hit) read_value = counter_value(read_count, read_carry);
   end
 
@@ -275,7 +370,7 @@ module acf_out_regs
       stat.error <= 1'b0;
     end else begin
       stat.rdata <= (stat.req && !stat.write) ? read_value : '0;
-      stat.error <= stat.req && !mapped;
+      stat.error <= stat.req && (!mapped || (stat.write && error_last_hit));
     end
   end
 

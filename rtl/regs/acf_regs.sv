@@ -1,7 +1,8 @@
 // Register file of the codec, behind an APB4 slave port. It holds the profile slots with their
-// commit and drain tracking, the live-job counts, parity injection, abort by tag and the drop
-// counter, and it forwards 0x400 to 0x7FF to the output unit with one wait state. Local registers
-// answer in the first access cycle from the request captured in the setup phase.
+// commit and drain tracking, the live-job counts, profile and state parity injection, abort by tag,
+// the restart limit and the drop counter, and it forwards 0x400 to 0x7FF to the output unit with
+// one wait state. Local registers answer in the first access cycle from the request captured in
+// the setup phase.
 module acf_regs
   import acf_pkg::*;
   import acf_regs_pkg::*;
@@ -23,11 +24,12 @@ module acf_regs
     output logic [    WORD_WIDTH-1:0] prdata,
     output logic                      pslverr,
 
-    acf_admit_if.regs   admit,
-    acf_profile_if.regs profile,
-    acf_abort_if.source abort,
-    acf_pass_if.monitor pass_mon,
-    acf_stat_if.regs    stat
+    acf_admit_if.regs    admit,
+    acf_profile_if.regs  profile,
+    acf_abort_if.source  abort,
+    acf_pass_if.monitor  pass_mon,
+    acf_stat_if.regs     stat,
+    acf_inject_if.source inject
 );
 
   // Address fields
@@ -41,10 +43,13 @@ module acf_regs
   localparam int unsigned STATUS_FLIGHT_LSB = 8;
   localparam int unsigned COMMIT_STATUS_BANK_LSB = 8;
   localparam int unsigned LIVE_BANK_STRIDE = 8;
-  localparam int unsigned INJECT_SLOT_LSB = 0;
-  localparam int unsigned INJECT_STORE_LSB = 4;
-  localparam int unsigned INJECT_WORD_LSB = 8;
+  localparam int unsigned PARITY_INJECT_SLOT_LSB = 0;
+  localparam int unsigned PARITY_INJECT_STORE_LSB = 4;
+  localparam int unsigned PARITY_INJECT_WORD_LSB = 8;
   localparam int unsigned DROP_COUNT_WIDTH = 16;
+  localparam logic [WORD_WIDTH-1:0] RESTART_LIMIT_MASK = (1 << RESTART_WIDTH) - 1;
+  localparam logic [POS_WIDTH-1:0] RING_SLOTS = POS_WIDTH'(MAX_N);
+  localparam logic [POS_WIDTH-1:0] BUNDLE_SLOTS = POS_WIDTH'(MAX_Q + 1);
   localparam logic [PROFILE_WORD_WIDTH-1:0] CFG_WORD = 2'd0;
   localparam logic [PROFILE_WORD_WIDTH-1:0] MAP1_WORD = 2'd1;
   localparam int unsigned MAP3_WORD_ENTRIES = MAP3_ENTRIES / 2;
@@ -58,6 +63,8 @@ module acf_regs
     TARGET_COMMIT_STATUS,
     TARGET_PARITY_INJECT,
     TARGET_DROP_COUNT,
+    TARGET_RESTART_LIMIT,
+    TARGET_STATE_INJECT,
     TARGET_LIVE,
     TARGET_STAGING,
     TARGET_BANK
@@ -101,8 +108,13 @@ module acf_regs
   logic                                    merged_valid;
   logic           [        SLOT_WIDTH-1:0] commit_slot;
   logic           [        SLOT_WIDTH-1:0] inject_slot;
-  store_e                                  inject_store;
+  profile_store_e                          inject_store;
   logic           [PROFILE_WORD_WIDTH-1:0] inject_word;
+  logic           [        WORD_WIDTH-1:0] strobe_mask;
+  logic                                    limit_error;
+  store_e                                  state_store;
+  logic           [         POS_WIDTH-1:0] state_index;
+  logic                                    state_inject_error;
 
   // Effects of a local access
   logic                                    abort_write;
@@ -110,6 +122,8 @@ module acf_regs
   logic                                    inject_write;
   logic                                    staging_write;
   logic                                    drop_clear;
+  logic                                    limit_write;
+  logic                                    state_inject_write;
 
   // Commit state and profiles
   logic           [        SLOT_COUNT-1:0] admission_bank;
@@ -123,6 +137,14 @@ module acf_regs
   logic                                    abort_valid;
   logic           [         TAG_WIDTH-1:0] abort_tag;
   logic           [  DROP_COUNT_WIDTH-1:0] drop_count;
+
+  // Restart limit and state parity injection
+  logic           [     RESTART_WIDTH-1:0] restart_limit;
+  logic                                    inject_valid;
+  logic                                    inject_at_once;
+  logic           [     CONTEXT_WIDTH-1:0] inject_context;
+  store_e                                  inject_state_store;
+  logic           [         POS_WIDTH-1:0] inject_index;
 
   assign admit_valid       = admit.admit_valid;
   assign admit_slot        = admit.admit_slot;
@@ -176,6 +198,8 @@ module acf_regs
       REG_COMMIT_STATUS: decode_target = TARGET_COMMIT_STATUS;
       REG_PARITY_INJECT: decode_target = TARGET_PARITY_INJECT;
       REG_DROP_COUNT:    decode_target = TARGET_DROP_COUNT;
+      REG_RESTART_LIMIT: decode_target = TARGET_RESTART_LIMIT;
+      REG_STATE_INJECT:  decode_target = TARGET_STATE_INJECT;
       default:           decode_target = TARGET_NONE;
     endcase
 
@@ -208,9 +232,27 @@ module acf_regs
   assign write = local_access && request_write;
   assign strobe_full = request_strb == '1;
   assign commit_slot = request_wdata[SLOT_WIDTH-1:0];
-  assign inject_slot = request_wdata[INJECT_SLOT_LSB+:SLOT_WIDTH];
-  assign inject_store = store_e'(request_wdata[INJECT_STORE_LSB+:$bits(store_e)]);
-  assign inject_word = request_wdata[INJECT_WORD_LSB+:PROFILE_WORD_WIDTH];
+  assign inject_slot = request_wdata[PARITY_INJECT_SLOT_LSB+:SLOT_WIDTH];
+  assign inject_store = profile_store_e'(request_wdata[PARITY_INJECT_STORE_LSB+:$bits(
+      profile_store_e
+  )]);
+  assign inject_word = request_wdata[PARITY_INJECT_WORD_LSB+:PROFILE_WORD_WIDTH];
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < STRB_WIDTH; byte_index++) begin
+      strobe_mask[byte_index*8+:8] = {8{request_strb[byte_index]}};
+    end
+  end
+
+  // Reserved bits count only in the bytes the write carries. Without pstrb[0] the write changes
+  // nothing and is not refused, as for the interrupt registers.
+  assign limit_error = request_strb[0] && (request_wdata & strobe_mask & ~RESTART_LIMIT_MASK) != '0;
+
+  // State injection: whole word only, and an index inside the largest code's store
+  assign state_store = store_e'(request_wdata[INJECT_STORE_LSB+:STORE_WIDTH]);
+  assign state_index = request_wdata[INJECT_INDEX_LSB+:POS_WIDTH];
+  assign state_inject_error = !strobe_full || (request_wdata & ~INJECT_WRITABLE_MASK) != '0 ||
+      state_index >= (state_store == STORE_BUNDLE ? BUNDLE_SLOTS : RING_SLOTS);
 
   // Profile word access, with strobes merged into the old staging word before the check
   assign selected = target == TARGET_STAGING ? staging[target_slot][target_word] :
@@ -252,6 +294,11 @@ module acf_regs
       TARGET_PARITY_INJECT:
       local_error = request_write && (!strobe_full || inject_store == STORE_NONE);
       TARGET_DROP_COUNT: local_rdata = WORD_WIDTH'(drop_count);
+      TARGET_RESTART_LIMIT: begin
+        local_rdata = WORD_WIDTH'(restart_limit);
+        local_error = request_write && limit_error;
+      end
+      TARGET_STATE_INJECT: local_error = request_write && state_inject_error;
       TARGET_LIVE: begin
         local_rdata = WORD_WIDTH'(live[target_slot][0]) |
             (WORD_WIDTH'(live[target_slot][1]) << LIVE_BANK_STRIDE);
@@ -280,6 +327,8 @@ module acf_regs
   assign staging_write = write && target == TARGET_STAGING && !commit_pending[target_slot] &&
       merged_valid;
   assign drop_clear = write && target == TARGET_DROP_COUNT;
+  assign limit_write = write && target == TARGET_RESTART_LIMIT && request_strb[0] && !limit_error;
+  assign state_inject_write = write && target == TARGET_STATE_INJECT && !state_inject_error;
 
   // Commit and drain
   acf_regs_commit u_commit (
@@ -344,6 +393,41 @@ module acf_regs
 
   assign abort.valid = abort_valid;
   assign abort.tag   = abort_tag;
+
+  // Restart limit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_limit <= RESTART_LIMIT_RESET;
+    end else if (limit_write) begin
+      restart_limit <= request_wdata[RESTART_WIDTH-1:0];
+    end
+  end
+
+  assign admit.restart_limit = restart_limit;
+
+  // State parity injection, a pulse in the cycle after the access like an abort
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_valid <= 1'b0;
+    end else begin
+      inject_valid <= state_inject_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_inject_write) begin
+      inject_at_once     <= !request_wdata[INJECT_MODE_BIT];
+      inject_context     <= request_wdata[INJECT_CONTEXT_BIT+:CONTEXT_WIDTH];
+      inject_state_store <= state_store;
+      inject_index       <= state_index;
+    end
+  end
+
+  assign inject.valid      = inject_valid;
+  assign inject.at_once    = inject_at_once;
+  assign inject.context_id = inject_context;
+  assign inject.store      = inject_state_store;
+  assign inject.index      = inject_index;
 
   // Stray beats, counted with saturation. A clear in the same cycle as a drop wins.
   always_ff @(posedge clk) begin

@@ -21,7 +21,7 @@ package acf_regs_pkg;
     STORE_BANK1   = 2'd1,
     STORE_STAGING = 2'd2,
     STORE_NONE    = 2'd3
-  } store_e;
+  } profile_store_e;
 
   function automatic stored_word_t stored_word(logic [WORD_WIDTH-1:0] data);
     stored_word_t word;

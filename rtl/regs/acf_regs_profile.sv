@@ -16,10 +16,10 @@ module acf_regs_profile
     input logic [        WORD_WIDTH-1:0] write_data,
 
     // Parity injection
-    input logic                            inject_valid,
-    input logic   [        SLOT_WIDTH-1:0] inject_slot,
-    input store_e                          inject_store,
-    input logic   [PROFILE_WORD_WIDTH-1:0] inject_word,
+    input logic                                    inject_valid,
+    input logic           [        SLOT_WIDTH-1:0] inject_slot,
+    input profile_store_e                          inject_store,
+    input logic           [PROFILE_WORD_WIDTH-1:0] inject_word,
 
     // Commit copies, into the bank named per slot
     input logic [SLOT_COUNT-1:0] copy_valid,

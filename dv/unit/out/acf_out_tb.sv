@@ -41,12 +41,14 @@ module acf_out_tb;
   logic [BIT_COUNT_WIDTH-1:0] cpl_corrected;
   logic [SLOT_WIDTH-1:0] cpl_slot;
   logic cpl_bank;
+  logic [RESTART_WIDTH-1:0] cpl_restarts;
   logic irq;
 
   acf_done_if hard_done ();
   acf_done_if soft_done ();
   acf_abort_if abort ();
   acf_stat_if stat ();
+  acf_state_error_if state_error ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) read0_rd ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_rd ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_rd ();
@@ -94,6 +96,7 @@ module acf_out_tb;
       .cpl_corrected (cpl_corrected),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
+      .cpl_restarts  (cpl_restarts),
       .irq           (irq),
       .hard_done     (hard_done.out),
       .soft_done     (soft_done.out),
@@ -102,7 +105,8 @@ module acf_out_tb;
       .read0_rd      (read0_rd.reader),
       .soft_rd       (soft_rd.reader),
       .abort         (abort.sink),
-      .stat          (stat.out)
+      .stat          (stat.out),
+      .state_error   (state_error.out)
   );
 
   // Bookkeeping
@@ -164,16 +168,23 @@ module acf_out_tb;
   // Register map at 0x400 and above, as the interface document lists it
   function automatic bit register_mapped(logic [APB_ADDR_WIDTH-1:0] addr);
     int unsigned offset;
-    if (addr == 12'h400 || addr == 12'h404) return 1'b1;
+    if (addr == 12'h400 || addr == 12'h404 || addr == 12'h408) return 1'b1;
     if (addr < 12'h500 || addr >= 12'h700 || addr % 4 != 0) return 1'b0;
     offset = (addr - 12'h500) % 'h40;
-    return offset <= 'h28;
+    return offset <= 'h2C;
+  endfunction
+
+  // PSLVERR: unmapped, or a write to the read-only STATE_ERROR_LAST
+  function automatic bit register_error(logic [APB_ADDR_WIDTH-1:0] addr, bit write);
+    return !register_mapped(addr) || (write && addr == 12'h408);
   endfunction
 
   // Model of the counters and the interrupt registers
   logic [WORD_WIDTH-1:0] model_corrected[SLOT_COUNT];
   logic [WORD_WIDTH-1:0] model_uncorrectable[SLOT_COUNT];
   logic [WORD_WIDTH-1:0] model_histogram[SLOT_COUNT][HISTOGRAM_BINS];
+  logic [WORD_WIDTH-1:0] model_state_errors[SLOT_COUNT];
+  logic [WORD_WIDTH-1:0] model_error_last;
   logic [IRQ_WIDTH-1:0] model_irq_status;
   logic [IRQ_WIDTH-1:0] model_irq_enable;
   logic model_irq_line;
@@ -187,10 +198,12 @@ module acf_out_tb;
     int unsigned offset;
     if (addr == 12'h400) return WORD_WIDTH'(model_irq_status);
     if (addr == 12'h404) return WORD_WIDTH'(model_irq_enable);
+    if (addr == 12'h408) return model_error_last;
     slot   = (addr - 12'h500) / 'h40;
     offset = (addr - 12'h500) % 'h40;
     if (offset == 0) return model_corrected[slot];
     if (offset == 4) return model_uncorrectable[slot];
+    if (offset == 'h2C) return model_state_errors[slot];
     return model_histogram[slot][(offset-8)/4];
   endfunction
 
@@ -199,7 +212,9 @@ module acf_out_tb;
       model_corrected[slot] = '0;
       model_uncorrectable[slot] = '0;
       for (int bin = 0; bin < HISTOGRAM_BINS; bin++) model_histogram[slot][bin] = '0;
+      model_state_errors[slot] = '0;
     end
+    model_error_last = '0;
     model_irq_status = '0;
     model_irq_enable = '0;
     model_irq_line   = 1'b0;
@@ -208,7 +223,7 @@ module acf_out_tb;
   // Coverage of the cases the unit must handle
   int unsigned cover_alternate = 0;
   int unsigned cover_source[5] = '{default: 0};
-  int unsigned cover_no_data[6] = '{default: 0};
+  int unsigned cover_no_data[7] = '{default: 0};
   int unsigned cover_abort_at_take = 0;
   int unsigned cover_abort_before_beat = 0;
   int unsigned cover_abort_at_first_beat = 0;
@@ -227,6 +242,12 @@ module acf_out_tb;
   int unsigned cover_full_rate_jobs = 0;
   int unsigned cover_stall = 0;
   int unsigned cover_reset_in_traffic = 0;
+  int unsigned cover_state_errors = 0;
+  int unsigned cover_state_clear_with_update = 0;
+  int unsigned cover_state_clear_before_update = 0;
+  int unsigned cover_state_irq_clear_with_event = 0;
+  int unsigned cover_state_saturated = 0;
+  int unsigned cover_restarts[4] = '{default: 0};
 
   // Record drivers standing in for job tracking
   done_t pending[2][$];
@@ -254,6 +275,8 @@ module acf_out_tb;
             ) == 0) begin
           offer_rec[path]   = pending[path].pop_front();
           offer_valid[path] = 1'b1;
+          // Jobs of the hard path never reached a soft stage
+          if (path == PATH_HARD) offer_rec[path].restarts = '0;
         end
       end
       offer_taken[path] = 1'b0;
@@ -310,7 +333,8 @@ module acf_out_tb;
     if (pick == 0) return 12'h400;
     if (pick == 1) return 12'h404;
     if (pick == 2) return APB_ADDR_WIDTH'($urandom_range('h7FF, 'h400));
-    return APB_ADDR_WIDTH'('h500 + $urandom_range(7, 0) * 'h40 + $urandom_range(10, 0) * 4);
+    if (pick == 3) return 12'h408;
+    return APB_ADDR_WIDTH'('h500 + $urandom_range(7, 0) * 'h40 + $urandom_range(11, 0) * 4);
   endfunction
 
   always @(negedge clk) begin
@@ -338,6 +362,34 @@ module acf_out_tb;
     end
   end
 
+  // Counted state parity errors, standing in for job tracking
+  logic error_valid_drive = 1'b0;
+  logic [TAG_WIDTH-1:0] error_tag_drive = '0;
+  logic [SLOT_WIDTH-1:0] error_slot_drive = '0;
+  logic [CONTEXT_WIDTH-1:0] error_context_drive = '0;
+  store_e error_store_drive = STORE_CHAN;
+  logic error_bit_phase_drive = 1'b0;
+  bit random_state_errors = 1'b0;
+  bit directed_owns_error = 1'b0;
+
+  assign state_error.valid = error_valid_drive;
+  assign state_error.tag = error_tag_drive;
+  assign state_error.slot = error_slot_drive;
+  assign state_error.context_id = error_context_drive;
+  assign state_error.store = error_store_drive;
+  assign state_error.bit_phase = error_bit_phase_drive;
+
+  always @(negedge clk) begin
+    if (!directed_owns_error) begin
+      error_valid_drive = random_state_errors && $urandom_range(7, 0) == 0;
+      error_tag_drive = TAG_WIDTH'($urandom());
+      error_slot_drive = SLOT_WIDTH'($urandom());
+      error_context_drive = CONTEXT_WIDTH'($urandom());
+      error_store_drive = store_e'($urandom_range(3, 0));
+      error_bit_phase_drive = 1'($urandom());
+    end
+  end
+
   // Monitor and scoreboard
   bit held = 1'b0;
   done_t held_rec;
@@ -361,6 +413,12 @@ module acf_out_tb;
   done_t counter_next_rec;
   done_t counter_due_rec;
   logic [APB_ADDR_WIDTH-1:0] stat_addr_q;
+  bit error_next_valid = 1'b0;
+  bit error_due_valid = 1'b0;
+  logic [SLOT_WIDTH-1:0] error_next_slot;
+  logic [SLOT_WIDTH-1:0] error_due_slot;
+  logic [WORD_WIDTH-1:0] error_next_last;
+  logic [WORD_WIDTH-1:0] error_due_last;
 
   always @(posedge clk) begin
     bit take[2];
@@ -394,7 +452,7 @@ module acf_out_tb;
       if (stat.req) begin
         answer_due = 1'b1;
         answer_is_read = !stat.write;
-        answer_error = !register_mapped(stat.addr);
+        answer_error = register_error(stat.addr, stat.write);
         answer_data = answer_error ? '0 : model_read(stat.addr);
         if (answer_error && stat.write) cover_write_error++;
         if (answer_error && !stat.write) cover_read_error++;
@@ -475,6 +533,8 @@ module acf_out_tb;
           expect_equal("cpl_corrected", cpl_corrected, held_rec.corrected);
           expect_equal("cpl_slot", cpl_slot, held_rec.slot);
           expect_equal("cpl_bank", cpl_bank, held_rec.bank);
+          expect_equal("cpl_restarts", cpl_restarts, held_rec.restarts);
+          cover_restarts[held_rec.restarts]++;
           expect_equal("hard complete_valid", hard_done.complete_valid, held_path == PATH_HARD);
           expect_equal("soft complete_valid", soft_done.complete_valid, held_path == PATH_SOFT);
           expect_equal("complete_rec",
@@ -488,7 +548,8 @@ module acf_out_tb;
           irq_event[IRQ_DONE] = 1'b1;
           irq_event[IRQ_UNCORRECTABLE] = held_rec.status == STATUS_UNCORRECTABLE;
           irq_event[IRQ_ERROR] = held_rec.status inside {STATUS_PROFILE_ERROR,
-                                                         STATUS_FRAMING_ERROR, STATUS_INVALID};
+                                                         STATUS_FRAMING_ERROR, STATUS_INVALID,
+                                                         STATUS_STATE_ERROR};
           if (held_beats == 0) cover_no_data[held_rec.status]++;
           else cover_source[held_rec.source]++;
         end
@@ -561,6 +622,27 @@ module acf_out_tb;
       model_irq_line = |(model_irq_status & model_irq_enable);
       irq_event[IRQ_DROP] = stat.event_drop;
       irq_event[IRQ_COMMIT] = stat.event_commit;
+
+      // A state parity error reported in the previous cycle is counted, recorded and raises STATE
+      if (error_due_valid) begin
+        irq_event[IRQ_STATE] = 1'b1;
+        model_state_errors[error_due_slot] =
+            saturate(longint'(model_state_errors[error_due_slot]) + 1);
+        model_error_last = error_due_last;
+        cover_state_errors++;
+        if (model_state_errors[error_due_slot] == 32'hFFFF_FFFF) cover_state_saturated++;
+        if (irq_clear[IRQ_STATE]) cover_state_irq_clear_with_event++;
+      end
+      if (state_error.valid) begin
+        error_next_valid = 1'b1;
+        error_next_slot = state_error.slot;
+        error_next_last = '0;
+        error_next_last[7:0] = state_error.tag;
+        error_next_last[13:12] = state_error.store;
+        error_next_last[16] = state_error.context_id;
+        error_next_last[20] = state_error.bit_phase;
+        error_next_last[31] = 1'b1;
+      end
       if ((irq_clear & irq_event) != '0) cover_irq_clear_with_event++;
       if ((irq_clear & model_irq_status & ~irq_event) != '0) cover_irq_cleared++;
       model_irq_status = (model_irq_status & ~irq_clear) | irq_event;
@@ -584,7 +666,7 @@ module acf_out_tb;
       end
 
       // Writes after the counter updates, so a clear wins
-      if (stat.req && stat.write && register_mapped(stat.addr)) begin
+      if (stat.req && stat.write && !register_error(stat.addr, stat.write)) begin
         if (stat.addr == 12'h404) begin
           if (stat.strb[0]) model_irq_enable = stat.wdata[IRQ_WIDTH-1:0];
         end else if (stat.addr != 12'h400) begin
@@ -596,8 +678,13 @@ module acf_out_tb;
               cover_clear_with_update++;
             end
           end
+          if (offset == 'h2C) begin
+            if (error_due_valid && error_due_slot == slot) cover_state_clear_with_update++;
+            if (error_next_valid && error_next_slot == slot) cover_state_clear_before_update++;
+          end
           if (offset == 0) model_corrected[slot] = '0;
           else if (offset == 4) model_uncorrectable[slot] = '0;
+          else if (offset == 'h2C) model_state_errors[slot] = '0;
           else model_histogram[slot][(offset-8)/4] = '0;
         end
       end
@@ -605,6 +692,10 @@ module acf_out_tb;
     counter_due_valid = rst_n && counter_next_valid;
     counter_due_rec = counter_next_rec;
     counter_next_valid = 1'b0;
+    error_due_valid = rst_n && error_next_valid;
+    error_due_slot = error_next_slot;
+    error_due_last = error_next_last;
+    error_next_valid = 1'b0;
     cycle++;
   end
 
@@ -686,6 +777,15 @@ module acf_out_tb;
     rec.bank = owner && $urandom_range(1, 0) == 0;
     rec.source = source;
     rec.bit_count = BIT_COUNT_WIDTH'(bit_count);
+    rec.restarts = RESTART_WIDTH'($urandom());
+    // Job tracking sends no decoding figures with a status that carries no data
+    if (status inside {STATUS_PROFILE_ERROR, STATUS_FRAMING_ERROR, STATUS_INVALID, STATUS_ABORTED,
+                       STATUS_STATE_ERROR}) begin
+      rec.retry = 1'b0;
+      rec.stage = STAGE_NONE;
+      rec.iterations = '0;
+      rec.corrected = '0;
+    end
     return rec;
   endfunction
 
@@ -716,6 +816,9 @@ module acf_out_tb;
     if (pick < 70) return make_record(STATUS_PROFILE_ERROR, SOURCE_NONE, random_length(), owner);
     if (pick < 80) return make_record(STATUS_FRAMING_ERROR, SOURCE_NONE, random_length(), owner);
     if (pick < 90) return make_record(STATUS_INVALID, SOURCE_NONE, random_length(), 1'b0);
+    if (path == PATH_SOFT && pick >= 95) begin
+      return make_record(STATUS_STATE_ERROR, SOURCE_NONE, random_length(), owner);
+    end
     return make_record(STATUS_ABORTED, SOURCE_NONE, random_length(), owner);
   endfunction
 
@@ -750,8 +853,9 @@ module acf_out_tb;
   task automatic read_all_registers();
     stat_access(1'b0, 12'h400);
     stat_access(1'b0, 12'h404);
+    stat_access(1'b0, 12'h408);
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      for (int word = 0; word < 2 + HISTOGRAM_BINS; word++) begin
+      for (int word = 0; word < 3 + HISTOGRAM_BINS; word++) begin
         stat_access(1'b0, APB_ADDR_WIDTH'('h500 + slot * 'h40 + word * 4));
       end
     end
@@ -837,6 +941,12 @@ module acf_out_tb;
         force u_out.u_regs.uncorrectable_count = preset_single;
         model_uncorrectable[slot] = value;
       end
+      11: begin
+        preset_single = u_out.u_regs.state_count;
+        preset_single[slot] = value;
+        force u_out.u_regs.state_count = preset_single;
+        model_state_errors[slot] = value;
+      end
       default: begin
         preset_histogram = u_out.u_regs.histogram_count;
         preset_histogram[slot][word-2] = value;
@@ -848,8 +958,133 @@ module acf_out_tb;
     case (word)
       0: release u_out.u_regs.corrected_count;
       1: release u_out.u_regs.uncorrectable_count;
+      11: release u_out.u_regs.state_count;
       default: release u_out.u_regs.histogram_count;
     endcase
+  endtask
+
+  // One counted state parity error, reported in the cycle after the call
+  task automatic pulse_state_error(logic [SLOT_WIDTH-1:0] slot, logic [TAG_WIDTH-1:0] tag,
+                                   logic [CONTEXT_WIDTH-1:0] context_id, store_e store,
+                                   logic bit_phase);
+    directed_owns_error = 1'b1;
+    step();
+    error_valid_drive = 1'b1;
+    error_slot_drive = slot;
+    error_tag_drive = tag;
+    error_context_drive = context_id;
+    error_store_drive = store;
+    error_bit_phase_drive = bit_phase;
+    step();
+    error_valid_drive   = 1'b0;
+    directed_owns_error = 1'b0;
+  endtask
+
+  // An error with a register write in the given cycle after it (0 for the same cycle)
+  task automatic state_error_with_write(logic [SLOT_WIDTH-1:0] slot, int unsigned delay,
+                                        logic [APB_ADDR_WIDTH-1:0] addr,
+                                        logic [WORD_WIDTH-1:0] wdata);
+    directed_owns_error = 1'b1;
+    directed_owns_stat  = 1'b1;
+    step();
+    error_valid_drive = 1'b1;
+    error_slot_drive  = slot;
+    error_tag_drive   = TAG_WIDTH'($urandom());
+    error_store_drive = STORE_BUNDLE;
+    for (int unsigned wait_index = 0; wait_index <= delay; wait_index++) begin
+      if (wait_index == delay) begin
+        stat_req_drive   = 1'b1;
+        stat_write_drive = 1'b1;
+        stat_addr_drive  = addr;
+        stat_wdata_drive = wdata;
+        stat_strb_drive  = '1;
+      end
+      step();
+      error_valid_drive = 1'b0;
+      stat_req_drive = 1'b0;
+    end
+    directed_owns_error = 1'b0;
+    directed_owns_stat  = 1'b0;
+  endtask
+
+  task automatic test_state_errors();
+    logic [APB_ADDR_WIDTH-1:0] counter_addr;
+    counter_addr = APB_ADDR_WIDTH'('h52C + 3 * 'h40);
+    stat_access(1'b1, 12'h404, 32'h0000_0020);
+
+    // First error: the counter read in the two cycles after the report, then the last error
+    directed_owns_stat = 1'b1;
+    pulse_state_error(3'd3, 8'h5A, 1'b1, STORE_MSG, 1'b1);
+    directed_owns_error = 1'b1;
+    stat_req_drive = 1'b1;
+    stat_write_drive = 1'b0;
+    stat_addr_drive = counter_addr;
+    step();
+    step();
+    stat_addr_drive = 12'h408;
+    step();
+    stat_req_drive = 1'b0;
+    directed_owns_stat = 1'b0;
+    directed_owns_error = 1'b0;
+    checks++;
+    if (model_error_last !== 32'h8011_205A || model_state_errors[3] !== 32'd1) begin
+      fail($sformatf("state error model holds %08h and %0d", model_error_last, model_state_errors[3]
+           ));
+    end
+    wait_cycles(2);
+    expect_equal("irq after a state error", irq, 1'b1);
+    stat_access(1'b0, 12'h400);
+    stat_access(1'b0, 12'h408);
+
+    // Back to back on two slots, the last one recorded
+    pulse_state_error(3'd3, 8'h01, 1'b0, STORE_CHAN, 1'b0);
+    pulse_state_error(3'd5, 8'hC3, 1'b1, STORE_LLR, 1'b0);
+    wait_cycles(2);
+    stat_access(1'b0, counter_addr);
+    stat_access(1'b0, APB_ADDR_WIDTH'('h52C + 5 * 'h40));
+    stat_access(1'b0, 12'h408);
+    checks++;
+    if (model_error_last !== 32'h8001_10C3 || model_state_errors[3] !== 32'd2 ||
+        model_state_errors[5] !== 32'd1) begin
+      fail("state error model after two errors");
+    end
+
+    // STATE_ERROR_LAST is read-only, and a write leaves it alone
+    stat_access(1'b1, 12'h408, 32'h0000_0000);
+    stat_access(1'b0, 12'h408);
+
+    // A clear in the update cycle wins, one in the report cycle does not
+    state_error_with_write(3'd3, 1, counter_addr, '0);
+    stat_access(1'b0, counter_addr);
+    expect_equal("STATE_ERRORS[3] after a clear in its update cycle", model_state_errors[3], 0);
+    state_error_with_write(3'd3, 0, counter_addr, '0);
+    wait_cycles(1);
+    stat_access(1'b0, counter_addr);
+    expect_equal("STATE_ERRORS[3] after a clear in its report cycle", model_state_errors[3], 1);
+
+    // STATE stays set when cleared in its event cycle, and clears afterwards
+    stat_access(1'b1, 12'h400, 32'h0000_0020);
+    state_error_with_write(3'd6, 1, 12'h400, 32'h0000_0020);
+    stat_access(1'b0, 12'h400);
+    expect_equal("IRQ_STATUS.STATE after a clear in its event cycle", model_irq_status[IRQ_STATE],
+                 1'b1);
+    stat_access(1'b1, 12'h400, 32'h0000_0020);
+    stat_access(1'b0, 12'h400);
+    wait_cycles(2);
+    expect_equal("irq after STATE cleared", irq, 1'b0);
+
+    // A 32-bit counter cannot be counted to its limit here, so it is preset close to it
+    preset_counter(7, 11, 32'hFFFF_FFFE);
+    pulse_state_error(3'd7, 8'h77, 1'b0, STORE_BUNDLE, 1'b1);
+    pulse_state_error(3'd7, 8'h78, 1'b0, STORE_BUNDLE, 1'b1);
+    pulse_state_error(3'd7, 8'h79, 1'b0, STORE_BUNDLE, 1'b1);
+    wait_cycles(2);
+    stat_access(1'b0, APB_ADDR_WIDTH'('h52C + 7 * 'h40));
+    expect_equal("saturated STATE_ERRORS[7]", model_state_errors[7], 32'hFFFF_FFFF);
+    stat_access(1'b1, APB_ADDR_WIDTH'('h52C + 7 * 'h40), 32'h1);
+    stat_access(1'b0, APB_ADDR_WIDTH'('h52C + 7 * 'h40));
+    stat_access(1'b1, 12'h404, 32'h0000_0000);
+    stat_access(1'b1, 12'h400, 32'h0000_003F);
   endtask
 
   // Test sequence
@@ -877,6 +1112,10 @@ module acf_out_tb;
     stat_access(1'b0, 12'h404);
     stat_access(1'b1, 12'h404, 32'h0000_0000, 4'b1110);
     stat_access(1'b0, 12'h404);
+    stat_access(1'b1, 12'h530, 32'h0);
+    stat_access(1'b0, 12'h40C);
+
+    test_state_errors();
 
     // Every source and every data-less status at full rate, hard then soft
     tready_mode = READY_ALWAYS;
@@ -897,6 +1136,9 @@ module acf_out_tb;
       pending[path].push_back(make_record(STATUS_FRAMING_ERROR, SOURCE_NONE, 1023));
       pending[path].push_back(make_record(STATUS_INVALID, SOURCE_NONE, 0, 1'b0));
       pending[path].push_back(make_record(STATUS_ABORTED, SOURCE_NONE, 45));
+      if (path == PATH_SOFT) begin
+        pending[path].push_back(make_record(STATUS_STATE_ERROR, SOURCE_NONE, 1023));
+      end
     end
     wait_drained();
     read_all_registers();
@@ -966,6 +1208,7 @@ module acf_out_tb;
     random_stat = 1'b1;
     random_events = 1'b1;
     random_aborts = 1'b1;
+    random_state_errors = 1'b1;
     for (int unsigned job = 0; job < RANDOM_JOBS; job++) begin
       int unsigned path;
       path = $urandom_range(1, 0);
@@ -987,8 +1230,9 @@ module acf_out_tb;
       pending[job%2].push_back(random_record(job % 2));
     end
     wait_drained();
-    random_stat   = 1'b0;
+    random_stat = 1'b0;
     random_events = 1'b0;
+    random_state_errors = 1'b0;
     wait_cycles(2);
     read_all_registers();
 
@@ -1015,7 +1259,7 @@ module acf_out_tb;
     if (cover_source[SOURCE_ENC_STAGING] == 0) missing = {missing, " enc_staging"};
     if (cover_source[SOURCE_READ0] == 0) missing = {missing, " read0"};
     if (cover_source[SOURCE_SOFT_STAGING] == 0) missing = {missing, " soft_staging"};
-    for (int status = STATUS_PROFILE_ERROR; status <= STATUS_ABORTED; status++) begin
+    for (int status = STATUS_PROFILE_ERROR; status <= STATUS_STATE_ERROR; status++) begin
       if (cover_no_data[status] == 0) missing = {missing, $sformatf(" no_data_%0d", status)};
     end
     if (cover_abort_at_take == 0) missing = {missing, " abort_at_take"};
@@ -1036,6 +1280,14 @@ module acf_out_tb;
     if (cover_full_rate_jobs == 0) missing = {missing, " full_rate"};
     if (cover_stall == 0) missing = {missing, " stall"};
     if (cover_reset_in_traffic == 0) missing = {missing, " reset_in_traffic"};
+    if (cover_state_errors < 100) missing = {missing, " state_errors"};
+    if (cover_state_clear_with_update == 0) missing = {missing, " state_clear_with_update"};
+    if (cover_state_clear_before_update == 0) missing = {missing, " state_clear_before_update"};
+    if (cover_state_irq_clear_with_event == 0) missing = {missing, " state_irq_clear_with_event"};
+    if (cover_state_saturated < 2) missing = {missing, " state_saturated"};
+    foreach (cover_restarts[count]) begin
+      if (cover_restarts[count] == 0) missing = {missing, $sformatf(" restarts_%0d", count)};
+    end
     if (missing != "") fail({"cases not reached:", missing});
     if (u_out.u_chk.failures != 0) begin
       fail($sformatf("%0d assertion failures", u_out.u_chk.failures));

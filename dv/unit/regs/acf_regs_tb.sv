@@ -13,6 +13,8 @@ module acf_regs_tb;
   localparam logic [11:0] ADDR_COMMIT_STATUS = 12'h010;
   localparam logic [11:0] ADDR_PARITY_INJECT = 12'h014;
   localparam logic [11:0] ADDR_DROP_COUNT = 12'h018;
+  localparam logic [11:0] ADDR_RESTART_LIMIT = 12'h01C;
+  localparam logic [11:0] ADDR_STATE_INJECT = 12'h020;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h400;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h404;
 
@@ -25,6 +27,14 @@ module acf_regs_tb;
   localparam int STORE_BANK0 = 0;
   localparam int STORE_BANK1 = 1;
   localparam int STORE_STAGING = 2;
+
+  // STATE_INJECT stores and their index limits
+  localparam int STATE_CHAN = 0;
+  localparam int STATE_LLR = 1;
+  localparam int STATE_MSG = 2;
+  localparam int STATE_BUNDLE = 3;
+  localparam int RING_LIMIT = 1023;
+  localparam int BUNDLE_LIMIT = 33;
 
   // The stand-in for the output unit refuses this part of its range
   localparam logic [11:0] OUT_ERROR_BASE = 12'h600;
@@ -55,6 +65,7 @@ module acf_regs_tb;
   acf_abort_if abort ();
   acf_pass_if pass ();
   acf_stat_if stat ();
+  acf_inject_if state_inject ();
 
   acf_regs dut (
       .clk     (clk),
@@ -73,7 +84,8 @@ module acf_regs_tb;
       .profile (profile.regs),
       .abort   (abort.source),
       .pass_mon(pass.monitor),
-      .stat    (stat.regs)
+      .stat    (stat.regs),
+      .inject  (state_inject.source)
   );
 
   // Pin drivers. Tasks set these right after a rising edge and the pins follow at the falling edge,
@@ -144,6 +156,7 @@ module acf_regs_tb;
   bit                 exp_pending    [8];
   int                 exp_live       [8] [2];
   int unsigned        exp_aborts;
+  int                 exp_limit = 1;
 
   function automatic logic [31:0] reset_word(input int word);
     case (word)
@@ -243,19 +256,33 @@ module acf_regs_tb;
     logic [3:0]  strb;
   } stat_event_t;
 
-  abort_event_t aborts               [$];
-  stat_event_t  forwards             [$];
-  int unsigned  commit_events        [$];
-  int unsigned  drop_events = 0;
-  int unsigned  drops_sent = 0;
-  logic         profile_req_q = 1'b0;
-  logic         in_reset_q = 1'b0;
-  logic         access_commit_event;
-  logic         release_commit_event;
+  typedef struct {
+    int unsigned cycle;
+    bit          at_once;
+    int          context_id;
+    int          store;
+    int          index;
+  } inject_event_t;
+
+  abort_event_t  aborts               [$];
+  inject_event_t injects              [$];
+  stat_event_t   forwards             [$];
+  int unsigned   commit_events        [$];
+  int unsigned   drop_events = 0;
+  int unsigned   drops_sent = 0;
+  logic          profile_req_q = 1'b0;
+  logic          in_reset_q = 1'b0;
+  logic          access_commit_event;
+  logic          release_commit_event;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (abort.valid) aborts.push_back('{cycle: cycle, tag: abort.tag});
+      if (state_inject.valid) begin
+        injects.push_back('{cycle: cycle, at_once: state_inject.at_once,
+                          context_id: int'(state_inject.context_id),
+                          store: int'(state_inject.store), index: int'(state_inject.index)});
+      end
       if (stat.event_commit) commit_events.push_back(cycle);
       if (stat.event_drop) drop_events++;
       check(stat.event_drop == pass.drop, "event_drop differs from the drop input");
@@ -263,7 +290,9 @@ module acf_regs_tb;
     end else begin
       check(!pready && !pslverr, "PREADY or PSLVERR high in reset");
       if (in_reset_q) begin
-        check(!abort.valid && !stat.req && !profile.rsp_valid, "output valid high in reset");
+        check(!abort.valid && !stat.req && !profile.rsp_valid && !state_inject.valid,
+              "output valid high in reset");
+        check(admit.restart_limit == 2'd1, "RESTART_LIMIT not 1 in reset");
       end
     end
     profile_req_q <= rst_n && profile.req_valid;
@@ -541,13 +570,15 @@ module acf_regs_tb;
     drops_sent += count;
   endtask
 
-  task automatic apply_reset(input int cycles);
+  // The bus keeps a write in its access phase throughout the reset, which must have no effect
+  task automatic apply_reset(input int cycles, input logic [11:0] bus_addr = ADDR_COMMIT,
+                             input logic [31:0] bus_data = 32'h1);
     drive_rst_n = 1'b0;
     drive_psel = 1'b1;
     drive_penable = 1'b1;
-    drive_paddr = ADDR_COMMIT;
+    drive_paddr = bus_addr;
     drive_pwrite = 1'b1;
-    drive_pwdata = 32'h1;
+    drive_pwdata = bus_data;
     drive_pstrb = 4'hF;
     drive_req_valid = 1'b1;
     drive_drop = 1'b1;
@@ -561,11 +592,14 @@ module acf_regs_tb;
     drive_release_valid = 1'b0;
     model_reset();
     commit_events.delete();
+    exp_limit = 1;
   endtask
 
   task automatic check_reset_state();
     read_reg(ADDR_COMMIT_STATUS, 32'h0);
     read_reg(ADDR_DROP_COUNT, 32'h0);
+    read_reg(ADDR_RESTART_LIMIT, 32'h1);
+    check(admit.restart_limit == 2'd1, "restart limit not reset to 1");
     check_live();
     check(admit.admission_bank == '0 && admit.slot_hold == '0, "commit state not reset");
     check_all_profiles();
@@ -586,14 +620,16 @@ module acf_regs_tb;
     read_reg(ADDR_ABORT, 32'h0);
     read_reg(ADDR_COMMIT, 32'h0);
     read_reg(ADDR_PARITY_INJECT, 32'h0);
+    read_reg(ADDR_STATE_INJECT, 32'h0);
     check_reset_state();
-    check(aborts.size() == 0 && forwards.size() == 0, "abort or forward after reset reads");
+    check(aborts.size() == 0 && forwards.size() == 0 && injects.size() == 0,
+          "abort, injection or forward after reset reads");
   endtask
 
   task automatic test_unmapped_and_read_only();
     logic [11:0] unmapped[13] = '{
-        12'h01C,
-        12'h020,
+        12'h024,
+        12'h030,
         12'h03C,
         12'h060,
         12'h0FC,
@@ -685,6 +721,8 @@ module acf_regs_tb;
         "directed staging sequence ended in an unexpected state");
     check_all_profiles();
   endtask
+
+  localparam int RESERVED_INJECT_BITS[7] = '{10, 11, 14, 15, 17, 21, 31};
 
   // Random staging writes against the field rules
   localparam int RESERVED_CFG_BITS[5] = '{2, 3, 14, 15, 31};
@@ -987,6 +1025,151 @@ module acf_regs_tb;
           "%0d drop events for %0d drops", drop_events, drops_sent));
   endtask
 
+  // RESTART_LIMIT, with the value on the admission port from the cycle after the access
+
+  task automatic write_limit(input logic [31:0] data, input logic [3:0] strb, input bit refused,
+                             input bit changes);
+    logic [31:0] rdata;
+    logic error;
+    int unsigned done_cycle;
+    int old_limit;
+    old_limit = exp_limit;
+    apb_transfer(1'b1, ADDR_RESTART_LIMIT, data, strb, rdata, error, done_cycle);
+    check(
+        error == refused, $sformatf(
+        "RESTART_LIMIT write %08h strobes %h: PSLVERR %0b, expected %0b", data, strb, error, refused
+        ));
+    check(admit.restart_limit == 2'(old_limit), "restart limit changed in the access cycle");
+    if (changes) exp_limit = int'(data[1:0]);
+    @(posedge clk);
+    check(admit.restart_limit == 2'(exp_limit), $sformatf(
+          "restart limit %0d after write %08h strobes %h, expected %0d",
+          admit.restart_limit,
+          data,
+          strb,
+          exp_limit
+          ));
+    read_reg(ADDR_RESTART_LIMIT, exp_limit);
+  endtask
+
+  task automatic test_restart_limit();
+    read_reg(ADDR_RESTART_LIMIT, 32'h1);
+    write_limit(32'h0, 4'hF, 1'b0, 1'b1);
+    write_limit(32'h3, 4'hF, 1'b0, 1'b1);
+    write_limit(32'h2, 4'h1, 1'b0, 1'b1);
+
+    // Reserved bits in a written byte
+    write_limit(32'h0000_0004, 4'hF, 1'b1, 1'b0);
+    write_limit(32'h0000_0081, 4'h1, 1'b1, 1'b0);
+    write_limit(32'h0000_0100, 4'h3, 1'b1, 1'b0);
+    write_limit(32'h8000_0001, 4'hF, 1'b1, 1'b0);
+
+    // Bytes without a strobe are not written, so their bits are ignored
+    write_limit(32'hFFFF_FF01, 4'h1, 1'b0, 1'b1);
+
+    // No pstrb[0]: nothing changes and nothing is refused
+    write_limit(32'h0000_0003, 4'hE, 1'b0, 1'b0);
+    write_limit(32'hFFFF_FFFF, 4'hE, 1'b0, 1'b0);
+    write_limit(32'h0000_0002, 4'h0, 1'b0, 1'b0);
+    write_limit(32'h0, 4'hF, 1'b0, 1'b1);
+    check(injects.size() == 0 && aborts.size() == exp_aborts, "restart limit writes gave pulses");
+  endtask
+
+  // STATE_INJECT: fields, refusals and the pulse in the cycle after the access
+  function automatic logic [31:0] state_inject_word(input int store, input int index,
+                                                    input int context_id, input bit next_write);
+    return index | (store << 12) | (context_id << 16) | (32'(next_write) << 20);
+  endfunction
+
+  task automatic write_state_inject(input logic [31:0] data, input logic [3:0] strb,
+                                    input bit refused);
+    logic [31:0] rdata;
+    logic error;
+    int unsigned done_cycle;
+    int first;
+    first = injects.size();
+    apb_transfer(1'b1, ADDR_STATE_INJECT, data, strb, rdata, error, done_cycle);
+    check(
+        error == refused, $sformatf(
+        "STATE_INJECT write %08h strobes %h: PSLVERR %0b, expected %0b", data, strb, error, refused
+        ));
+    repeat (3) @(posedge clk);
+    if (refused) begin
+      check(injects.size() == first, $sformatf("refused STATE_INJECT %08h gave a pulse", data));
+    end else begin
+      check(injects.size() == first + 1, $sformatf(
+            "STATE_INJECT %08h gave %0d pulses", data, injects.size() - first));
+      if (injects.size() == first + 1) begin
+        check(injects[first].cycle == done_cycle + 1, $sformatf(
+              "injection pulse in cycle %0d, access phase ended in cycle %0d",
+              injects[first].cycle,
+              done_cycle
+              ));
+        check(
+            injects[first].index == int'(data[9:0]) && injects[first].store == int'(data[13:12]) &&
+              injects[first].context_id == int'(data[16]) && injects[first].at_once == !data[20],
+            $sformatf(
+            "injection fields index %0d store %0d context %0d at once %0b from %08h",
+            injects[first].index,
+            injects[first].store,
+            injects[first].context_id,
+            injects[first].at_once,
+            data
+            ));
+      end
+    end
+  endtask
+
+  task automatic test_state_inject();
+    logic [31:0] rdata;
+    logic error;
+    int unsigned done_cycle;
+    int first;
+
+    // Every store, both contexts and both modes, at the ends of each range
+    for (int store = 0; store < 4; store++) begin
+      int limit;
+      limit = store == STATE_BUNDLE ? BUNDLE_LIMIT : RING_LIMIT;
+      write_state_inject(state_inject_word(store, 0, 0, 1'b0), 4'hF, 1'b0);
+      write_state_inject(state_inject_word(store, limit - 1, 1, 1'b1), 4'hF, 1'b0);
+      write_state_inject(state_inject_word(store, limit, 0, 1'b0), 4'hF, 1'b1);
+      write_state_inject(state_inject_word(store, 1023, 1, 1'b1), 4'hF, 1'b1);
+    end
+    write_state_inject(state_inject_word(STATE_LLR, 517, 1, 1'b0), 4'hF, 1'b0);
+    write_state_inject(state_inject_word(STATE_MSG, 64, 0, 1'b1), 4'hF, 1'b0);
+    write_state_inject(state_inject_word(STATE_BUNDLE, 100, 0, 1'b0), 4'hF, 1'b1);
+
+    // Reserved bits and partial strobes
+    foreach (RESERVED_INJECT_BITS[index]) begin
+      write_state_inject(state_inject_word(STATE_CHAN, 5, 0, 1'b0
+                         ) | (32'h1 << RESERVED_INJECT_BITS[index]), 4'hF, 1'b1);
+    end
+    write_state_inject(state_inject_word(STATE_CHAN, 5, 0, 1'b0), 4'h7, 1'b1);
+    write_state_inject(state_inject_word(STATE_CHAN, 5, 0, 1'b0), 4'h1, 1'b1);
+    write_state_inject(state_inject_word(STATE_CHAN, 5, 0, 1'b0), 4'h0, 1'b1);
+
+    // Write-only: reads return zero without an error and fire nothing
+    first = injects.size();
+    read_reg(ADDR_STATE_INJECT, 32'h0);
+    check(injects.size() == first, "STATE_INJECT read gave a pulse");
+
+    // Back to back, one pulse each
+    apb_transfer(1'b1, ADDR_STATE_INJECT, state_inject_word(STATE_CHAN, 1, 0, 1'b0), 4'hF, rdata,
+                 error, done_cycle);
+    apb_transfer(1'b1, ADDR_STATE_INJECT, state_inject_word(STATE_BUNDLE, 2, 1, 1'b1), 4'hF, rdata,
+                 error, done_cycle);
+    repeat (2) @(posedge clk);
+    check(injects.size() == first + 2, "back-to-back injection pulse count");
+    if (injects.size() == first + 2) begin
+      check(
+          injects[first].index == 1 && injects[first+1].index == 2 &&
+            injects[first+1].store == STATE_BUNDLE && injects[first+1].cycle == done_cycle + 1 &&
+            injects[first+1].cycle == injects[first].cycle + 2,
+          "back-to-back injection pulses");
+    end
+    check(aborts.size() == exp_aborts, "injection writes gave an abort pulse");
+  endtask
+
   task automatic test_forwarding();
     logic [31:0] rdata;
     logic error;
@@ -1072,6 +1255,8 @@ module acf_regs_tb;
     test_parity_injection();
     test_abort();
     test_drop_count();
+    test_restart_limit();
+    test_state_inject();
     test_forwarding();
     check(aborts.size() == exp_aborts, "abort pulses without an ABORT write");
 
@@ -1093,6 +1278,19 @@ module acf_regs_tb;
     check_commit_status();
     apply_reset(1);
     check_reset_state();
+
+    // A restart limit and injections written around a reset
+    begin
+      int first;
+      write_limit(32'h3, 4'hF, 1'b0, 1'b1);
+      first = injects.size();
+      apply_reset(3, ADDR_STATE_INJECT, 32'h0000_1005);
+      repeat (2) @(posedge clk);
+      check(injects.size() == first, "STATE_INJECT held on the bus during reset gave a pulse");
+      apply_reset(2, ADDR_RESTART_LIMIT, 32'h0000_0003);
+      read_reg(ADDR_RESTART_LIMIT, 32'h1);
+      write_state_inject(32'h0011_2020, 4'hF, 1'b0);
+    end
 
     // A setup phase during reset and its access phase in the first cycle after it
     drive_rst_n = 1'b0;
