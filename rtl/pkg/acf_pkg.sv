@@ -51,7 +51,7 @@ package acf_pkg;
   localparam logic [RESTART_WIDTH-1:0] RESTART_LIMIT_RESET = 2'd1;
 
   // Cycles after a slot's done by which every parity flag of its groups has reached job tracking
-  localparam int unsigned PARITY_DRAIN = 16;
+  localparam int unsigned PARITY_DRAIN = 4;
 
   typedef enum logic [CODE_WIDTH-1:0] {
     CODE_63_45    = 2'd0,
