@@ -376,6 +376,13 @@ module acf_mem_chk
     $error("channel LLR word carries the wrong group");
   end
 
+  a_chan_no_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) vnu_chan.parity == '0)
+  else begin
+    failures++;
+    $error("channel LLR word from the memory carries parity bits");
+  end
+
   // Staging read latency
   a_hard_latency :
   assert property (@(posedge clk) disable iff (!reads_settled) hard_read_valid == $past(

@@ -42,7 +42,19 @@ module acf_mem_rings_chk
     input logic  [CONTEXT_COUNT-1:0] msg_read_move,
     input logic  [CONTEXT_COUNT-1:0] msg_move,
     input logic  [CONTEXT_COUNT-1:0] msg_last,
-    input code_e                     msg_code      [CONTEXT_COUNT]
+    input code_e                     msg_code      [CONTEXT_COUNT],
+
+    input logic [CONTEXT_COUNT-1:0][LANE_COUNT-1:0] chan_invert,
+    input logic [CONTEXT_COUNT-1:0][LANE_COUNT-1:0] llr_invert,
+    input logic [CONTEXT_COUNT-1:0][LANE_COUNT-1:0] msg_invert,
+
+    // Bound with the unit's own modports, which the checker only reads
+    acf_inject_if.sink  inject,
+    acf_chan_if.sink    load_chan,
+    acf_msg_if.sink     line_msg,
+    acf_llr_if.sink     vnu_llr,
+    acf_tap_if.ring     line_taps,
+    acf_msg_tap_if.ring bit_taps
 );
 
   localparam int unsigned RING_COUNT = 3 * CONTEXT_COUNT;
@@ -313,6 +325,211 @@ module acf_mem_rings_chk
     failures++;
     $error("slot starts on a ring that is not home");
   end
+
+  // Parity of the words each producer hands in, per lane
+  logic [LANE_COUNT-1:0] load_odd;
+  logic [LANE_COUNT-1:0] line_return_odd;
+  logic [LANE_COUNT-1:0] bit_return_odd;
+
+  for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_producer_lane
+    assign load_odd[lane] = load_group.lane_valid[lane] && ^{load_chan.llr[lane], load_chan.parity[lane]};
+    assign line_return_odd[lane] = line_return_group.lane_valid[lane] &&
+        ^{line_msg.msg[lane], line_msg.parity[lane]};
+    assign bit_return_odd[lane] = bit_return_group.lane_valid[lane] &&
+        ^{vnu_llr.llr[lane], vnu_llr.parity[lane]};
+  end
+
+  // The waiting injections take the lane from the low position bits
+  a_group_base_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!load_valid || load_group.group_base[LANE_INDEX_WIDTH-1:0] == '0) &&
+      (!line_return || line_return_group.group_base[LANE_INDEX_WIDTH-1:0] == '0) &&
+      (!bit_return || bit_return_group.group_base[LANE_INDEX_WIDTH-1:0] == '0))
+  else begin
+    failures++;
+    $error("a written group has a base that is not a multiple of %0d", LANE_COUNT);
+  end
+
+  // Injection and parity, per ring of each context
+  logic [RING_COUNT-1:0] ring_clean;
+
+  for (genvar ring = 0; ring < RING_COUNT; ring++) begin : g_parity
+    localparam int unsigned CONTEXT = ring % CONTEXT_COUNT;
+    localparam store_e STORE = store_e'(ring / CONTEXT_COUNT);
+
+    logic                  write;
+    logic                  write_first;
+    logic                  write_last;
+    logic [ POS_WIDTH-1:0] write_base;
+    logic [LANE_COUNT-1:0] write_lanes;
+    logic [LANE_COUNT-1:0] invert;
+    logic [LANE_COUNT-1:0] producer_odd;
+    logic                  at_once;
+    logic                  arm;
+
+    if (STORE == STORE_CHAN) begin : g_chan
+      assign write        = chan_load_move[CONTEXT];
+      assign write_first  = load_group.first;
+      assign write_last   = load_group.last;
+      assign write_base   = load_group.group_base;
+      assign write_lanes  = load_group.lane_valid;
+      assign invert       = chan_invert[CONTEXT];
+      assign producer_odd = load_odd;
+    end else if (STORE == STORE_LLR) begin : g_llr
+      assign write        = llr_write_move[CONTEXT];
+      assign write_first  = bit_return_group.first;
+      assign write_last   = bit_return_group.last;
+      assign write_base   = bit_return_group.group_base;
+      assign write_lanes  = bit_return_group.lane_valid;
+      assign invert       = llr_invert[CONTEXT];
+      assign producer_odd = bit_return_odd;
+    end else begin : g_msg
+      assign write        = msg_write_move[CONTEXT];
+      assign write_first  = line_return_group.first;
+      assign write_last   = line_return_group.last;
+      assign write_base   = line_return_group.group_base;
+      assign write_lanes  = line_return_group.lane_valid;
+      assign invert       = msg_invert[CONTEXT];
+      assign producer_odd = line_return_odd;
+    end
+
+    assign at_once = rst_n && inject.valid && inject.at_once && inject.store == STORE &&
+        32'(inject.context_id) == CONTEXT;
+    assign arm = inject.valid && !inject.at_once && inject.store == STORE &&
+        32'(inject.context_id) == CONTEXT;
+
+    // Own copy of the waiting injection, matched with an adder
+    logic                  waiting_q;
+    logic [ POS_WIDTH-1:0] position_q;
+    logic [LANE_COUNT-1:0] expected_invert;
+
+    for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_lane
+      assign expected_invert[lane] = waiting_q && write && write_lanes[lane] &&
+          write_base + POS_WIDTH'(lane) == position_q;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting_q <= 1'b0;
+      end else if (arm) begin
+        waiting_q  <= 1'b1;
+        position_q <= inject.index;
+      end else if (|expected_invert) begin
+        waiting_q <= 1'b0;
+      end
+    end
+
+    a_invert_once :
+    assert property (@(posedge clk) disable iff (!rst_n) invert == expected_invert)
+    else begin
+      failures++;
+      $error("ring %0d inverted lanes %h on a write, expected %h", ring, $sampled(invert),
+             $sampled(expected_invert));
+    end
+
+    a_invert_one_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(invert))
+    else begin
+      failures++;
+      $error("ring %0d inverted more than one lane", ring);
+    end
+
+    // A ring is clean once a whole turn of writes has brought even words with no injection since
+    logic turn_good_q;
+    logic clean_q;
+    logic touched;
+    logic write_good;
+
+    assign touched    = at_once || |invert;
+    assign write_good = !(|producer_odd);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        turn_good_q <= 1'b0;
+        clean_q     <= 1'b0;
+      end else begin
+        if (write) begin
+          turn_good_q <= (write_first || turn_good_q) && write_good && !touched;
+        end else if (touched) begin
+          turn_good_q <= 1'b0;
+        end
+        if (touched) begin
+          clean_q <= 1'b0;
+        end else if (write && write_last) begin
+          clean_q <= (write_first || turn_good_q) && write_good;
+        end
+      end
+    end
+
+    assign ring_clean[ring] = clean_q;
+
+    c_at_once :
+    cover property (@(posedge clk) disable iff (!rst_n) at_once);
+
+    c_at_once_moving :
+    cover property (@(posedge clk) disable iff (!rst_n) at_once && ring_move[ring]);
+
+    c_next_write :
+    cover property (@(posedge clk) disable iff (!rst_n) |invert);
+
+    c_next_write_replaced :
+    cover property (@(posedge clk) disable iff (!rst_n) arm && waiting_q);
+  end
+
+  // Taps of a clean ring show even words, and the unused taps show zero parity
+  logic [LANE_COUNT-1:0][MAX_Q-1:0] line_tap_odd;
+  logic [LANE_COUNT-1:0][MAX_Q-1:0] bit_tap_odd;
+  logic [LANE_COUNT-1:0][MAX_Q-1:0] line_tap_unused;
+  logic [LANE_COUNT-1:0][MAX_Q-1:0] bit_tap_unused;
+  logic                             line_source_clean;
+  logic                             bit_source_clean;
+
+  for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_tap_lane
+    for (genvar k = 0; k < MAX_Q; k++) begin : g_tap
+      assign line_tap_unused[lane][k] = k >= code_q(phase_line_code);
+      assign bit_tap_unused[lane][k] = k >= code_q(phase_bit_code);
+      assign line_tap_odd[lane][k] = line_taps.group.lane_valid[lane] && !line_tap_unused[lane][k] &&
+          ^{line_taps.taps[lane][k], line_taps.parity[lane][k]};
+      assign bit_tap_odd[lane][k] = bit_taps.group.lane_valid[lane] && !bit_tap_unused[lane][k] &&
+          ^{bit_taps.taps[lane][k], bit_taps.parity[lane][k]};
+    end
+  end
+
+  assign line_source_clean = ring_clean[(phase_line_first?0 : CONTEXT_COUNT)+phase_line_context];
+  assign bit_source_clean  = ring_clean[2*CONTEXT_COUNT+phase_bit_context];
+
+  a_line_parity_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_issue && line_source_clean |-> line_tap_odd == '0)
+  else begin
+    failures++;
+    $error("line step %0d reads odd words %h from a clean ring", $sampled(line_group.step),
+           $sampled(line_tap_odd));
+  end
+
+  a_bit_parity_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bit_issue && bit_source_clean |-> bit_tap_odd == '0)
+  else begin
+    failures++;
+    $error("bit step %0d reads odd words %h from a clean ring", $sampled(bit_group.step),
+           $sampled(bit_tap_odd));
+  end
+
+  a_unused_tap_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!line_issue || (line_taps.parity & line_tap_unused) == '0) &&
+      (!bit_issue || (bit_taps.parity & bit_tap_unused) == '0))
+  else begin
+    failures++;
+    $error("a tap past q carries a parity bit");
+  end
+
+  c_line_clean_read :
+  cover property (@(posedge clk) disable iff (!rst_n) line_issue && line_source_clean);
+
+  c_bit_clean_read :
+  cover property (@(posedge clk) disable iff (!rst_n) bit_issue && bit_source_clean);
 
   // Group fields that no property looks at
   logic unused_fields;

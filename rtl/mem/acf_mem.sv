@@ -26,7 +26,8 @@ module acf_mem
     acf_msg_if.sink     line_msg,
     acf_msg_tap_if.ring bit_taps,
     acf_chan_if.source  vnu_chan,
-    acf_llr_if.sink     vnu_llr
+    acf_llr_if.sink     vnu_llr,
+    acf_inject_if.sink  inject
 );
 
   localparam int unsigned REGION_DEPTH = FLIGHT_COUNT * MAX_WORDS;
@@ -290,6 +291,7 @@ module acf_mem
       .line_msg     (line_msg),
       .bit_taps     (bit_taps),
       .vnu_llr      (vnu_llr),
+      .inject       (inject),
       .chan_rd_en   (chan_rd_en),
       .chan_rd_addr (chan_rd_addr),
       .chan_rd_group(chan_rd_group)
@@ -335,9 +337,13 @@ module acf_mem
   assign vnu_chan.group = chan_group_pipe[SRAM_READ_LATENCY-1];
   assign vnu_chan.meta = '{
           job: phase.bit_job,
+          attempt: phase.bit_attempt,
           code: phase.bit_code,
           shortening: phase.bit_shortening
       };
   assign {vnu_chan.read0, vnu_chan.llr} = chan_read_data;
+
+  // The channel LLR memory is outside the protected state
+  assign vnu_chan.parity = '0;
 
 endmodule

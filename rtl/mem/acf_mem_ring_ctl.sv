@@ -29,6 +29,8 @@ module acf_mem_ring_ctl
       .start     (phase.start),
       .active    (phase.line_active),
       .context_id(phase.line_context),
+      .job       (phase.line_job),
+      .attempt   (phase.line_attempt),
       .code      (phase.line_code),
       .issue     (line_issue),
       .group     (line_group)
@@ -40,6 +42,8 @@ module acf_mem_ring_ctl
       .start     (phase.start),
       .active    (phase.bit_active),
       .context_id(phase.bit_context),
+      .job       (phase.bit_job),
+      .attempt   (phase.bit_attempt),
       .code      (phase.bit_code),
       .issue     (bit_issue),
       .group     (bit_group)

@@ -7,10 +7,12 @@ module acf_mem_ring_issue
     input logic clk,
     input logic rst_n,
 
-    input logic                      start,
-    input logic                      active,
-    input logic  [CONTEXT_WIDTH-1:0] context_id,
-    input code_e                     code,
+    input logic                        start,
+    input logic                        active,
+    input logic  [  CONTEXT_WIDTH-1:0] context_id,
+    input logic  [JOB_INDEX_WIDTH-1:0] job,
+    input logic  [  ATTEMPT_WIDTH-1:0] attempt,
+    input code_e                       code,
 
     output logic   issue,
     output group_t group
@@ -40,6 +42,8 @@ module acf_mem_ring_issue
 
   always_comb begin
     group.context_id = context_id;
+    group.job        = job;
+    group.attempt    = attempt;
     group.step       = step_q;
     group.first      = step_q == '0;
     group.last       = last;

@@ -2,6 +2,7 @@
 // message ring, each read through fixed tap wires at its head. A ring moves once for every group it
 // serves, either when the ring controller issues a group that reads it or when a unit returns a
 // group that writes it, so every ring is home again at the end of each phase whatever the latency.
+// Every slot keeps the producer's parity bit beside its word, and STATE_INJECT can invert one.
 module acf_mem_rings
   import acf_pkg::*;
 (
@@ -14,6 +15,7 @@ module acf_mem_rings
     acf_msg_if.sink     line_msg,
     acf_msg_tap_if.ring bit_taps,
     acf_llr_if.sink     vnu_llr,
+    acf_inject_if.sink  inject,
 
     // Channel LLR memory read for each issued bit group, same cycle as bit_taps.valid
     output logic                         chan_rd_en,
@@ -30,6 +32,7 @@ module acf_mem_rings
   logic                        phase_bit_active;
   logic  [  CONTEXT_WIDTH-1:0] phase_bit_context;
   logic  [JOB_INDEX_WIDTH-1:0] phase_bit_job;
+  logic  [  ATTEMPT_WIDTH-1:0] phase_bit_attempt;
   code_e                       phase_bit_code;
   logic                        phase_done;
 
@@ -41,6 +44,7 @@ module acf_mem_rings
   assign phase_bit_active   = phase.bit_active;
   assign phase_bit_context  = phase.bit_context;
   assign phase_bit_job      = phase.bit_job;
+  assign phase_bit_attempt  = phase.bit_attempt;
   assign phase_bit_code     = phase.bit_code;
   assign phase_done         = phase.done;
 
@@ -60,6 +64,15 @@ module acf_mem_rings
   assign line_return_group = line_msg.group;
   assign bit_return        = vnu_llr.valid;
   assign bit_return_group  = vnu_llr.group;
+
+  // Injection, gated by reset so that a pulse in a reset cycle is dropped
+  logic                 inject_at_once;
+  logic                 inject_next_write;
+  logic [POS_WIDTH-1:0] inject_index;
+
+  assign inject_at_once    = rst_n && inject.valid && inject.at_once;
+  assign inject_next_write = inject.valid && !inject.at_once;
+  assign inject_index      = inject.index;
 
   // Ring controller
   logic   line_issue;
@@ -83,33 +96,107 @@ module acf_mem_rings
   );
 
   // Rings and their taps, one set per context
-  logic  [CONTEXT_COUNT-1:0]                                chan_load_move;
-  logic  [CONTEXT_COUNT-1:0]                                chan_read_move;
-  logic  [CONTEXT_COUNT-1:0]                                chan_move;
-  logic  [CONTEXT_COUNT-1:0]                                chan_last;
-  code_e                                                    chan_code       [CONTEXT_COUNT];
-  logic  [CONTEXT_COUNT-1:0]                                llr_write_move;
-  logic  [CONTEXT_COUNT-1:0]                                llr_read_move;
-  logic  [CONTEXT_COUNT-1:0]                                llr_move;
-  logic  [CONTEXT_COUNT-1:0]                                llr_last;
-  code_e                                                    llr_code        [CONTEXT_COUNT];
-  logic  [CONTEXT_COUNT-1:0]                                msg_write_move;
-  logic  [CONTEXT_COUNT-1:0]                                msg_read_move;
-  logic  [CONTEXT_COUNT-1:0]                                msg_move;
-  logic  [CONTEXT_COUNT-1:0]                                msg_last;
-  code_e                                                    msg_code        [CONTEXT_COUNT];
+  logic  [CONTEXT_COUNT-1:0]                                     chan_load_move;
+  logic  [CONTEXT_COUNT-1:0]                                     chan_read_move;
+  logic  [CONTEXT_COUNT-1:0]                                     chan_move;
+  logic  [CONTEXT_COUNT-1:0]                                     chan_last;
+  code_e                                                         chan_code         [CONTEXT_COUNT];
+  logic  [CONTEXT_COUNT-1:0]                                     llr_write_move;
+  logic  [CONTEXT_COUNT-1:0]                                     llr_read_move;
+  logic  [CONTEXT_COUNT-1:0]                                     llr_move;
+  logic  [CONTEXT_COUNT-1:0]                                     llr_last;
+  code_e                                                         llr_code          [CONTEXT_COUNT];
+  logic  [CONTEXT_COUNT-1:0]                                     msg_write_move;
+  logic  [CONTEXT_COUNT-1:0]                                     msg_read_move;
+  logic  [CONTEXT_COUNT-1:0]                                     msg_move;
+  logic  [CONTEXT_COUNT-1:0]                                     msg_last;
+  code_e                                                         msg_code          [CONTEXT_COUNT];
+  logic  [CONTEXT_COUNT-1:0][LANE_COUNT-1:0]                     chan_invert;
+  logic  [CONTEXT_COUNT-1:0][LANE_COUNT-1:0]                     llr_invert;
+  logic  [CONTEXT_COUNT-1:0][LANE_COUNT-1:0]                     msg_invert;
+  logic  [CONTEXT_COUNT-1:0][     MAX_N-1:0]                     inject_slot;
 
-  logic  [   LANE_COUNT-1:0][MAX_Q-1:0][     LLR_WIDTH-1:0] line_source_taps[CONTEXT_COUNT];
-  logic  [   LANE_COUNT-1:0][MAX_Q-1:0][LINE_MSG_WIDTH-1:0] msg_taps        [CONTEXT_COUNT];
+  logic  [   LANE_COUNT-1:0][     MAX_Q-1:0][     LLR_WIDTH-1:0] line_source_taps  [CONTEXT_COUNT];
+  logic  [   LANE_COUNT-1:0][     MAX_Q-1:0]                     line_source_parity[CONTEXT_COUNT];
+  logic  [   LANE_COUNT-1:0][     MAX_Q-1:0][LINE_MSG_WIDTH-1:0] msg_taps          [CONTEXT_COUNT];
+  logic  [   LANE_COUNT-1:0][     MAX_Q-1:0]                     msg_tap_parity    [CONTEXT_COUNT];
 
   for (genvar ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin : g_context
     localparam logic [CONTEXT_WIDTH-1:0] CONTEXT_ID = CONTEXT_WIDTH'(ctx);
 
-    logic [     MAX_N-1:0][CHAN_LLR_WIDTH-1:0]                     chan_slots;
-    logic [     MAX_N-1:0][     LLR_WIDTH-1:0]                     llr_slots;
-    logic [     MAX_N-1:0][LINE_MSG_WIDTH-1:0]                     msg_slots;
-    logic [LANE_COUNT-1:0][         MAX_Q-1:0][CHAN_LLR_WIDTH-1:0] chan_taps;
-    logic [LANE_COUNT-1:0][         MAX_Q-1:0][     LLR_WIDTH-1:0] llr_taps;
+    logic [     MAX_N-1:0][CHAN_LLR_WIDTH-1:0]                   chan_slots;
+    logic [     MAX_N-1:0][     LLR_WIDTH-1:0]                   llr_slots;
+    logic [     MAX_N-1:0][LINE_MSG_WIDTH-1:0]                   msg_slots;
+    logic [     MAX_N-1:0]                                       chan_parity;
+    logic [     MAX_N-1:0]                                       llr_parity;
+    logic [     MAX_N-1:0]                                       msg_parity;
+    logic [     MAX_N-1:0][  CHAN_LLR_WIDTH:0]                   chan_stored;
+    logic [     MAX_N-1:0][       LLR_WIDTH:0]                   llr_stored;
+    logic [     MAX_N-1:0][  LINE_MSG_WIDTH:0]                   msg_stored;
+    logic [LANE_COUNT-1:0][         MAX_Q-1:0][CHAN_LLR_WIDTH:0] chan_taps;
+    logic [LANE_COUNT-1:0][         MAX_Q-1:0][     LLR_WIDTH:0] llr_taps;
+    logic [LANE_COUNT-1:0][         MAX_Q-1:0][LINE_MSG_WIDTH:0] msg_stored_taps;
+
+    // At-once flips: one slot decoder per context, shared by its three rings
+    logic                                                        at_once_hit;
+    logic [     MAX_N-1:0]                                       chan_flip;
+    logic [     MAX_N-1:0]                                       llr_flip;
+    logic [     MAX_N-1:0]                                       msg_flip;
+
+    assign at_once_hit = inject_at_once && inject.context_id == CONTEXT_ID;
+
+    for (genvar slot = 0; slot < MAX_N; slot++) begin : g_decode
+      assign inject_slot[ctx][slot] = at_once_hit && inject_index == POS_WIDTH'(slot);
+    end
+
+    assign chan_flip = inject.store == STORE_CHAN ? inject_slot[ctx] : '0;
+    assign llr_flip  = inject.store == STORE_LLR ? inject_slot[ctx] : '0;
+    assign msg_flip  = inject.store == STORE_MSG ? inject_slot[ctx] : '0;
+
+    // Next-write injections waiting for their position
+    logic chan_arm;
+    logic llr_arm;
+    logic msg_arm;
+
+    assign chan_arm = inject_next_write && inject.context_id == CONTEXT_ID && inject.store == STORE_CHAN;
+    assign llr_arm  = inject_next_write && inject.context_id == CONTEXT_ID && inject.store == STORE_LLR;
+    assign msg_arm  = inject_next_write && inject.context_id == CONTEXT_ID && inject.store == STORE_MSG;
+
+    acf_mem_ring_inject u_chan_inject (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .arm     (chan_arm),
+        .position(inject_index),
+        .write   (chan_load_move[ctx]),
+        .group   (load_group),
+        .invert  (chan_invert[ctx])
+    );
+
+    acf_mem_ring_inject u_llr_inject (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .arm     (llr_arm),
+        .position(inject_index),
+        .write   (llr_write_move[ctx]),
+        .group   (bit_return_group),
+        .invert  (llr_invert[ctx])
+    );
+
+    acf_mem_ring_inject u_msg_inject (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .arm     (msg_arm),
+        .position(inject_index),
+        .write   (msg_write_move[ctx]),
+        .group   (line_return_group),
+        .invert  (msg_invert[ctx])
+    );
+
+    for (genvar slot = 0; slot < MAX_N; slot++) begin : g_stored
+      assign chan_stored[slot] = {chan_parity[slot], chan_slots[slot]};
+      assign llr_stored[slot]  = {llr_parity[slot], llr_slots[slot]};
+      assign msg_stored[slot]  = {msg_parity[slot], msg_slots[slot]};
+    end
 
     // Channel ring: the loader writes it, the first line phase reads it
     assign chan_load_move[ctx] = load_valid && load_group.context_id == CONTEXT_ID;
@@ -121,21 +208,24 @@ module acf_mem_rings
     acf_mem_ring #(
         .WIDTH(CHAN_LLR_WIDTH)
     ) u_chan_ring (
-        .clk        (clk),
-        .move       (chan_move[ctx]),
-        .last       (chan_last[ctx]),
-        .code       (chan_code[ctx]),
-        .write_lanes(chan_load_move[ctx] ? load_group.lane_valid : '0),
-        .write_data (load_chan.llr),
-        .slots      (chan_slots)
+        .clk         (clk),
+        .move        (chan_move[ctx]),
+        .last        (chan_last[ctx]),
+        .code        (chan_code[ctx]),
+        .write_lanes (chan_load_move[ctx] ? load_group.lane_valid : '0),
+        .write_data  (load_chan.llr),
+        .write_parity(load_chan.parity ^ chan_invert[ctx]),
+        .flip        (chan_flip),
+        .slots       (chan_slots),
+        .parity      (chan_parity)
     );
 
     acf_mem_taps #(
-        .WIDTH    (CHAN_LLR_WIDTH),
+        .WIDTH    (CHAN_LLR_WIDTH + 1),
         .LINE_TAPS(1'b1)
     ) u_chan_taps (
         .code (phase_line_code),
-        .slots(chan_slots),
+        .slots(chan_stored),
         .taps (chan_taps)
     );
 
@@ -149,21 +239,24 @@ module acf_mem_rings
     acf_mem_ring #(
         .WIDTH(LLR_WIDTH)
     ) u_llr_ring (
-        .clk        (clk),
-        .move       (llr_move[ctx]),
-        .last       (llr_last[ctx]),
-        .code       (llr_code[ctx]),
-        .write_lanes(llr_write_move[ctx] ? bit_return_group.lane_valid : '0),
-        .write_data (vnu_llr.llr),
-        .slots      (llr_slots)
+        .clk         (clk),
+        .move        (llr_move[ctx]),
+        .last        (llr_last[ctx]),
+        .code        (llr_code[ctx]),
+        .write_lanes (llr_write_move[ctx] ? bit_return_group.lane_valid : '0),
+        .write_data  (vnu_llr.llr),
+        .write_parity(vnu_llr.parity ^ llr_invert[ctx]),
+        .flip        (llr_flip),
+        .slots       (llr_slots),
+        .parity      (llr_parity)
     );
 
     acf_mem_taps #(
-        .WIDTH    (LLR_WIDTH),
+        .WIDTH    (LLR_WIDTH + 1),
         .LINE_TAPS(1'b1)
     ) u_llr_taps (
         .code (phase_line_code),
-        .slots(llr_slots),
+        .slots(llr_stored),
         .taps (llr_taps)
     );
 
@@ -177,29 +270,37 @@ module acf_mem_rings
     acf_mem_ring #(
         .WIDTH(LINE_MSG_WIDTH)
     ) u_msg_ring (
-        .clk        (clk),
-        .move       (msg_move[ctx]),
-        .last       (msg_last[ctx]),
-        .code       (msg_code[ctx]),
-        .write_lanes(msg_write_move[ctx] ? line_return_group.lane_valid : '0),
-        .write_data (line_msg.msg),
-        .slots      (msg_slots)
+        .clk         (clk),
+        .move        (msg_move[ctx]),
+        .last        (msg_last[ctx]),
+        .code        (msg_code[ctx]),
+        .write_lanes (msg_write_move[ctx] ? line_return_group.lane_valid : '0),
+        .write_data  (line_msg.msg),
+        .write_parity(line_msg.parity ^ msg_invert[ctx]),
+        .flip        (msg_flip),
+        .slots       (msg_slots),
+        .parity      (msg_parity)
     );
 
     acf_mem_taps #(
-        .WIDTH    (LINE_MSG_WIDTH),
+        .WIDTH    (LINE_MSG_WIDTH + 1),
         .LINE_TAPS(1'b0)
     ) u_msg_taps (
         .code (phase_bit_code),
-        .slots(msg_slots),
-        .taps (msg_taps[ctx])
+        .slots(msg_stored),
+        .taps (msg_stored_taps)
     );
 
-    // Channel LLRs widened to the working format for the first line phase
+    // Channel LLRs widened to the working format for the first line phase. The two zero bits leave
+    // the parity as stored.
     for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_lane
       for (genvar k = 0; k < MAX_Q; k++) begin : g_tap
         assign line_source_taps[ctx][lane][k] = phase_line_first ?
-            LLR_WIDTH'(signed'(chan_taps[lane][k])) << LLR_FRAC_BITS : llr_taps[lane][k];
+            {chan_taps[lane][k][CHAN_LLR_WIDTH-1:0], LLR_FRAC_BITS'(0)} :
+            llr_taps[lane][k][LLR_WIDTH-1:0];
+        assign line_source_parity[ctx][lane][k] = phase_line_first ?
+            chan_taps[lane][k][CHAN_LLR_WIDTH] : llr_taps[lane][k][LLR_WIDTH];
+        assign {msg_tap_parity[ctx][lane][k], msg_taps[ctx][lane][k]} = msg_stored_taps[lane][k];
       end
     end
   end
@@ -207,10 +308,12 @@ module acf_mem_rings
   // Tap outputs
   assign line_taps.valid = line_issue;
   assign line_taps.group = line_group;
-  assign line_taps.taps  = line_source_taps[phase_line_context];
-  assign bit_taps.valid  = bit_issue;
-  assign bit_taps.group  = bit_group;
-  assign bit_taps.taps   = msg_taps[phase_bit_context];
+  assign line_taps.taps   = line_source_taps[phase_line_context];
+  assign line_taps.parity = line_source_parity[phase_line_context];
+  assign bit_taps.valid   = bit_issue;
+  assign bit_taps.group   = bit_group;
+  assign bit_taps.taps    = msg_taps[phase_bit_context];
+  assign bit_taps.parity  = msg_tap_parity[phase_bit_context];
 
   // Slot fields and inputs that only the checker looks at
   logic unused_inputs;
@@ -219,6 +322,7 @@ module acf_mem_rings
       phase_line_active,
       phase_bit_active,
       phase_bit_job,
+      phase_bit_attempt,
       phase_done,
       load_group,
       line_return_group,

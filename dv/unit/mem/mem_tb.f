@@ -8,6 +8,7 @@
 ../../../rtl/if/acf_msg_if.sv
 ../../../rtl/if/acf_msg_tap_if.sv
 ../../../rtl/if/acf_llr_if.sv
+../../../rtl/if/acf_inject_if.sv
 ../../../rtl/mem/acf_sram_2p.sv
 ../../../rtl/mem/acf_mem_pack.sv
 ../../../rtl/mem/acf_mem.sv

@@ -63,6 +63,7 @@ module mem_tb;
   acf_msg_tap_if bit_taps ();
   acf_chan_if vnu_chan ();
   acf_llr_if vnu_llr ();
+  acf_inject_if inject ();
 
   acf_mem u_dut (
       .clk           (clk),
@@ -83,7 +84,8 @@ module mem_tb;
       .line_msg      (line_msg.sink),
       .bit_taps      (bit_taps.ring),
       .vnu_chan      (vnu_chan.source),
-      .vnu_llr       (vnu_llr.sink)
+      .vnu_llr       (vnu_llr.sink),
+      .inject        (inject.sink)
   );
 
   mem_case_t cases[$];
@@ -153,6 +155,8 @@ module mem_tb;
   function automatic group_t case_group(mem_case_t item, int step, int context_id);
     group_t group;
     group.context_id = context_id;
+    group.job = $urandom;
+    group.attempt = $urandom;
     group.step = step;
     group.first = step == 0;
     group.last = step == item.steps - 1;
@@ -164,6 +168,7 @@ module mem_tb;
   function automatic word_meta_t case_meta(mem_case_t item, int job);
     word_meta_t meta;
     meta.job = job;
+    meta.attempt = phase.bit_attempt;
     meta.code = code_e'(item.code);
     meta.shortening = item.shortening;
     return meta;
@@ -272,6 +277,8 @@ module mem_tb;
               ));
         check(vnu_chan.group == want.group && vnu_chan.meta == want.meta, $sformatf(
               "channel word group or meta wrong at step %0d", want.group.step));
+        check(vnu_chan.parity == '0, $sformatf(
+              "channel word of step %0d carries parity %04h", want.group.step, vnu_chan.parity));
         check(vnu_chan.read0 == want.read0, $sformatf(
               "channel read 0 %04h, expected %04h", vnu_chan.read0, want.read0));
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
@@ -292,6 +299,7 @@ module mem_tb;
   task automatic read_channel(int index, int job);
     mem_case_t item = cases[index];
     phase.bit_job = job;
+    phase.bit_attempt = $urandom;
     phase.bit_code = code_e'(item.code);
     phase.bit_shortening = item.shortening;
     for (int step = 0; step < item.steps; step++) begin
@@ -488,6 +496,30 @@ module mem_tb;
     $display("[%0d] phase reset in mid-traffic", cycle);
   endtask
 
+  // STATE_INJECT reaches the rings unchanged and in its own cycle
+  task automatic test_inject();
+    phase_name = "injection";
+    for (int pulse = 0; pulse < 24; pulse++) begin
+      int unsigned pulses_before;
+      logic [CONTEXT_WIDTH+STORE_WIDTH+POS_WIDTH:0] sent;
+      inject.valid = 1'b1;
+      inject.at_once = pulse[0];
+      inject.context_id = pulse[1];
+      inject.store = store_e'(pulse % 3);
+      inject.index = $urandom_range(MAX_N - 1);
+      sent = {inject.at_once, inject.context_id, inject.store, inject.index};
+      pulses_before = u_dut.u_rings.inject_pulses;
+      @(negedge clk);
+      inject.valid = 1'b0;
+      check(u_dut.u_rings.inject_pulses == pulses_before + 1 && u_dut.u_rings.inject_seen == sent,
+            $sformatf(
+            "injection %0d reached the rings as %h, sent %h", pulse, u_dut.u_rings.inject_seen, sent
+            ));
+      repeat ($urandom_range(2)) @(negedge clk);
+    end
+    $display("[%0d] phase injection", cycle);
+  endtask
+
   task automatic idle();
     read_buffer_wr.valid = 1'b0;
     read_buffer_wr.addr = '0;
@@ -516,21 +548,26 @@ module mem_tb;
     load_chan.group = '0;
     load_chan.meta = '0;
     load_chan.llr = '0;
+    load_chan.parity = '0;
     load_chan.read0 = '0;
     vnu_llr.valid = 1'b0;
     vnu_llr.group = '0;
     vnu_llr.meta = '0;
     vnu_llr.llr = '0;
+    vnu_llr.parity = '0;
     vnu_llr.hard = '0;
     phase.start = 1'b0;
     phase.line_active = 1'b0;
     phase.line_context = '0;
+    phase.line_job = '0;
+    phase.line_attempt = '0;
     phase.line_first = 1'b0;
     phase.line_code = CODE_63_45;
     phase.line_tau8 = '0;
     phase.bit_active = 1'b0;
     phase.bit_context = '0;
     phase.bit_job = '0;
+    phase.bit_attempt = '0;
     phase.bit_code = CODE_63_45;
     phase.bit_shortening = '0;
     phase.bit_tau8 = '0;
@@ -538,6 +575,12 @@ module mem_tb;
     line_msg.valid = 1'b0;
     line_msg.group = '0;
     line_msg.msg = '0;
+    line_msg.parity = '0;
+    inject.valid = 1'b0;
+    inject.at_once = 1'b0;
+    inject.context_id = '0;
+    inject.store = STORE_CHAN;
+    inject.index = '0;
     u_dut.u_rings.drive_en = 1'b0;
     soft_expect.delete();
     chan_expect.delete();
@@ -559,6 +602,7 @@ module mem_tb;
     test_bank_sharing("bank 0 shared, random", 60, 50);
     test_bank_sharing("bank 0 loader alone", 0, 100);
     test_reset();
+    test_inject();
 
     $display("%0d checks, %0d assertion failures", checks, u_dut.u_chk.failures);
     if (errors == 0 && checks > 0 && u_dut.u_chk.failures == 0) $display("TEST PASSED mem_tb");

@@ -12,6 +12,7 @@ module acf_mem_rings
     acf_msg_if.sink     line_msg,
     acf_msg_tap_if.ring bit_taps,
     acf_llr_if.sink     vnu_llr,
+    acf_inject_if.sink  inject,
 
     output logic                         chan_rd_en,
     output logic   [CHAN_ADDR_WIDTH-1:0] chan_rd_addr,
@@ -27,12 +28,25 @@ module acf_mem_rings
   assign chan_rd_addr = drive_addr;
   assign chan_rd_group = drive_group;
 
+  // Injection pulses as the rings receive them, read by the testbench
+  int unsigned inject_pulses = 0;
+  logic [CONTEXT_WIDTH+STORE_WIDTH+POS_WIDTH:0] inject_seen;
+
+  always @(posedge clk) begin
+    if (inject.valid) begin
+      inject_pulses++;
+      inject_seen <= {inject.at_once, inject.context_id, inject.store, inject.index};
+    end
+  end
+
   assign phase.done = 1'b0;
   assign line_taps.valid = 1'b0;
   assign line_taps.group = '0;
   assign line_taps.taps = '0;
+  assign line_taps.parity = '0;
   assign bit_taps.valid = 1'b0;
   assign bit_taps.group = '0;
   assign bit_taps.taps = '0;
+  assign bit_taps.parity = '0;
 
 endmodule

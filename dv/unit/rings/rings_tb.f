@@ -6,6 +6,7 @@
 ../../../rtl/if/acf_msg_if.sv
 ../../../rtl/if/acf_msg_tap_if.sv
 ../../../rtl/if/acf_llr_if.sv
+../../../rtl/if/acf_inject_if.sv
 -F ../../../rtl/mem/acf_mem_rings.f
 ../../../rtl/chk/acf_mem_rings_chk.sv
 rings_tb.sv

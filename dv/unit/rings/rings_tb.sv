@@ -8,6 +8,9 @@ module rings_tb;
   localparam int unsigned MAX_LOAD_GAP = 3;
   localparam int unsigned MAX_START_GAP = 3;
   localparam longint unsigned CYCLE_LIMIT = 400_000;
+  localparam int unsigned STORE_COUNT = 3;
+  localparam int unsigned INJECT_PERIOD = 24;
+  localparam int NOT_FLIPPED = -1;
 
   typedef logic [CHAN_LLR_WIDTH-1:0] chan_llr_t;
   typedef logic [LLR_WIDTH-1:0] llr_t;
@@ -32,6 +35,7 @@ module rings_tb;
   acf_msg_if line_msg ();
   acf_msg_tap_if bit_taps ();
   acf_llr_if vnu_llr ();
+  acf_inject_if inject ();
 
   logic                         chan_rd_en;
   logic   [CHAN_ADDR_WIDTH-1:0] chan_rd_addr;
@@ -46,6 +50,7 @@ module rings_tb;
       .line_msg     (line_msg.sink),
       .bit_taps     (bit_taps.ring),
       .vnu_llr      (vnu_llr.sink),
+      .inject       (inject.sink),
       .chan_rd_en   (chan_rd_en),
       .chan_rd_addr (chan_rd_addr),
       .chan_rd_group(chan_rd_group)
@@ -60,6 +65,26 @@ module rings_tb;
   chan_llr_t       chan_model       [CONTEXT_COUNT] [        MAX_N];
   llr_t            llr_model        [CONTEXT_COUNT] [        MAX_N];
   line_msg_t       msg_model        [CONTEXT_COUNT] [        MAX_N];
+
+  // Stored parity per store and position, and the injection mode that last inverted it
+  bit              parity_model     [  STORE_COUNT] [CONTEXT_COUNT] [MAX_N];
+  int              flipped_by       [  STORE_COUNT] [CONTEXT_COUNT] [MAX_N];
+
+  // Physical state of each ring: moves made in the current turn and the code of the last move
+  int unsigned     ring_moves       [  STORE_COUNT] [CONTEXT_COUNT];
+  code_e           ring_code        [  STORE_COUNT] [CONTEXT_COUNT];
+
+  // Next-write injections waiting, as the bench expects them
+  bit              waiting          [  STORE_COUNT] [CONTEXT_COUNT];
+  int unsigned     waiting_position [  STORE_COUNT] [CONTEXT_COUNT];
+
+  // Injection stimulus and what the taps showed of it
+  bit              injecting;
+  bit              odd_producers;
+  int unsigned     injections       [  STORE_COUNT] [CONTEXT_COUNT] [    2];
+  int unsigned     moving_flips     [  STORE_COUNT] [CONTEXT_COUNT];
+  int unsigned     inverted_reads   [  STORE_COUNT] [CONTEXT_COUNT] [    2];
+  int unsigned     odd_reads;
 
   // Scoreboard
   longint unsigned cycle;
@@ -138,13 +163,15 @@ module rings_tb;
   endfunction
 
   // Group fields the controller must issue for a step
-  function automatic void check_group(string name, group_t group,
-                                      logic [CONTEXT_WIDTH-1:0] context_id, code_e code,
-                                      int unsigned step);
+  function automatic void check_group(
+      string name, group_t group, logic [CONTEXT_WIDTH-1:0] context_id,
+      logic [JOB_INDEX_WIDTH-1:0] job, logic [ATTEMPT_WIDTH-1:0] attempt, code_e code,
+      int unsigned step);
     int unsigned steps;
     steps = steps_of(code);
     checks++;
-    if (group.context_id != context_id || 32'(group.step) != step || group.first != (step == 0) ||
+    if (group.context_id != context_id || group.job != job || group.attempt != attempt ||
+        32'(group.step) != step || group.first != (step == 0) ||
         group.last != (step == steps - 1) || 32'(group.group_base) != base_of(
             code, step
         ) || group.lane_valid != (step == 0 ? 16'h7FFF : 16'hFFFF)) begin
@@ -160,19 +187,38 @@ module rings_tb;
     logic        [CONTEXT_WIDTH-1:0] context_id;
     code_e                           code;
     llr_t                            expected;
+    bit                              expected_parity;
+    store_e                          store;
     step = line_issued;
     context_id = phase.line_context;
     code = phase.line_code;
     base = base_of(code, step);
-    check_group("line", line_taps.group, context_id, code, step);
+    store = phase.line_first ? STORE_CHAN : STORE_LLR;
+    check_group("line", line_taps.group, context_id, phase.line_job, phase.line_attempt, code,
+                step);
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       for (int unsigned k = 0; k < MAX_Q; k++) begin
         if (k < code_q(code)) begin
           position = modulo(int'(base + lane + point(code, k)), code);
           expected = phase.line_first ? widen(chan_model[context_id][position]) :
               llr_model[context_id][position];
+          expected_parity = parity_model[store][context_id][position];
+          note_parity_read(store, context_id, position, ^expected ^ expected_parity);
         end else begin
           expected = '0;
+          expected_parity = 1'b0;
+        end
+        checks++;
+        if (line_taps.parity[lane][k] !== expected_parity) begin
+          fail($sformatf(
+               "line tap %0d of lane %0d at step %0d, context %0d: parity %b, expected %b",
+               k,
+               lane,
+               step,
+               context_id,
+               line_taps.parity[lane][k],
+               expected_parity
+               ));
         end
         checks++;
         if (line_taps.taps[lane][k] !== expected) begin
@@ -198,11 +244,12 @@ module rings_tb;
     logic        [CONTEXT_WIDTH-1:0] context_id;
     code_e                           code;
     line_msg_t                       expected;
+    bit                              expected_parity;
     step = bit_issued;
     context_id = phase.bit_context;
     code = phase.bit_code;
     base = base_of(code, step);
-    check_group("bit", bit_taps.group, context_id, code, step);
+    check_group("bit", bit_taps.group, context_id, phase.bit_job, phase.bit_attempt, code, step);
     checks++;
     if (chan_rd_en !== 1'b1 || chan_rd_addr !== {phase.bit_job, STEP_INDEX_WIDTH'(step)} ||
         chan_rd_group !== bit_taps.group) begin
@@ -214,8 +261,23 @@ module rings_tb;
         if (k < code_q(code)) begin
           position = modulo(int'(base + lane) - int'(point(code, k)), code);
           expected = msg_model[context_id][position];
+          expected_parity = parity_model[STORE_MSG][context_id][position];
+          note_parity_read(STORE_MSG, context_id, position, ^expected ^ expected_parity);
         end else begin
           expected = '0;
+          expected_parity = 1'b0;
+        end
+        checks++;
+        if (bit_taps.parity[lane][k] !== expected_parity) begin
+          fail($sformatf(
+               "bit tap %0d of lane %0d at step %0d, context %0d: parity %b, expected %b",
+               k,
+               lane,
+               step,
+               context_id,
+               bit_taps.parity[lane][k],
+               expected_parity
+               ));
         end
         checks++;
         if (bit_taps.taps[lane][k] !== expected) begin
@@ -241,6 +303,85 @@ module rings_tb;
       due = queue[$].due + 1;
     end
     return due;
+  endfunction
+
+  // An odd word at a tap is either an injection the bench made or a producer's odd parity
+  function automatic void note_parity_read(store_e store, logic [CONTEXT_WIDTH-1:0] context_id,
+                                           int unsigned position, bit odd);
+    int mode;
+    mode = flipped_by[store][context_id][position];
+    if (!odd) return;
+    if (mode == NOT_FLIPPED) odd_reads++;
+    else inverted_reads[store][context_id][mode]++;
+  endfunction
+
+  // Parity a producer hands in with its word: even, or random in the runs that test odd words
+  function automatic bit producer_parity(bit even);
+    return odd_producers ? 1'($urandom()) : even;
+  endfunction
+
+  // A write of one position by its producer, with the waiting injection applied
+  function automatic void write_parity(store_e store, logic [CONTEXT_WIDTH-1:0] context_id,
+                                       int unsigned position, bit parity);
+    if (waiting[store][context_id] && waiting_position[store][context_id] == position) begin
+      waiting[store][context_id] = 1'b0;
+      parity_model[store][context_id][position] = !parity;
+      flipped_by[store][context_id][position] = 1;
+    end else begin
+      parity_model[store][context_id][position] = parity;
+      flipped_by[store][context_id][position]   = NOT_FLIPPED;
+    end
+  endfunction
+
+  // Slot p holds position p - 15 - 16 m after m moves of a turn, and is home after the last one
+  function automatic void ring_edge(store_e store, int unsigned context_id, bit move, bit last,
+                                    code_e code);
+    int unsigned moves;
+    int unsigned n;
+    int unsigned position;
+    if (move) begin
+      ring_code[store][context_id]  = code;
+      ring_moves[store][context_id] = last ? 0 : ring_moves[store][context_id] + 1;
+    end
+    moves = ring_moves[store][context_id];
+    n = code_n(ring_code[store][context_id]);
+    if (!(rst_n && inject.valid && inject.at_once && inject.store == store &&
+          32'(inject.context_id) == context_id)) begin
+      return;
+    end
+    if (move) moving_flips[store][context_id]++;
+    if (32'(inject.index) >= n) return;
+    position = modulo(
+        int'(inject.index) - int'(LANE_COUNT - 1) - int'(LANE_COUNT * moves),
+        ring_code[store][context_id]
+    );
+    parity_model[store][context_id][position] = !parity_model[store][context_id][position];
+    flipped_by[store][context_id][position] =
+        flipped_by[store][context_id][position] == NOT_FLIPPED ? 0 : NOT_FLIPPED;
+  endfunction
+
+  function automatic void ring_edges();
+    for (int unsigned c = 0; c < CONTEXT_COUNT; c++) begin
+      bit load_here;
+      bit line_here;
+      bit line_back_here;
+      bit bit_here;
+      bit bit_back_here;
+      load_here = load_chan.valid && 32'(load_chan.group.context_id) == c;
+      line_here = line_taps.valid && 32'(phase.line_context) == c;
+      bit_here = bit_taps.valid && 32'(phase.bit_context) == c;
+      line_back_here = line_msg.valid && 32'(line_msg.group.context_id) == c;
+      bit_back_here = vnu_llr.valid && 32'(vnu_llr.group.context_id) == c;
+      ring_edge(STORE_CHAN, c, load_here || (line_here && phase.line_first),
+                load_here ? load_chan.group.last : line_taps.group.last,
+                load_here ? load_chan.meta.code : phase.line_code);
+      ring_edge(STORE_LLR, c, bit_back_here || (line_here && !phase.line_first),
+                bit_back_here ? vnu_llr.group.last : line_taps.group.last,
+                bit_back_here ? phase.bit_code : phase.line_code);
+      ring_edge(STORE_MSG, c, line_back_here || bit_here,
+                line_back_here ? line_msg.group.last : bit_taps.group.last,
+                line_back_here ? phase.line_code : phase.bit_code);
+    end
   endfunction
 
   // Monitor: outputs of the cycle that ends at this edge
@@ -300,6 +441,8 @@ module rings_tb;
         slot_open = 1'b0;
         last_done = cycle;
       end
+
+      ring_edges();
     end
     cycle++;
   end
@@ -338,7 +481,8 @@ module rings_tb;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       load_chan.llr[lane] = chan_llr_t'($urandom());
     end
-    load_chan.read0 = LANE_COUNT'($urandom());
+    load_chan.read0  = LANE_COUNT'($urandom());
+    load_chan.parity = LANE_COUNT'($urandom());
     if (!loading) begin
       for (int unsigned c = 0; c < CONTEXT_COUNT; c++) begin
         if (!loading && jobs[c].size() > 0 && !chan_ready[c] && !reads_chan_ring(c)) begin
@@ -369,8 +513,10 @@ module rings_tb;
     load_last = cycle;
     load_chan.meta.code = load_job.code;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      load_chan.parity[lane] = producer_parity(^load_chan.llr[lane]);
       if (group.lane_valid[lane]) begin
         chan_model[load_context][base+lane] = load_chan.llr[lane];
+        write_parity(STORE_CHAN, load_context, base + lane, load_chan.parity[lane]);
       end
     end
     if (group.last) begin
@@ -402,6 +548,8 @@ module rings_tb;
       vnu_llr.llr[lane] = llr_t'($urandom());
     end
     vnu_llr.hard = LANE_COUNT'($urandom());
+    vnu_llr.parity = LANE_COUNT'($urandom());
+    line_msg.parity = LANE_COUNT'($urandom());
 
     if (line_queue.size() > 0 && line_queue[0].due <= cycle) begin
       item = line_queue.pop_front();
@@ -409,8 +557,10 @@ module rings_tb;
       line_msg.valid = 1'b1;
       line_msg.group = item.group;
       for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+        line_msg.parity[lane] = producer_parity(^line_msg.msg[lane]);
         if (item.group.lane_valid[lane]) begin
           msg_model[item.group.context_id][base+lane] = line_msg.msg[lane];
+          write_parity(STORE_MSG, item.group.context_id, base + lane, line_msg.parity[lane]);
         end
       end
       line_returned++;
@@ -423,8 +573,10 @@ module rings_tb;
       vnu_llr.valid = 1'b1;
       vnu_llr.group = item.group;
       for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+        vnu_llr.parity[lane] = producer_parity(^vnu_llr.llr[lane]);
         if (item.group.lane_valid[lane]) begin
           llr_model[item.group.context_id][base+lane] = vnu_llr.llr[lane];
+          write_parity(STORE_LLR, item.group.context_id, base + lane, vnu_llr.parity[lane]);
         end
       end
       bit_returned++;
@@ -502,6 +654,9 @@ module rings_tb;
     phase.bit_tau8 = SCALE_WIDTH'($urandom());
     phase.bit_lambda8 = SCALE_WIDTH'($urandom());
     phase.bit_shortening = POS_WIDTH'($urandom());
+    phase.line_job = JOB_INDEX_WIDTH'($urandom());
+    phase.line_attempt = ATTEMPT_WIDTH'($urandom());
+    phase.bit_attempt = ATTEMPT_WIDTH'($urandom());
     if (line_context >= 0) begin
       phase.line_context = CONTEXT_WIDTH'(line_context);
       phase.line_first = !running[line_context];
@@ -553,6 +708,58 @@ module rings_tb;
     slots_run++;
   endfunction
 
+  // Injector: a pulse now and then on a random store, context and mode. Indices stay below the
+  // ring's code length, except for one at-once pulse in eight, which lands on an idle slot or none.
+  bit          replace_next;
+  store_e      replace_store;
+  int unsigned replace_context;
+  int unsigned replacements;
+
+  function automatic void drive_inject();
+    store_e store;
+    int unsigned context_id;
+    int unsigned n;
+    if (replace_next) begin
+      // A second next-write pulse to the same ring replaces the one just sent
+      replace_next = 1'b0;
+      n = code_n(ring_code[replace_store][replace_context]);
+      inject.valid = 1'b1;
+      inject.at_once = 1'b0;
+      inject.context_id = CONTEXT_WIDTH'(replace_context);
+      inject.store = replace_store;
+      inject.index = POS_WIDTH
+          '((waiting_position[replace_store][replace_context] + $urandom_range(1, n - 1)) % n);
+      injections[replace_store][replace_context][1]++;
+      waiting[replace_store][replace_context] = 1'b1;
+      waiting_position[replace_store][replace_context] = 32'(inject.index);
+      replacements++;
+      return;
+    end
+    inject.valid = 1'b0;
+    inject.at_once = 1'($urandom());
+    inject.context_id = CONTEXT_WIDTH'($urandom());
+    inject.store = store_e'($urandom_range(0, STORE_COUNT - 1));
+    inject.index = POS_WIDTH'($urandom());
+    if (!injecting || $urandom_range(0, INJECT_PERIOD - 1) != 0) return;
+    store = inject.store;
+    context_id = 32'(inject.context_id);
+    n = code_n(ring_code[store][context_id]);
+    inject.valid = 1'b1;
+    if (inject.at_once && $urandom_range(0, 7) == 0) begin
+      inject.index = POS_WIDTH'($urandom_range(0, MAX_N - 1));
+    end else begin
+      inject.index = POS_WIDTH'($urandom_range(0, n - 1));
+    end
+    injections[store][context_id][inject.at_once?0 : 1]++;
+    if (!inject.at_once) begin
+      waiting[store][context_id] = 1'b1;
+      waiting_position[store][context_id] = 32'(inject.index);
+      replace_next = $urandom_range(0, 3) == 0;
+      replace_store = store;
+      replace_context = context_id;
+    end
+  endfunction
+
   function automatic bit work_left();
     bit left;
     left = loading || slot_open || slot_pending;
@@ -581,10 +788,17 @@ module rings_tb;
       drive_phase();
       drive_load();
       drive_returns();
+      drive_inject();
       if (cycle > CYCLE_LIMIT) begin
         fail("watchdog: the run did not finish");
         break;
       end
+    end
+    while (inject.valid) begin
+      @(posedge clk);
+      #1;
+      if (replace_next) drive_inject();
+      else inject.valid = 1'b0;
     end
     $display("run %s: %0d slots by cycle %0d, %0d cycles", name, slots_run, cycle, cycle - started);
   endtask
@@ -594,6 +808,62 @@ module rings_tb;
   endfunction
 
   code_e codes[CONTEXT_COUNT][$];
+
+  // Every code in each context, twice
+  function automatic void every_code();
+    foreach (codes[i]) begin
+      codes[i].delete();
+      for (int unsigned code = 0; code < CODE_COUNT; code++) begin
+        repeat (2) codes[i].push_back(code_e'(code));
+      end
+      codes[i].shuffle();
+    end
+  endfunction
+
+  // A next-write injection waits on every ring, then a reset, with one more pulse in its first
+  // cycle, must drop them all: the jobs that follow write every position below 63
+  task automatic reset_with_waiting();
+    logic held_parity;
+    for (int unsigned store = 0; store < STORE_COUNT; store++) begin
+      for (int unsigned c = 0; c < CONTEXT_COUNT; c++) begin
+        @(posedge clk);
+        #1;
+        inject.valid = 1'b1;
+        inject.at_once = 1'b0;
+        inject.context_id = CONTEXT_WIDTH'(c);
+        inject.store = store_e'(store);
+        inject.index = POS_WIDTH'($urandom_range(0, code_n(CODE_63_45) - 1));
+      end
+    end
+    @(posedge clk);
+    #1;
+    inject.context_id = '0;
+    inject.store = STORE_MSG;
+    inject.index = '0;
+    rst_n = 1'b0;
+
+    // An at-once pulse in a reset cycle leaves the slot alone. Slot 20 of a ring at rest holds
+    // position 5, which every code has written.
+    @(posedge clk);
+    #1;
+    inject.at_once = 1'b1;
+    inject.store = STORE_CHAN;
+    inject.index = POS_WIDTH'(20);
+    held_parity = u_dut.g_context[0].u_chan_ring.parity[20];
+    @(posedge clk);
+    #1;
+    inject.valid = 1'b0;
+    checks++;
+    if (u_dut.g_context[0].u_chan_ring.parity[20] !== held_parity) begin
+      fail("an at-once injection in a reset cycle changed the slot");
+    end
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    foreach (waiting[store, c]) waiting[store][c] = 1'b0;
+    every_code();
+    run("after reset with waiting injections", codes, 1'b1, 1'b0);
+  endtask
 
   initial begin
     int unsigned total_failures;
@@ -613,6 +883,25 @@ module rings_tb;
       running[c] = 1'b0;
       next_bit[c] = 1'b0;
     end
+    foreach (flipped_by[store, c, position]) flipped_by[store][c][position] = NOT_FLIPPED;
+    foreach (ring_moves[store, c]) begin
+      ring_moves[store][c] = 0;
+      ring_code[store][c] = CODE_63_45;
+      waiting[store][c] = 1'b0;
+    end
+    injecting = 1'b0;
+    odd_producers = 1'b0;
+    odd_reads = 0;
+    replace_next = 1'b0;
+    replacements = 0;
+    inject.valid = 1'b0;
+    inject.at_once = 1'b0;
+    inject.context_id = '0;
+    inject.store = STORE_CHAN;
+    inject.index = '0;
+    phase.line_job = '0;
+    phase.line_attempt = '0;
+    phase.bit_attempt = '0;
     phase.start = 1'b0;
     phase.line_active = 1'b0;
     phase.bit_active = 1'b0;
@@ -641,14 +930,25 @@ module rings_tb;
       end
     end
 
-    // Two contexts with mixed codes, loads with and without gaps
+    // Two contexts with mixed codes, loads with and without gaps. The first pass hands in random
+    // parity bits, which the taps must show as written.
     for (int unsigned pass = 0; pass < 2; pass++) begin
       foreach (codes[i]) begin
         codes[i].delete();
         repeat (10) codes[i].push_back(random_code());
       end
+      odd_producers = pass == 0;
       run($sformatf("mixed %0d", pass), codes, pass == 0, 1'b0);
     end
+    odd_producers = 1'b0;
+
+    // Injections of both modes into every ring, the producers' parity even
+    injecting = 1'b1;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      every_code();
+      run($sformatf("injection %0d", pass), codes, pass == 0, 1'b0);
+    end
+    injecting = 1'b0;
 
     // Slot length with the longest latency and back-to-back slots
     for (int unsigned code = 0; code < CODE_COUNT; code++) begin
@@ -659,7 +959,25 @@ module rings_tb;
                code_k(code_e'(code)), slot_length[code], MAX_LATENCY);
     end
 
+    reset_with_waiting();
+
     repeat (4) @(posedge clk);
+    for (int unsigned store = 0; store < STORE_COUNT; store++) begin
+      for (int unsigned c = 0; c < CONTEXT_COUNT; c++) begin
+        $display(
+            "store %0d context %0d: injections at once %0d (%0d moving), next write %0d; inverted reads %0d, %0d",
+            store, c, injections[store][c][0], moving_flips[store][c], injections[store][c][1],
+            inverted_reads[store][c][0], inverted_reads[store][c][1]);
+        if (inverted_reads[store][c][0] == 0 || inverted_reads[store][c][1] == 0 ||
+            moving_flips[store][c] == 0) begin
+          fail($sformatf("store %0d context %0d: an injection mode was never read back", store, c));
+        end
+      end
+    end
+    $display("odd words written by producers and read back: %0d, injections replaced: %0d",
+             odd_reads, replacements);
+    if (replacements == 0) fail("no waiting injection was replaced");
+    if (odd_reads == 0) fail("no odd producer word was read back");
     for (int unsigned code = 0; code < CODE_COUNT; code++) begin
       for (int unsigned c = 0; c < CONTEXT_COUNT; c++) begin
         if (first_line_phases[code][c] == 0 || later_line_phases[code][c] == 0 ||
