@@ -255,6 +255,104 @@ Fixed point
   the sign restored. The model's study (``make fixed-point-study``) measures a loss of 0.029 dB on (255,191)
   and 0.058 dB on (1023,813) at a frame error rate of 1e-2 with 5 iterations.
 
+State parity
+============
+
+The rings and bundle totals of the two contexts hold about 63,000 flops of working state for hundreds of cycles, and
+the block flies where single-event upsets happen. We keep one even parity bit with every ring slot and every bundle
+total, check it wherever a value is read to compute something, and decode the job again from its reads when a check
+fails. The interface specification defines what is seen at the ports and registers. This section describes where
+the parity lives and how the scheduler handles an error.
+
+Generation and checks
+  A parity bit is made at the output register of the unit that produces the word, so the wires into a ring are
+  covered as well as its flops: the soft loader for the channel ring, acf_vnu for the working LLRs, acf_line for
+  the line messages and the accumulator in acf_bund for the totals. acf_mem stores the bit with its slot, moves it
+  with the ring and hands it out with every tap. The checks sit on the consumer's side after its tap register, beside
+  the datapath: acf_line checks its q channel or LLR taps per lane, and acf_bund checks the message taps and the
+  totals of each bit group, and the totals that its accumulator reads before adding a line group. The bit update
+  reads no old working LLR (the line message carries the sign it needs), so no read feeds a write unchecked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store, per context
+     - Parity made by
+     - Checked by
+     - Reports on
+   * - Channel ring
+     - Soft loader
+     - acf_line, first line phase
+     - ``line_parity``
+   * - Working LLR ring
+     - acf_vnu
+     - acf_line, later line phases
+     - ``line_parity``
+   * - Line message ring
+     - acf_line
+     - acf_bund, bit phase
+     - ``bit_parity``
+   * - Bundle totals
+     - acf_bund accumulator
+     - acf_bund, line phase (accumulator) and bit phase
+     - ``acc_parity``, ``bit_parity``
+
+Attempts
+  Every phase, load request, group, flag and verdict carries the job index and a two-bit attempt number. The
+  scheduler keeps the current attempt of every job index and drops whatever arrives for another one, so a late flag
+  or verdict of an abandoned attempt can never act on its successor.
+
+Flag latency
+  acf_line ORs the checks of a lane into a registered lane flag and the 16 lane flags into its report register, so
+  a group is reported three cycles after its taps, a cycle before its messages leave. acf_bund's accumulator check
+  reports two cycles after the line group returns, at most one cycle after the slot's done, and its bit-side check
+  three cycles after the taps, long before the bit phase's verdict, which still has acf_vnu and the remainder engine
+  ahead of it. Job tracking counts on every line-phase report by ``PARITY_DRAIN`` (four) cycles after done, and on
+  every bit-phase report by the verdict of its phase, so a phase's verdict and its parity result are decided
+  together. The bound checkers of acf_line and acf_bund work out the expected reports from the units' inputs and
+  hold them to these latencies.
+
+Ring parity in acf_mem
+  Each of the six rings gains 1,023 parity flops, which go through the same head merge and move muxes as their
+  words, and the taps read the word and its parity through the existing tap muxes, one bit wider. Nothing is
+  computed on the tap path. acf_bund keeps one parity flop per bundle slot and moves it with its total. To save
+  about 2,500 flops, acf_bund folds the message fields that its tap register does not keep (``own_sign`` and
+  ``min_index``) into each tap's parity bit on the way in.
+
+Injection
+  An injection at once goes through one 10-bit slot decoder per context, shared by the three rings and gated by
+  the store. The decoded bit is XORed into both arms of the parity flop's move mux, so a slot that moves in the
+  pulse cycle flips the word moving in. An injection on the next write waits per context and store as a valid bit
+  and a position. Every group base is n - 15 - 16 i, a multiple of 16, so a returning group writes the position
+  when the top six bits of its base match, and the lane is the low four bits. The bundle totals find the slot of
+  bundle b with an offset counter that starts at 15 mod (q + 1) and steps by 16 mod (q + 1) per group, with one
+  conditional subtract. A write in the pulse cycle itself does not take the injection.
+
+Restarts in the scheduler
+  The attempt number of a job index advances at every dispatch into the index and at every restart, and only reset
+  clears it, so a late flag of the job that used the index before can never match its successor. The three report
+  streams are registered on arrival and matched against the attempt of their job in the next cycle, the lowest
+  store winning. A matching flag makes the attempt corrupt, which from then on is handled like an abort: no phase
+  starts for it, it leaves its context at the next phase boundary, and its verdicts only clear the wait for them.
+  Once it has left, its last verdict is in and ``PARITY_DRAIN`` cycles have passed since its last line phase ended,
+  the job either completes as STATE_ERROR (restarts at least the limit latched at dispatch) or goes to the restart
+  station. The station reads the bound bank again through the stage-start port, completes the job as
+  PROFILE_ERROR when its parity fails, and otherwise offers the job to the loader ahead of the load station, so the
+  restart goes before every soft job not loaded yet. The soft order's head does not move while the job restarts,
+  so younger jobs that finish keep their results in staging.
+
+  A line phase that starts while the verdict of its job's previous bit phase is still due is speculative, and its
+  flags are held. A nonzero verdict turns a held error into a corrupt attempt, and a zero verdict completes the job
+  as OK and only counts the error. Flags that a speculative phase finds after its job has completed go to a tail
+  record of the context, which keeps the job's tag, slot and attempt until ``PARITY_DRAIN`` cycles after the phase
+  ends, so those errors are counted too. Every counted error waits in a pending bit of its job (or tail) until it
+  leaves as a state error event to acf_out, one per cycle, and a job's completion waits for its own pending event,
+  so the counter already holds the error when the completion is presented.
+
+Cost
+  Without errors nothing changes in throughput or latency, cycle for cycle. A restart costs its job a stage start,
+  a load and all its phases again. The figures are in the README.
+
 Memories
 ========
 

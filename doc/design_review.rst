@@ -5,7 +5,9 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who had taken no part in it and worked from
 the requirements and the plan alone. They worked concrete cases through the plan and reported only faults they could
 show. A second review of the plan later added three cases, entered below from row 18 on, and the design of the
-iterative path (its rings, phase slots and scheduler) had a review of its own, entered from row 21 on. Each row gives the failing
+iterative path (its rings, phase slots and scheduler) had a review of its own, entered from row 21 on. State parity
+with restart was reviewed the same way before its RTL, by a reviewer who worked cases through its plan where it meets
+the released design, and its findings start at row 25. Each row gives the failing
 case, its severity, the fix now in the design, and the test or run that covers it. Tests named ``top_*`` are
 top-level tests and ``unit_*`` are unit benches, all in the simulation test list (``make test``).
 
@@ -177,3 +179,37 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
      - The interface specification now states the order within each kind of soft-path job and leaves the rest free,
        says when a parity flip is certainly seen at the stage start, and names the completions the histogram counts.
      - ``top_awgn_63`` (order checked per kind), ``top_soft_parity_between_stages``, ``top_counters_irq``
+   * - 25
+     - A working LLR slot is upset after its last line tap. A read that feeds a write without a check (a head read by
+       the bit update, or the line phase's read, add and write back of a bundle total) passes on the corrupt value
+       with fresh, matching parity, and a zero syndrome then completes OK with an altered decode.
+     - serious
+     - Every read of protected state that feeds a result is checked, the accumulator's read of the totals included.
+       The bit update reads no old working LLR (the line message carries its sign), so a working LLR upset after its
+       last line tap is rewritten unread by the bit phase and needs no check.
+     - ``top_parity_llr_after_taps`` (no error, data equal), ``top_parity_bundle_mid_line`` (one restart, data
+       equal), ``unit_core``
+   * - 26
+     - One upset is read by up to 32 taps. The first flag marks the attempt and the reload starts at once, then later
+       flags of the old phase, tagged only with context and job, mark the new attempt too. At a restart limit of 1 a
+       single upset ends as STATE_ERROR, and a late zero verdict of the old attempt could be taken as the new one's
+       result.
+     - serious
+     - An attempt number travels with every phase, load, flag and verdict, and stale ones are dropped. The restart
+       waits until the old context is released and its flags and verdicts have drained, and an attempt counts one
+       error.
+     - ``top_parity_many_taps`` (RESTART_LIMIT 1, loader idle, OK with one restart and one count), ``unit_jobq``,
+       ``make formal``
+   * - 27
+     - On (63,45) a speculative line phase's flag reaches the scheduler before the verdict of the bit phase before it,
+       so a job that ends on a zero syndrome is restarted or ends as STATE_ERROR.
+     - minor
+     - A speculative line phase's flags are held until that verdict. A zero verdict drops them after counting, and
+       the proofs' notion of a corrupt attempt leaves dropped phases out.
+     - ``top_parity_speculative_63``, ``top_parity_speculative_1023`` (OK, no restart, one count), ``make formal``
+   * - 28
+     - Software lowers RESTART_LIMIT while a job has already restarted more often. An equality compare never matches
+       and the restart count wraps.
+     - minor
+     - The limit is latched at dispatch and compared with "at least".
+     - ``top_parity_limit_lowered``, ``make formal`` (bound against the latched limit)

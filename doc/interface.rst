@@ -532,7 +532,8 @@ On the next write (mode 1)
   that context, the word is stored with an inverted parity bit: the loader for the channel ring, the bit update for
   the working LLR ring, the line update for the message ring, and the accumulation of a line group for the bundle
   totals (every line group writes every total of its context). One such injection can wait per store and context,
-  and a second write replaces a waiting one of the same store and context. Reset discards waiting injections.
+  and a second write replaces a waiting one of the same store and context. The injection waits from cycle t + 2, so
+  a write in cycle t + 1 does not take it. Reset discards waiting injections.
 
 A flipped word that is written again before it is read is healed: its producer writes fresh parity, and no error
 is found. This is the case for a working LLR slot flipped after its last tap of a line phase, since the bit phase
