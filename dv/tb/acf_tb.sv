@@ -35,6 +35,8 @@ module acf_tb;
   localparam int STEP_WAIT_INPUT = 'h1A;
   localparam int STEP_LATENCY = 'h1B;
   localparam int STEP_ITERATIVE_THROUGHPUT = 'h1C;
+  localparam int STEP_POLL = 'h1D;
+  localparam int STEP_STATE_INJECT_AT = 'h1E;
   localparam int STEP_END = 'hFF;
 
   // Input windows of the commit measurement
@@ -53,10 +55,18 @@ module acf_tb;
   localparam int TRACK_COMMIT_STATUS = 7;
   localparam int TRACK_HISTOGRAM = 8;
   localparam int TRACK_STATUS = 9;
+  localparam int TRACK_STATE_ERRORS = 10;
+  localparam int TRACK_STATE_LAST = 11;
 
   localparam logic [11:0] REG_ABORT = 12'h008;
   localparam logic [11:0] REG_COMMIT = 12'h00C;
   localparam logic [11:0] REG_PARITY_INJECT = 12'h014;
+  localparam logic [11:0] REG_STATE_INJECT = 12'h020;
+
+  // Events of a job that a timed state injection counts from
+  localparam int AFTER_CLOSE = 0;
+  localparam int AFTER_OUTPUT = 1;
+  localparam int AFTER_COMPLETION = 2;
 
   // Ports of acf_top
   logic        clk;
@@ -97,6 +107,7 @@ module acf_tb;
   logic [10:0] cpl_corrected;
   logic [ 2:0] cpl_slot;
   logic        cpl_bank;
+  logic [ 1:0] cpl_restarts;
   logic        irq;
 
   // Testbench wiring
@@ -222,6 +233,7 @@ module acf_tb;
       .cpl_corrected (cpl_corrected),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
+      .cpl_restarts  (cpl_restarts),
       .gate_job      (gate_job),
       .gate_open     (gate_open),
       .skip_job      (skip_job),
@@ -267,6 +279,7 @@ module acf_tb;
       .cpl_corrected (cpl_corrected),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
+      .cpl_restarts  (cpl_restarts),
       .irq           (irq)
   );
 
@@ -309,6 +322,7 @@ module acf_tb;
       .cpl_corrected (cpl_corrected),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
+      .cpl_restarts  (cpl_restarts),
       .irq           (irq)
   );
 
@@ -404,7 +418,7 @@ module acf_tb;
       TRACK_DROP_COUNT: return 32'(u_sb.drop_count);
       TRACK_CORRECTED: return 32'(u_sb.corrected_count[slot]);
       TRACK_UNCORRECTABLE: return 32'(u_sb.uncorrectable_count[slot]);
-      TRACK_IRQ_STATUS: return 32'(u_sb.irq_status);
+      TRACK_IRQ_STATUS: return 32'({u_sb.state_irq == 1, u_sb.irq_status[4:0]});
       TRACK_IRQ_ENABLE: return 32'(u_sb.irq_enable);
       TRACK_LIVE: return 32'(u_sb.live_value(slot));
       TRACK_COMMIT_STATUS: return 32'(u_sb.commit_status_value());
@@ -440,7 +454,21 @@ module acf_tb;
       check((data & 32'(mask)) == (32'(value) & 32'(mask)), $sformatf(
             "read of %03h: %08h, expected %08h", addr, data, value));
     end
-    if (((flags >> 4) & 'hF) != 0) begin
+    if (((flags >> 4) & 'hF) == TRACK_STATE_ERRORS || ((flags >> 4) & 'hF) == TRACK_STATE_LAST) begin
+      settle();
+      check(u_sb.state_read_ok((flags >> 4) & 'hF, (flags >> 8) & 7, data, known), $sformatf(
+            "read of %03h: %08h is outside the testbench's view", addr, data));
+    end else if (((flags >> 4) & 'hF) == TRACK_IRQ_STATUS) begin
+      settle();
+      tracked = tracked_value(TRACK_IRQ_STATUS, 0, 0, known);
+      check((data & 32'(u_sb.irq_known_mask())) == (tracked & 32'(u_sb.irq_known_mask())), $sformatf(
+            "read of %03h: %08h, the testbench's view is %08h under %02h",
+            addr,
+            data,
+            tracked,
+            u_sb.irq_known_mask()
+            ));
+    end else if (((flags >> 4) & 'hF) != 0) begin
       settle();
       tracked = tracked_value((flags >> 4) & 'hF, (flags >> 8) & 7, (flags >> 12) & 'hF, known);
       if (known) begin
@@ -744,6 +772,64 @@ module acf_tb;
              cycle, u_sb.last_stray_cycle - u_sb.last_access_cycle, addr);
   endtask
 
+  // The irq line, where the unsettled STATE bit could change it
+  function automatic void check_irq_line();
+    logic [5:0] status = {u_sb.state_irq == 1, u_sb.irq_status[4:0]};
+    logic [5:0] known = u_sb.irq_known_mask();
+    logic low = |(status & known & u_sb.irq_enable);
+    logic high = |((status | ~known) & u_sb.irq_enable);
+    check(irq == low || irq == high, $sformatf(
+          "irq %0d with status %02h (known %02h) and enable %02h", irq, status, known, u_sb.irq_enable
+          ));
+  endfunction
+
+  task automatic do_poll(input int addr, input int value, input int mask, input int timeout,
+                         input int wait_states);
+    logic [31:0] data;
+    logic error;
+    longint start = longint'(cycle);
+    forever begin
+      u_apb.read(12'(addr), wait_states, data, error);
+      if ((data & 32'(mask)) == (32'(value) & 32'(mask))) break;
+      if (longint'(cycle) - start > longint'(timeout)) break;
+    end
+    check((data & 32'(mask)) == (32'(value) & 32'(mask)), $sformatf(
+          "poll of %03h: %08h after %0d cycles, waiting for %08h under %08h",
+          addr,
+          data,
+          longint'(cycle) - start,
+          value,
+          mask
+          ));
+    $display("[%0d] poll of %03h done after %0d cycles", cycle, addr, longint'(cycle) - start);
+  endtask
+
+  // A STATE_INJECT write whose setup phase starts offset cycles after an event of the job
+  task automatic do_state_inject_at(input int value, input int job, input int event_kind,
+                                    input int offset);
+    longint origin;
+    logic   error;
+    case (event_kind)
+      AFTER_CLOSE: begin
+        while (!u_sb.s_closed[job]) wait_for_progress($sformatf("the passes of job %0d", job));
+        origin = u_sb.s_close_cycle[job];
+      end
+      AFTER_OUTPUT: begin
+        while (!u_sb.s_presented[job]) wait_for_progress($sformatf("the output of job %0d", job));
+        origin = u_sb.s_present_cycle[job];
+      end
+      default: begin
+        while (!u_sb.s_completed[job]) wait_for_progress($sformatf("the completion of job %0d", job));
+        origin = u_sb.s_complete_cycle[job];
+      end
+    endcase
+    while (longint'(cycle) < origin + longint'(offset)) @(posedge clk);
+    $display("[%0d] STATE_INJECT %08h, %0d cycles after event %0d of job %0d", cycle, value,
+             longint'(cycle) - origin, event_kind, job);
+    u_apb.write(REG_STATE_INJECT, 32'(value), 4'hF, 0, error);
+    check(!error, $sformatf("timed STATE_INJECT %08h was refused", value));
+  endtask
+
   task automatic run_step(input int index, output logic done);
     logic error;
     int   a = step_arg[index][0];
@@ -787,8 +873,7 @@ module acf_tb;
       STEP_CHECK_IRQ: begin
         repeat (2) @(posedge clk);
         settle();
-        check(irq == |(u_sb.irq_status & u_sb.irq_enable), $sformatf(
-              "irq %0d with status %02h and enable %02h", irq, u_sb.irq_status, u_sb.irq_enable));
+        check_irq_line();
       end
       STEP_MARK: begin
         if (a == 0) u_sb.mark_start();
@@ -821,6 +906,8 @@ module acf_tb;
       end
       STEP_LATENCY: lone_latency(a, b, c, d);
       STEP_ITERATIVE_THROUGHPUT: iterative_throughput(a, b, c, d);
+      STEP_POLL: do_poll(a, b, c, d, e);
+      STEP_STATE_INJECT_AT: do_state_inject_at(a, b, c, d);
       STEP_CHECK_ADMITTED: begin
         settle();
         check(u_sb.job_admitted(a) == (b != 0), $sformatf(

@@ -42,6 +42,7 @@ module acf_tb_port_checker (
     input logic [10:0] cpl_corrected,
     input logic [ 2:0] cpl_slot,
     input logic        cpl_bank,
+    input logic [ 1:0] cpl_restarts,
 
     input logic irq
 );
@@ -62,7 +63,8 @@ module acf_tb_port_checker (
     cpl_corrected,
     cpl_slot,
     cpl_bank,
-    9'b0
+    cpl_restarts,
+    7'b0
   };
   assign cmd_payload = {cmd_tag, cmd_slot, cmd_reads, cmd_op, 3'b0};
 

@@ -55,6 +55,7 @@ module acf_tb_scoreboard #(
     input logic [10:0] cpl_corrected,
     input logic [ 2:0] cpl_slot,
     input logic        cpl_bank,
+    input logic [ 1:0] cpl_restarts,
 
     input  int          gate_job,
     output logic        gate_open,
@@ -74,6 +75,7 @@ module acf_tb_scoreboard #(
   localparam int FRAMING_ERROR = 3;
   localparam int INVALID = 4;
   localparam int ABORTED = 5;
+  localparam int STATE_ERROR = 6;
   localparam int STAGE_NONE = 0;
   localparam int STAGE_HARD = 1;
   localparam int STAGE_SOFT1 = 2;
@@ -101,11 +103,17 @@ module acf_tb_scoreboard #(
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h404;
   localparam logic [11:0] REG_COUNTERS = 12'h500;
   localparam logic [11:0] REG_COUNTERS_END = 12'h700;
-  localparam logic [4:0] IRQ_DONE = 5'b00001;
-  localparam logic [4:0] IRQ_UNCORRECTABLE = 5'b00010;
-  localparam logic [4:0] IRQ_ERROR = 5'b00100;
-  localparam logic [4:0] IRQ_DROP = 5'b01000;
-  localparam logic [4:0] IRQ_COMMIT = 5'b10000;
+  localparam logic [5:0] IRQ_DONE = 6'b000001;
+  localparam logic [5:0] IRQ_UNCORRECTABLE = 6'b000010;
+  localparam logic [5:0] IRQ_ERROR = 6'b000100;
+  localparam logic [5:0] IRQ_DROP = 6'b001000;
+  localparam logic [5:0] IRQ_COMMIT = 6'b010000;
+  localparam logic [5:0] IRQ_STATE = 6'b100000;
+
+  // A state parity error may be counted up to a phase slot and 16 cycles after the completion
+  // of its job, so the testbench view of the state registers settles this long after it
+  localparam longint STATE_SETTLE = 200;
+  localparam int STATE_UNKNOWN = 2;
 
   // Cover points
   localparam int COVER_TAG_REUSE = 0;
@@ -141,6 +149,10 @@ module acf_tb_scoreboard #(
   int a_words[MAX_ALTS];
   int a_data_base[MAX_ALTS];
   int a_path[MAX_ALTS];
+  int a_restarts[MAX_ALTS];
+  int a_state_errors[MAX_ALTS];
+  int a_state_last[MAX_ALTS];
+  int a_cover[MAX_ALTS];
   logic [31:0] data_mem[MAX_DATA];
 
   // Jobs that close at a beat of an item; an item closes at most two
@@ -164,6 +176,7 @@ module acf_tb_scoreboard #(
   int s_iterations[MAX_JOBS];
   int s_bank[MAX_JOBS];
   int s_gen[MAX_JOBS];
+  logic j_state_possible[MAX_JOBS];
 
   // Testbench view of the block state
   int owner[TAGS];
@@ -177,8 +190,15 @@ module acf_tb_scoreboard #(
   longint histogram_count[SLOTS][HISTOGRAM_BINS];
   int drop_count;
   bit drop_due;
-  logic [4:0] irq_status;
-  logic [4:0] irq_enable;
+  logic [5:0] irq_status;
+  logic [5:0] irq_enable;
+  longint state_low[SLOTS];
+  longint state_high[SLOTS];
+  logic state_count_unknown[SLOTS];
+  logic [31:0] last_allowed[$];
+  int state_irq;
+  longint state_quiet_from;
+  longint last_state_clear;
   int order[$];
   logic update_next;
   int update_next_slot;
@@ -216,6 +236,7 @@ module acf_tb_scoreboard #(
   int tally_status[8];
   int tally_stage[4];
   int tally_iterations[HISTOGRAM_BINS];
+  int tally_restarts;
 
   int errors;
   int checks;
@@ -242,7 +263,7 @@ module acf_tb_scoreboard #(
   // Case files
   function automatic void load(input string dir);
     int fd;
-    int f[12];
+    int f[13];
     int count;
     fd = $fopen({dir, "/jobs.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/jobs.txt", dir);
@@ -283,8 +304,22 @@ module acf_tb_scoreboard #(
     if (fd == 0) $fatal(1, "cannot open %s/alts.txt", dir);
     count = 0;
     while ($fscanf(
-        fd, "%h %h %h %h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7], f[8]
-    ) == 9) begin
+        fd,
+        "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+        f[0],
+        f[1],
+        f[2],
+        f[3],
+        f[4],
+        f[5],
+        f[6],
+        f[7],
+        f[8],
+        f[9],
+        f[10],
+        f[11],
+        f[12]
+    ) == 13) begin
       if (count >= MAX_ALTS) $fatal(1, "too many results in the case");
       a_gen[count] = f[0];
       a_status[count] = f[1];
@@ -295,6 +330,10 @@ module acf_tb_scoreboard #(
       a_words[count] = f[6];
       a_data_base[count] = f[7];
       a_path[count] = f[8];
+      a_restarts[count] = f[9];
+      a_state_errors[count] = f[10];
+      a_state_last[count] = f[11];
+      a_cover[count] = f[12];
       count++;
     end
     $fclose(fd);
@@ -304,6 +343,10 @@ module acf_tb_scoreboard #(
       close_job[item][1] = -1;
     end
     for (int job = 0; job < job_count; job++) begin
+      j_state_possible[job] = 1'b0;
+      for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+        if (a_state_errors[alt] != 0) j_state_possible[job] = 1'b1;
+      end
       if (j_close_item[job] != NONE) begin
         int slot = close_job[j_close_item[job]][0] < 0 ? 0 : 1;
         if (close_job[j_close_item[job]][slot] >= 0) $fatal(1, "three jobs close in one item");
@@ -324,6 +367,8 @@ module acf_tb_scoreboard #(
     int data_base;
     int path;
     int bank;
+    int restarts;
+    int alt;
   } expected_t;
 
   function automatic expected_t expected(input int job);
@@ -336,6 +381,8 @@ module acf_tb_scoreboard #(
     e.data_base = 0;
     e.path = 0;
     e.bank = 0;
+    e.restarts = 0;
+    e.alt = -1;
     if (j_invalid[job] != 0 || s_collision[job]) begin
       e.status = INVALID;
       return e;
@@ -355,6 +402,8 @@ module acf_tb_scoreboard #(
         e.words = a_words[alt];
         e.data_base = a_data_base[alt];
         e.path = a_path[alt];
+        e.restarts = a_restarts[alt];
+        e.alt = alt;
         return e;
       end
     end
@@ -369,6 +418,99 @@ module acf_tb_scoreboard #(
 
   function automatic logic has_data(input int status);
     return status == OK || status == UNCORRECTABLE;
+  endfunction
+
+  // The model may allow several outcomes of a job under one profile version when a state parity
+  // flip may or may not be found. The completion picks the one with its status and restarts.
+  function automatic expected_t expected_seen(input int job);
+    expected_t e = expected(job);
+    if (e.alt < 0) return e;
+    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+      if (a_gen[alt] == s_gen[job] && a_status[alt] == int'(cpl_status)
+          && a_restarts[alt] == int'(cpl_restarts) && a_iterations[alt] == int'(cpl_iterations)) begin
+        e.status = a_status[alt];
+        e.stage = a_stage[alt];
+        e.retry = a_retry[alt];
+        e.iterations = a_iterations[alt];
+        e.corrected = a_corrected[alt];
+        e.words = a_words[alt];
+        e.data_base = a_data_base[alt];
+        e.path = a_path[alt];
+        e.restarts = a_restarts[alt];
+        e.alt = alt;
+        return e;
+      end
+    end
+    return e;
+  endfunction
+
+  // Outcomes of the job's profile version with the same completion as alt
+  function automatic logic same_outcome(input int job, input int alt, input int other);
+    return a_gen[other] == a_gen[alt] && a_status[other] == a_status[alt]
+        && a_restarts[other] == a_restarts[alt] && a_iterations[other] == a_iterations[alt];
+  endfunction
+
+  function automatic int most_restarts(input int job);
+    int most = 0;
+    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+      if (a_gen[alt] == s_gen[job] && a_restarts[alt] > most) most = a_restarts[alt];
+    end
+    return most;
+  endfunction
+
+  // State registers settle once no job that may count an error is outstanding, and a while
+  // after the last one completed
+  function automatic logic state_settled();
+    foreach (order[i]) if (j_state_possible[order[i]]) return 1'b0;
+    return longint'(cycle) >= state_quiet_from;
+  endfunction
+
+  // Counted errors of a completed job, as the range and the STATE_ERROR_LAST values allowed
+  function automatic void count_state(input int job, input expected_t e, input logic aborted);
+    int low = -1;
+    int high = 0;
+    logic [31:0] lasts[$];
+    logic [31:0] kept[$];
+    int slot = j_slot[job];
+    if (!j_state_possible[job] || e.alt < 0) return;
+    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+      if (a_gen[alt] != s_gen[job]) continue;
+      if (!aborted && !same_outcome(job, e.alt, alt)) continue;
+      if (low < 0 || a_state_errors[alt] < low) low = a_state_errors[alt];
+      if (a_state_errors[alt] > high) high = a_state_errors[alt];
+      if (a_state_errors[alt] != 0) lasts.push_back(32'(a_state_last[alt]) | 32'h8000_0000);
+    end
+    if (aborted) low = 0;
+    if (low < 0) low = 0;
+    state_low[slot] += longint'(low);
+    state_high[slot] += longint'(high);
+    if (low > 0) begin
+      last_allowed = lasts;
+      state_irq = last_state_clear < s_admit_cycle[job] ? 1 : STATE_UNKNOWN;
+    end else if (high > 0) begin
+      kept = last_allowed;
+      foreach (lasts[i]) kept.push_back(lasts[i]);
+      last_allowed = kept;
+      if (state_irq == 0) state_irq = STATE_UNKNOWN;
+    end
+    state_quiet_from = longint'(cycle) + STATE_SETTLE;
+  endfunction
+
+  // Reads of the state registers, which the testbench knows only once they have settled
+  function automatic logic state_read_ok(input int kind, input int slot, input logic [31:0] data,
+                                         output logic known);
+    known = state_settled();
+    if (!known) return 1'b1;
+    if (kind == 10) begin
+      known = !state_count_unknown[slot];
+      return !known || (longint'(data) >= state_low[slot] && longint'(data) <= state_high[slot]);
+    end
+    foreach (last_allowed[i]) if (data == last_allowed[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [5:0] irq_known_mask();
+    return (state_irq == STATE_UNKNOWN || !state_settled()) ? ~IRQ_STATE : 6'h3F;
   endfunction
 
   // A job that ended in a soft stage, which HISTOGRAM counts by its iterations
@@ -448,6 +590,16 @@ module acf_tb_scoreboard #(
     update_now  = 1'b0;
     irq_status  = '0;
     irq_enable  = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      state_low[slot] = 0;
+      state_high[slot] = 0;
+      state_count_unknown[slot] = 1'b0;
+    end
+    last_allowed.delete();
+    last_allowed.push_back(32'h0);
+    state_irq = 0;
+    state_quiet_from = 0;
+    last_state_clear = -1;
     while (order.size() != 0) begin
       s_flushed[order[0]] = 1'b1;
       void'(order.pop_front());
@@ -491,6 +643,7 @@ module acf_tb_scoreboard #(
     foreach (tally_status[i]) tally_status[i] = 0;
     foreach (tally_stage[i]) tally_stage[i] = 0;
     foreach (tally_iterations[i]) tally_iterations[i] = 0;
+    tally_restarts = 0;
   end
 
   // Gates of the flash model
@@ -507,12 +660,12 @@ module acf_tb_scoreboard #(
     return merged;
   endfunction
 
-  function automatic void raise_irq(input logic [4:0] bits, input logic [4:0] cleared_now);
+  function automatic void raise_irq(input logic [5:0] bits, input logic [5:0] cleared_now);
     if ((bits & cleared_now) != 0) cover_hits |= 1 << COVER_IRQ_CLEAR_EVENT;
     irq_status |= bits;
   endfunction
 
-  function automatic void flip_bank(input int slot, input int gen, input logic [4:0] cleared_now);
+  function automatic void flip_bank(input int slot, input int gen, input logic [5:0] cleared_now);
     int other = 1 - admission_bank[slot];
     bank_gen[slot][other] = gen;
     admission_bank[slot]  = other;
@@ -526,7 +679,7 @@ module acf_tb_scoreboard #(
   logic in_fire;
   logic out_fire;
   logic cpl_fire;
-  logic [4:0] cleared_now;
+  logic [5:0] cleared_now;
   int admitted_slot;
   longint closed_waiting;
 
@@ -614,11 +767,15 @@ module acf_tb_scoreboard #(
 
       // IRQ_STATUS clears and IRQ_ENABLE writes act before this cycle's events
       if (access_first && pwrite && paddr == REG_IRQ_STATUS) begin
-        cleared_now = 5'(strobe_merge('0, pwdata, pstrb));
+        cleared_now = 6'(strobe_merge('0, pwdata, pstrb));
         irq_status &= ~cleared_now;
+        if (cleared_now[5]) begin
+          state_irq = state_settled() ? 0 : STATE_UNKNOWN;
+          last_state_clear = longint'(cycle);
+        end
       end
       if (apb_done && pwrite && !pslverr && paddr == REG_IRQ_ENABLE) begin
-        irq_enable = 5'(strobe_merge(32'(irq_enable), pwdata, pstrb));
+        irq_enable = 6'(strobe_merge(32'(irq_enable), pwdata, pstrb));
       end
 
       // Admission
@@ -694,6 +851,11 @@ module acf_tb_scoreboard #(
         if (offset[5:0] == 6'h04) uncorrectable_count[slot] = 0;
         if (offset[5:0] >= 6'h08 && offset[5:0] < 6'(8 + 4 * HISTOGRAM_BINS)) begin
           histogram_count[slot][int'(offset[5:2])-2] = 0;
+        end
+        if (offset[5:0] == 6'h2C) begin
+          state_count_unknown[slot] = !state_settled();
+          state_low[slot] = 0;
+          state_high[slot] = 0;
         end
       end
 
@@ -802,6 +964,7 @@ module acf_tb_scoreboard #(
              tally_status[UNCORRECTABLE], tally_status[PROFILE_ERROR]);
     $display("COMPLETIONS FRAMING_ERROR=%0d INVALID=%0d ABORTED=%0d", tally_status[FRAMING_ERROR],
              tally_status[INVALID], tally_status[ABORTED]);
+    $display("COMPLETIONS STATE_ERROR=%0d RESTARTS=%0d", tally_status[STATE_ERROR], tally_restarts);
     $display("COMPLETION_STAGES HARD=%0d SOFT1=%0d SOFT3=%0d", tally_stage[STAGE_HARD],
              tally_stage[STAGE_SOFT1], tally_stage[STAGE_SOFT3]);
     $display("SOFT_ITERATIONS 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7:%0d 8:%0d",
@@ -968,8 +1131,21 @@ module acf_tb_scoreboard #(
       fail($sformatf(
            "job %0d (tag %0d) completes before job %0d of its path", job, j_tag[job], blocker));
     end
-    e = expected(job);
+    e = expected_seen(job);
     slot = j_slot[job];
+    if (s_aborted[job] && j_state_possible[job]) begin
+      check(int'(cpl_restarts) <= most_restarts(job), $sformatf(
+            "job %0d: aborted after %0d restarts, the model allows at most %0d",
+            job,
+            cpl_restarts,
+            most_restarts(job)
+            ));
+    end else begin
+      check(int'(cpl_restarts) == e.restarts, $sformatf(
+            "job %0d (tag %0d): %0d restarts, expected %0d", job, j_tag[job], cpl_restarts, e.restarts
+            ));
+    end
+    if (e.alt >= 0 && !s_aborted[job]) cover_hits |= a_cover[e.alt];
     check(int'(cpl_status) == e.status, $sformatf(
           "job %0d (tag %0d): status %0d, expected %0d", job, j_tag[job], cpl_status, e.status));
     check(int'(cpl_stage) == e.stage, $sformatf(
@@ -1004,15 +1180,18 @@ module acf_tb_scoreboard #(
     s_complete_cycle[job] = longint'(cycle);
     s_iterations[job] = int'(cpl_iterations);
     if (int'(cpl_status) < 8) tally_status[cpl_status]++;
+    tally_restarts += int'(cpl_restarts);
     if (has_data(int'(cpl_status))) tally_stage[cpl_stage]++;
     if (soft_end(int'(cpl_status), int'(cpl_stage), int'(cpl_iterations))) begin
       tally_iterations[cpl_iterations]++;
     end
     raise_irq(IRQ_DONE, cleared_now);
     if (e.status == UNCORRECTABLE) raise_irq(IRQ_UNCORRECTABLE, cleared_now);
-    if (e.status == PROFILE_ERROR || e.status == FRAMING_ERROR || e.status == INVALID) begin
+    if (e.status == PROFILE_ERROR || e.status == FRAMING_ERROR || e.status == INVALID ||
+        e.status == STATE_ERROR) begin
       raise_irq(IRQ_ERROR, cleared_now);
     end
+    count_state(job, e, s_aborted[job]);
 
     // Tag and bank release
     if (owner[j_tag[job]] == job) owner[j_tag[job]] = -1;

@@ -1460,7 +1460,7 @@ COVER = {
 # define COVER like ours; they import this module by name for the Builder and helpers.
 sys.modules.setdefault("gen_cases", sys.modules[__name__])
 sys.path.insert(0, HERE)
-for _module_name in ("corner_cases", "coverage_cases"):
+for _module_name in ("corner_cases", "coverage_cases", "parity_cases"):
     _module = importlib.import_module(_module_name)
     for _name, _function in _module.CASES.items():
         if TESTS.get(_name, _function) is not _function:

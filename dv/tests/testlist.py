@@ -113,6 +113,10 @@ def random_run(seed, jobs):
 CORNER_FILE = Path(__file__).resolve().parent / "corner_cases.py"
 CORNER_TESTS = list(dict_literal(CORNER_FILE, "CASES"))
 
+# Tests of parity_cases.py, state parity and restarts of the iterative path
+PARITY_FILE = Path(__file__).resolve().parent / "parity_cases.py"
+PARITY_TESTS = list(dict_literal(PARITY_FILE, "CASES"))
+
 # Tests of coverage_cases.py, which reach design behaviour that the other tests leave out
 COVERAGE_FILE = Path(__file__).resolve().parent / "coverage_cases.py"
 COVERAGE_TESTS = list(dict_literal(COVERAGE_FILE, "CASES"))
@@ -121,6 +125,7 @@ COVERAGE_TESTS = list(dict_literal(COVERAGE_FILE, "CASES"))
 SEEDS = {}
 SEEDS.update(dict_literal(CORNER_FILE, "SEEDS"))
 SEEDS.update(dict_literal(COVERAGE_FILE, "SEEDS"))
+SEEDS.update(dict_literal(PARITY_FILE, "SEEDS"))
 
 # Cover points of the bound checkers that a test must reach, from the same two files
 CHECKER_COVER = {}
@@ -130,7 +135,8 @@ CHECKER_COVER.update(dict_literal(COVERAGE_FILE, "CHECKER_COVER"))
 # Runs that start the design from a random two-state value in every register
 RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit"]
 
-TESTS = [top(name, SEEDS.get(name, 1)) for name in TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS] + [
+GENERATED_TESTS = TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS
+TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS
 ] + [
     random_run(seed=1, jobs=500),

@@ -22,20 +22,30 @@ def write(scenario, folder):
     for job in scenario.jobs:
         base = len(alts)
         for gen, result in job.results.items():
-            alts.append(
-                [
-                    gen,
-                    result.status,
-                    result.stage,
-                    result.retry,
-                    result.iterations,
-                    result.corrected,
-                    len(result.words),
-                    len(data),
-                    result.path,
-                ]
-            )
-            data.extend(result.words)
+            outcomes = job.outcomes.get(gen, [result])
+            data_base = len(data)
+            words = next((outcome.words for outcome in outcomes if outcome.has_data), [])
+            for outcome in outcomes:
+                if outcome.has_data and outcome.words != words:
+                    raise ValueError(f"job {job.index}: outcomes of one profile differ in their data")
+                alts.append(
+                    [
+                        gen,
+                        outcome.status,
+                        outcome.stage,
+                        outcome.retry,
+                        outcome.iterations,
+                        outcome.corrected,
+                        len(outcome.words),
+                        data_base,
+                        outcome.path,
+                        outcome.restarts,
+                        outcome.state_errors,
+                        outcome.state_last,
+                        outcome.cover,
+                    ]
+                )
+            data.extend(words)
         close_item, close_beat = job.close if job.close is not None else (0xFFFF, 0xFFFF)
         job_lines.append(
             [
@@ -133,7 +143,9 @@ def summary(scenario):
     for job in scenario.jobs:
         outcomes = ", ".join(
             f"gen {gen if gen != NO_GEN else '-'}: {k.STATUS_NAMES[r.status]}{_stage_text(r)} corrected {r.corrected}"
-            for gen, r in job.results.items()
+            + (f" restarts {r.restarts} state errors {r.state_errors}" if r.restarts or r.state_errors else "")
+            for gen, result in job.results.items()
+            for r in job.outcomes.get(gen, [result])
         )
         extra = []
         if job.abort_state:

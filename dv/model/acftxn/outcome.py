@@ -17,6 +17,10 @@ class Result:
     corrected: int = 0
     words: list = field(default_factory=list)
     path: int = k.PATH_HARD
+    restarts: int = 0
+    state_errors: int = 0
+    state_last: int = 0
+    cover: int = 0
 
     @property
     def has_data(self):
@@ -61,20 +65,44 @@ def soft_stage(stage, profile, reads):
     return np.asarray(decoded, dtype=np.uint8), iterations, ok
 
 
+def job_stages(job, profile):
+    """Stages the job tries, and the path it completes in once a soft stage has started."""
+    stages = applicable_stages(profile.policy, job.reads) if job.op == k.OP_DECODE else []
+    if stages and stages[0] != k.STAGE_HARD:
+        return stages, k.PATH_SOFT
+    if any(stage != k.STAGE_HARD for stage in stages):
+        return stages, k.PATH_SOFT_AFTER_HARD
+    return stages, k.PATH_HARD
+
+
+def hard_stage(profile, read0):
+    """Run the majority-logic decoder on read 0; returns (decoded wire bits, ok)."""
+    decoded, _ = mlgd.decode(profile.code, profile.shortening, read0)
+    decoded = np.asarray(decoded, dtype=np.uint8)
+    return decoded, encoder.syndrome_is_zero(profile.code, profile.shortening, decoded)
+
+
+def completion_path(job, profile, framing_error, image):
+    """The path of job_result's result, found without running a soft stage."""
+    stages, soft_path = job_stages(job, profile)
+    if framing_error:
+        return k.PATH_EITHER if soft_path == k.PATH_SOFT_AFTER_HARD else soft_path
+    if not profile.parity_ok or soft_path == k.PATH_HARD:
+        return k.PATH_HARD
+    if soft_path == k.PATH_SOFT:
+        return k.PATH_SOFT
+    length = codes.CODES[profile.code].n - profile.shortening
+    _, ok = hard_stage(profile, image.reads[0][:length])
+    return k.PATH_HARD if ok else k.PATH_SOFT_AFTER_HARD
+
+
 def job_result(job, profile, framing_error, image, late_flip=False):
     """Follow the statuses, escalation policy and data rules for one job.
 
     late_flip says that the bound bank's parity was flipped after dispatch and before the last
     beat of the job's last pass, so a soft stage start sees it.
     """
-    stages = applicable_stages(profile.policy, job.reads) if job.op == k.OP_DECODE else []
-    soft_follows = any(stage != k.STAGE_HARD for stage in stages)
-    if stages and stages[0] != k.STAGE_HARD:
-        soft_path = k.PATH_SOFT
-    elif soft_follows:
-        soft_path = k.PATH_SOFT_AFTER_HARD
-    else:
-        soft_path = k.PATH_HARD
+    stages, soft_path = job_stages(job, profile)
     if framing_error:
         # A HARD stage may or may not have run on a broken pass 0, so such a job may end in
         # either path
@@ -100,9 +128,7 @@ def job_result(job, profile, framing_error, image, late_flip=False):
     path = k.PATH_HARD
     for stage in stages:
         if stage == k.STAGE_HARD:
-            decoded, _ = mlgd.decode(profile.code, shortening, read0)
-            decoded = np.asarray(decoded, dtype=np.uint8)
-            ok = encoder.syndrome_is_zero(profile.code, shortening, decoded)
+            decoded, ok = hard_stage(profile, read0)
         else:
             path = soft_path
             if late_flip:
