@@ -476,6 +476,42 @@ def parity_registers(sc):
     sc.read_state(1)
 
 
+
+# The cost of one restart on a lone (1023,813) codeword at Kmax 5 that runs every iteration, beside
+# the same word without an error. The channel ring word is read by the first line phase, so the
+# first attempt ends after one line phase and the restart runs the whole stage again.
+def parity_restart_latency(sc):
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
+    sc.profile(0, LARGE, 0, SOFT1, kmax=5, map1=RESET_MAP1)
+    tags = Tags()
+    quiet(sc)
+    image, _ = sc.pick_awgn(0, LARGE, 0, 4.0, lambda r: r.soft and r.iterations == 5)
+    for inject in (False, True):
+        quiet(sc)
+        injection = None
+        if inject:
+            injection = sc.state_inject(parity.CHAN, 0, index_of(sc, parity.CHAN, LARGE), parity.NEXT_WRITE)
+        job = sc.command(tags(), 0, image=image)
+        if injection is not None:
+            require(lone_context(job) == 0, "a lone job decodes in context 0")
+            sc.state_hit(job, injection)
+        sc.wait_idle()
+        sc.latency(job, SOFT1, 5)
+    quiet(sc)
+    sc.read_state(0)
+
+
+# A short restart for the synthesized netlist: one (63,45) word whose channel ring word is flipped
+def parity_restart_short(sc):
+    tags = setup(sc)
+    image = word(sc, 1, SMALL, iterating(1), "one or more iterations")
+    injection = sc.state_inject(parity.CHAN, 0, index_of(sc, parity.CHAN, SMALL), parity.NEXT_WRITE)
+    job = sc.command(tags(), 1, image=image)
+    require(lone_context(job) == 0, "a lone job decodes in context 0")
+    sc.state_hit(job, injection)
+    quiet(sc)
+    sc.read_state(1)
+
 CASES = {
     "parity_store_chan": parity_store_chan,
     "parity_store_llr": parity_store_llr,
@@ -496,6 +532,8 @@ CASES = {
     "parity_bundle_mid_line": parity_bundle_mid_line,
     "parity_four_in_flight": parity_four_in_flight,
     "parity_registers": parity_registers,
+    "parity_restart_latency": parity_restart_latency,
+    "parity_restart_short": parity_restart_short,
 }
 
 # Flips timed against a job must reach the outcome they aim at at least once
