@@ -5,6 +5,8 @@ cover
 soft
 soft_progress
 soft_cover
+parity
+parity_cover
 
 [options]
 safety: mode prove
@@ -20,6 +22,11 @@ soft_progress: depth 20
 soft_cover: mode cover
 soft_cover: depth 26
 soft_cover: vcd off
+parity: mode prove
+parity: depth 3
+parity_cover: mode cover
+parity_cover: depth 24
+parity_cover: vcd off
 
 [engines]
 safety: smtbmc bitwuzla
@@ -28,6 +35,8 @@ cover: smtbmc yices
 soft: smtbmc bitwuzla
 soft_progress: smtbmc bitwuzla
 soft_cover: smtbmc bitwuzla
+parity: smtbmc bitwuzla
+parity_cover: smtbmc bitwuzla
 
 [script]
 safety: read_slang --top acf_jobq_formal -F jobq.f
@@ -36,10 +45,13 @@ cover: read_slang --top acf_jobq_formal -F jobq.f
 soft: read_slang --top acf_jobq_formal -G SOFT=1 -F jobq.f
 soft_progress: read_slang --top acf_jobq_formal -G SOFT=1 -G PROGRESS=1 -F jobq.f
 soft_cover: read_slang --top acf_jobq_formal -G SOFT=1 -F jobq.f
+parity: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
+parity_cover: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
 prep -top acf_jobq_formal
 progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* %d
 soft_progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* acf_jobq_formal/g_soft_progress.* %u %d
 soft_cover: chformal -assert -remove
+parity_cover: chformal -assert -remove
 
 [file jobq.f]
 acf_pkg.sv
@@ -52,6 +64,8 @@ acf_verdict_if.sv
 acf_done_if.sv
 acf_load_if.sv
 acf_phase_if.sv
+acf_parity_if.sv
+acf_state_error_if.sv
 acf_jobq_pkg.sv
 acf_jobq_admit.sv
 acf_jobq_pending.sv
@@ -60,6 +74,8 @@ acf_jobq_table.sv
 acf_jobq_order.sv
 acf_jobq_soft_order.sv
 acf_jobq_slots.sv
+acf_jobq_flags.sv
+acf_jobq_restart.sv
 acf_jobq_soft.sv
 acf_jobq.sv
 acf_formal_fifo.sv
@@ -76,6 +92,8 @@ acf_jobq_formal.sv
 ../rtl/if/acf_done_if.sv
 ../rtl/if/acf_load_if.sv
 ../rtl/if/acf_phase_if.sv
+../rtl/if/acf_parity_if.sv
+../rtl/if/acf_state_error_if.sv
 ../rtl/jobq/acf_jobq_pkg.sv
 ../rtl/jobq/acf_jobq_admit.sv
 ../rtl/jobq/acf_jobq_pending.sv
@@ -84,6 +102,8 @@ acf_jobq_formal.sv
 ../rtl/jobq/acf_jobq_order.sv
 ../rtl/jobq/acf_jobq_soft_order.sv
 ../rtl/jobq/acf_jobq_slots.sv
+../rtl/jobq/acf_jobq_flags.sv
+../rtl/jobq/acf_jobq_restart.sv
 ../rtl/jobq/acf_jobq_soft.sv
 ../rtl/jobq/acf_jobq.sv
 acf_formal_fifo.sv

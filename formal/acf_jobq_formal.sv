@@ -9,12 +9,15 @@
 // Without SOFT the profile never enables a soft stage and the soft neighbours stay idle, which
 // keeps the induction of the hard path small. With SOFT a loader, a ring controller and an
 // iterative remainder engine answer the soft scheduler, and the soft rules are checked as well.
+// With FLAGS the three parity checking units report freely within the windows of the phases
+// that ran, and the attempt and restart rules are checked on top.
 module acf_jobq_formal
   import acf_pkg::*;
   import acf_jobq_pkg::*;
 #(
     parameter bit          PROGRESS            = 1'b0,
     parameter bit          SOFT                = 1'b0,
+    parameter bit          FLAGS               = 1'b0,
     parameter int unsigned FAIR_LIMIT          = 1,
     parameter int unsigned TAG_SPAN            = 5,
     parameter int unsigned COMPLETION_BOUND    = 14,
@@ -62,6 +65,23 @@ module acf_jobq_formal
     input logic                       soft_zero,
     input logic [BIT_COUNT_WIDTH-1:0] soft_corrected,
 
+    // Restart limit and the three parity checking units
+    input logic [  RESTART_WIDTH-1:0] restart_limit,
+    input logic                       line_flag_go,
+    input logic [  CONTEXT_WIDTH-1:0] line_flag_context,
+    input logic [JOB_INDEX_WIDTH-1:0] line_flag_job,
+    input logic [  ATTEMPT_WIDTH-1:0] line_flag_attempt,
+    input logic                       line_flag_llr,
+    input logic                       acc_flag_go,
+    input logic [  CONTEXT_WIDTH-1:0] acc_flag_context,
+    input logic [JOB_INDEX_WIDTH-1:0] acc_flag_job,
+    input logic [  ATTEMPT_WIDTH-1:0] acc_flag_attempt,
+    input logic                       bit_flag_go,
+    input logic [  CONTEXT_WIDTH-1:0] bit_flag_context,
+    input logic [JOB_INDEX_WIDTH-1:0] bit_flag_job,
+    input logic [  ATTEMPT_WIDTH-1:0] bit_flag_attempt,
+    input logic                       bit_flag_total,
+
     // Watched tags, held constant
     input logic [TAG_SPAN-1:0] watch_tag_low,
     input logic [TAG_SPAN-1:0] later_tag_low
@@ -99,6 +119,10 @@ module acf_jobq_formal
   acf_phase_if phase ();
   acf_done_if hard_done ();
   acf_done_if soft_done ();
+  acf_parity_if line_parity ();
+  acf_parity_if acc_parity ();
+  acf_parity_if bit_parity ();
+  acf_state_error_if state_error ();
 
   logic                 cmd_ready;
   logic [TAG_WIDTH-1:0] cmd_tag;
@@ -130,7 +154,11 @@ module acf_jobq_formal
       .load        (load),
       .phase       (phase),
       .hard_done   (hard_done),
-      .soft_done   (soft_done)
+      .soft_done   (soft_done),
+      .line_parity (line_parity),
+      .acc_parity  (acc_parity),
+      .bit_parity  (bit_parity),
+      .state_error (state_error)
   );
 
   // Register file: free admission banks and holds, profile answer one cycle after the request
@@ -138,6 +166,7 @@ module acf_jobq_formal
 
   assign admit.admission_bank = admission_bank;
   assign admit.slot_hold = slot_hold;
+  assign admit.restart_limit = restart_limit;
 
   always_comb begin
     profile_word = profile_cfg;
@@ -259,10 +288,12 @@ module acf_jobq_formal
 
   assign hard_verdict.valid = rst_n && !hard_empty && hard_go;
   assign hard_verdict.job = hard_job;
+  assign hard_verdict.attempt = '0;
   assign hard_verdict.zero = hard_zero;
   assign hard_verdict.corrected = hard_corrected;
   assign enc_verdict.valid = rst_n && !enc_empty && enc_go;
   assign enc_verdict.job = enc_job;
+  assign enc_verdict.attempt = '0;
   assign enc_verdict.zero = 1'b1;
   assign enc_verdict.corrected = '0;
 
@@ -342,8 +373,26 @@ module acf_jobq_formal
       .count    ()
   );
 
+  logic [ATTEMPT_WIDTH-1:0] load_head_attempt;
+
+  acf_formal_fifo #(
+      .WIDTH(ATTEMPT_WIDTH),
+      .DEPTH(FLIGHT_COUNT)
+  ) u_load_attempt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (load_take),
+      .push_data(load.attempt),
+      .pop      (load_verdict.valid),
+      .empty    (),
+      .full     (),
+      .head     (load_head_attempt),
+      .count    ()
+  );
+
   assign load_verdict.valid = SOFT && rst_n && !load_empty && load_verdict_go;
   assign load_verdict.job = load_head;
+  assign load_verdict.attempt = load_head_attempt;
   assign load_verdict.zero = load_zero;
   assign load_verdict.corrected = load_corrected;
 
@@ -404,10 +453,51 @@ module acf_jobq_formal
       .count    (bit_count)
   );
 
+  // The attempt and context of each bit phase travel beside its job index
+  logic [ATTEMPT_WIDTH-1:0] bit_head_attempt;
+  logic [CONTEXT_WIDTH-1:0] bit_head_context;
+
+  acf_formal_fifo #(
+      .WIDTH(ATTEMPT_WIDTH + CONTEXT_WIDTH),
+      .DEPTH(FLIGHT_COUNT)
+  ) u_bit_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (bit_push),
+      .push_data({phase.bit_attempt, phase.bit_context}),
+      .pop      (soft_verdict.valid),
+      .empty    (),
+      .full     (),
+      .head     ({bit_head_attempt, bit_head_context}),
+      .count    ()
+  );
+
   assign soft_verdict.valid = SOFT && rst_n && !bit_empty && soft_go;
   assign soft_verdict.job = bit_head;
+  assign soft_verdict.attempt = bit_head_attempt;
   assign soft_verdict.zero = soft_zero;
   assign soft_verdict.corrected = soft_corrected;
+
+  // Parity checking units, quiet without FLAGS. Each names a context, job and attempt, which the
+  // parity task holds to the phases that ran.
+  assign line_parity.valid = FLAGS && SOFT && rst_n && line_flag_go;
+  assign line_parity.context_id = line_flag_context;
+  assign line_parity.job = line_flag_job;
+  assign line_parity.attempt = line_flag_attempt;
+  assign line_parity.store = line_flag_llr ? STORE_LLR : STORE_CHAN;
+  assign line_parity.bit_phase = 1'b0;
+  assign acc_parity.valid = FLAGS && SOFT && rst_n && acc_flag_go;
+  assign acc_parity.context_id = acc_flag_context;
+  assign acc_parity.job = acc_flag_job;
+  assign acc_parity.attempt = acc_flag_attempt;
+  assign acc_parity.store = STORE_BUNDLE;
+  assign acc_parity.bit_phase = 1'b0;
+  assign bit_parity.valid = FLAGS && SOFT && rst_n && bit_flag_go;
+  assign bit_parity.context_id = bit_flag_context;
+  assign bit_parity.job = bit_flag_job;
+  assign bit_parity.attempt = bit_flag_attempt;
+  assign bit_parity.store = bit_flag_total ? STORE_BUNDLE : STORE_MSG;
+  assign bit_parity.bit_phase = 1'b1;
 
   // The bit phase of the running slot has not given its verdict yet
   always_ff @(posedge clk) begin
@@ -833,10 +923,11 @@ module acf_jobq_formal
       (head_valid && !head_entry.invalid && stage_matches));
   a_response_head :
   assert property (@(posedge clk) !rst_n || !profile.rsp_valid || u_jobq.u_soft.read_pending ||
-      (head_valid && !head_entry.invalid));
+      u_jobq.u_soft.restart_read_pending || (head_valid && !head_entry.invalid));
   a_response_owner :
   assert property (@(posedge clk) !rst_n || !u_jobq.dispatch_rsp_expected ||
-      (profile.rsp_valid && !u_jobq.u_soft.read_pending && head_valid && !head_entry.invalid));
+      (profile.rsp_valid && !u_jobq.u_soft.read_pending && !u_jobq.u_soft.restart_read_pending &&
+       head_valid && !head_entry.invalid));
   a_offer_held :
   assert property (@(posedge clk) !rst_n || !u_jobq.u_dispatch.offer_hold ||
       (u_jobq.u_dispatch.stage_valid && !job_busy[u_jobq.u_dispatch.offer_job] &&
@@ -1229,11 +1320,26 @@ module acf_jobq_formal
       end
     end
 
+    // A restart starts the attempt shadows again and reads the profile once more
+    logic                       restart_pick;
+    logic [JOB_INDEX_WIDTH-1:0] restart_pick_job;
+    logic                       restart_read;
+    logic [JOB_INDEX_WIDTH-1:0] restart_job;
+
+    assign restart_pick = u_jobq.u_soft.u_restart.restart_pick;
+    assign restart_pick_job = u_jobq.u_soft.u_restart.pick_job;
+    assign restart_read = u_jobq.u_soft.restart_read_pending;
+    assign restart_job = u_jobq.u_soft.restart_job;
+
     always_ff @(posedge clk) begin
       if (stage_read) begin
         staged[stage_job] <= 1'b1;
         stage_ok[stage_job] <= profile.rsp_parity_ok;
         kmax[stage_job] <= profile_word[CFG_KMAX_LSB+:ITER_WIDTH];
+      end
+      if (restart_read) begin
+        stage_ok[restart_job] <= profile.rsp_parity_ok;
+        kmax[restart_job] <= profile_word[CFG_KMAX_LSB+:ITER_WIDTH];
       end
       if (load_take) begin
         loaded[load.job] <= 1'b1;
@@ -1252,10 +1358,20 @@ module acf_jobq_formal
       end
       if (soft_verdict.valid) begin
         verdicts[soft_verdict.job] <= verdicts[soft_verdict.job] + 1'b1;
-        if (soft_verdict.zero) begin
+        // A corrupt attempt ignores its verdict
+        if (soft_verdict.zero && !u_jobq.job_corrupt[soft_verdict.job]) begin
           soft_zero_seen[soft_verdict.job] <= 1'b1;
           soft_corrected_seen[soft_verdict.job] <= soft_verdict.corrected;
         end
+      end
+      if (restart_pick) begin
+        loaded[restart_pick_job] <= 1'b0;
+        load_seen[restart_pick_job] <= 1'b0;
+        load_zero_seen[restart_pick_job] <= 1'b0;
+        lines[restart_pick_job] <= '0;
+        bits[restart_pick_job] <= '0;
+        verdicts[restart_pick_job] <= '0;
+        soft_zero_seen[restart_pick_job] <= 1'b0;
       end
       if (dispatch_take) begin
         staged[dispatch.job] <= 1'b0;
@@ -1478,6 +1594,17 @@ module acf_jobq_formal
     assign soft_shape = soft_fill <= SOFT_POINTER_WIDTH'(FLIGHT_COUNT) &&
         start_offset <= soft_fill && load_offset <= start_offset;
 
+    // With flags, a job whose attempt is corrupt, or that waits for its restart or is in the
+    // restart station, is held to the restart clauses below instead of the attempt clauses
+    logic [FLIGHT_COUNT-1:0] restarting;
+
+    always_comb begin
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        restarting[job] = FLAGS && (u_jobq.job_corrupt[job] || soft_state[job] == SOFT_RESTART ||
+            u_jobq.u_soft.restart_owned[job]);
+      end
+    end
+
     always_comb begin
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
         line_running[index] = u_jobq.u_soft.current_running[index] && slot_active &&
@@ -1519,7 +1646,8 @@ module acf_jobq_formal
               lines[job] == '0));
           soft_jobs_kept[5] = soft_jobs_kept[5] && (lines[job] == bits[job] ||
               lines[job] == bits[job] + 1'b1);
-          soft_jobs_kept[6] = soft_jobs_kept[6] && iteration[job] == bits[job][ITER_WIDTH-1:0];
+          soft_jobs_kept[6] = soft_jobs_kept[6] && (restarting[job] ||
+              iteration[job] == bits[job][ITER_WIDTH-1:0]);
           soft_jobs_kept[7] = soft_jobs_kept[7] && bit_places[job] + 3'(phase.start &&
               phase.bit_active && phase.bit_job == JOB_INDEX_WIDTH'(job)) == 3'(verdict_due[job]);
           soft_jobs_kept[8] = soft_jobs_kept[8] &&
@@ -1541,21 +1669,26 @@ module acf_jobq_formal
               !load_zero_seen[job]));
           soft_jobs_kept[16] = soft_jobs_kept[16] && (!staged[job] ||
               bits[job] <= COUNT_WIDTH'(kmax[job]));
-          soft_jobs_kept[17] = soft_jobs_kept[17] && (!soft_zero_seen[job] || (bits[job] != '0 &&
-              !verdict_due[job]));
+          soft_jobs_kept[17] = soft_jobs_kept[17] && (restarting[job] ||
+              (!soft_zero_seen[job] || (bits[job] != '0 &&
+              !verdict_due[job])));
           soft_jobs_kept[18] = soft_jobs_kept[18] &&
               u_jobq.u_soft.outcome[job].profile_error == (staged[job] && !stage_ok[job]);
           soft_jobs_kept[19] = soft_jobs_kept[19] &&
+              (restarting[job] ||
               u_jobq.u_soft.outcome[job].ok == ((load_seen[job] && load_zero_seen[job]) ||
-              soft_zero_seen[job]);
-          soft_jobs_kept[20] = soft_jobs_kept[20] && (!load_zero_seen[job] || (load_seen[job] &&
-              bits[job] == '0 && u_jobq.u_soft.outcome[job].corrected == load_corrected_seen[job]));
-          soft_jobs_kept[21] = soft_jobs_kept[21] && (!soft_zero_seen[job] ||
-              u_jobq.u_soft.outcome[job].corrected == soft_corrected_seen[job]);
-          soft_jobs_kept[22] = soft_jobs_kept[22] && (job_result[job].aborted ||
+              soft_zero_seen[job]));
+          soft_jobs_kept[20] = soft_jobs_kept[20] && (restarting[job] ||
+              (!load_zero_seen[job] || (load_seen[job] &&
+              bits[job] == '0 && u_jobq.u_soft.outcome[job].corrected == load_corrected_seen[job])));
+          soft_jobs_kept[21] = soft_jobs_kept[21] && (restarting[job] ||
+              (!soft_zero_seen[job] ||
+              u_jobq.u_soft.outcome[job].corrected == soft_corrected_seen[job]));
+          soft_jobs_kept[22] = soft_jobs_kept[22] && (restarting[job] ||
+              (job_result[job].aborted ||
               u_jobq.u_soft.outcome[job].iterations == ((soft_zero_seen[job] || (staged[job] &&
               !verdict_due[job] &&
-              bits[job] == COUNT_WIDTH'(kmax[job]))) ? bits[job][ITER_WIDTH-1:0] : '0));
+              bits[job] == COUNT_WIDTH'(kmax[job]))) ? bits[job][ITER_WIDTH-1:0] : '0)));
           if (!entered[job]) begin
             soft_jobs_kept[23] = soft_jobs_kept[23] && soft_state[job] == SOFT_IDLE &&
                 !staged[job] &&
@@ -1563,19 +1696,22 @@ module acf_jobq_formal
                 !soft_zero_seen[job] && !verdict_due[job];
           end
           if (soft_state[job] == SOFT_HELD) begin
-            soft_jobs_kept[24] = soft_jobs_kept[24] && context_places[job] == 3'd1 &&
-                !soft_zero_seen[job];
+            soft_jobs_kept[24] = soft_jobs_kept[24] && (restarting[job] ||
+              context_places[job] == 3'd1 &&
+                !soft_zero_seen[job]);
           end
           if (soft_state[job] == SOFT_FINAL) begin
-            soft_jobs_kept[25] = soft_jobs_kept[25] && verdict_due[job] && loaded[job] &&
+            soft_jobs_kept[25] = soft_jobs_kept[25] && (restarting[job] ||
+              verdict_due[job] && loaded[job] &&
                 load_seen[job] && !soft_zero_seen[job] && context_places[job] == '0 &&
-                (job_result[job].aborted || bits[job] == COUNT_WIDTH'(kmax[job]));
+                (job_result[job].aborted || bits[job] == COUNT_WIDTH'(kmax[job])));
           end
           if (soft_state[job] == SOFT_DONE) begin
-            soft_jobs_kept[26] = soft_jobs_kept[26] && !verdict_due[job] &&
+            soft_jobs_kept[26] = soft_jobs_kept[26] && (restarting[job] ||
+              !verdict_due[job] &&
                 (job_result[job].aborted || held_framing[job] || (staged[job] &&
                 (!stage_ok[job] || load_zero_seen[job] || soft_zero_seen[job] ||
-                bits[job] == COUNT_WIDTH'(kmax[job]))));
+                bits[job] == COUNT_WIDTH'(kmax[job])))));
           end
           if (recorded) begin
             soft_jobs_kept[27] = soft_jobs_kept[27] && entered[job] &&
@@ -1584,7 +1720,8 @@ module acf_jobq_formal
           end
         end else begin
           soft_jobs_kept[28] = soft_jobs_kept[28] && !verdict_due[job] && bit_places[job] == '0 &&
-              load_places[job] == '0;
+              load_places[job] == '0 && (!FLAGS || ((soft_state[job] == SOFT_IDLE ||
+              soft_state[job] == SOFT_DONE) && !u_jobq.u_soft.restart_owned[job]));
         end
       end
 
@@ -1615,9 +1752,10 @@ module acf_jobq_formal
                 stage_ok[job]) || (soft_state[job] == SOFT_DONE && (!staged[job] ||
                 !stage_ok[job])));
           end else begin
-            soft_jobs_kept[34] = soft_jobs_kept[34] && soft_state[job] != SOFT_START &&
+            soft_jobs_kept[34] = soft_jobs_kept[34] && (restarting[job] ||
+              soft_state[job] != SOFT_START &&
                 soft_state[job] != SOFT_READY && soft_state[job] != SOFT_IDLE &&
-                (soft_state[job] == SOFT_DONE || loaded[job]);
+                (soft_state[job] == SOFT_DONE || loaded[job]));
           end
           for (int unsigned later = place + 1; later < FLIGHT_COUNT; later++) begin
             if (SOFT_POINTER_WIDTH'(later) < soft_fill) begin
@@ -1647,7 +1785,8 @@ module acf_jobq_formal
             soft_state[stage_job] == SOFT_START && job_closed[stage_job];
       end
       if (u_jobq.load_valid) begin
-        soft_jobs_kept[41] = soft_jobs_kept[41] && load_offset < start_offset &&
+        soft_jobs_kept[41] = soft_jobs_kept[41] &&
+            (u_jobq.u_soft.load_from_restart || load_offset < start_offset) &&
             soft_state[u_jobq.load_job] == SOFT_READY &&
             !queued_valid[u_jobq.load_context] &&
             !(current_valid[u_jobq.load_context] && current_first[u_jobq.load_context]);
@@ -1706,6 +1845,55 @@ module acf_jobq_formal
           phase.bit_job));
     end
 
+    // Restarts: the station holds one job that waits in SOFT_RESTART for its profile read and
+    // then in SOFT_READY for its load, with its attempt shadows cleared
+    localparam int unsigned RESTART_CLAUSES = 5;
+
+    logic [RESTART_CLAUSES-1:0] restarts_kept;
+    logic [  JOB_INDEX_WIDTH-1:0] station_job;
+    logic [                  1:0] station;
+
+    assign station_job = u_jobq.u_soft.restart_job;
+    assign station = u_jobq.u_soft.u_restart.station;
+
+    always_comb begin
+      logic fresh_attempt;
+      fresh_attempt = held[station_job] && entered[station_job] && !held_handed[station_job] &&
+          context_places[station_job] == '0 && !loaded[station_job] && lines[station_job] == '0 &&
+          bits[station_job] == '0 && !verdict_due[station_job] && staged[station_job] &&
+          !u_jobq.job_corrupt[station_job] && held_closed[station_job] == held_passes[station_job];
+      restarts_kept = '1;
+      if (station == 2'd1 || station == 2'd2) begin
+        restarts_kept[0] = fresh_attempt && soft_state[station_job] == SOFT_RESTART;
+      end
+      if (station == 2'd3) begin
+        restarts_kept[1] = fresh_attempt && soft_state[station_job] == SOFT_READY &&
+            stage_ok[station_job];
+      end
+      if (u_jobq.load_valid && u_jobq.u_soft.load_from_restart) begin
+        restarts_kept[2] = station == 2'd3 && u_jobq.load_job == station_job;
+      end
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        if (held[job] && soft_state[job] == SOFT_RESTART) begin
+          restarts_kept[3] = restarts_kept[3] && entered[job] && !held_handed[job] &&
+              context_places[job] == '0 && staged[job] &&
+              held_closed[job] == held_passes[job] &&
+              (u_jobq.job_corrupt[job] || u_jobq.u_soft.restart_owned[job]);
+        end
+        if (held[job] && u_jobq.job_corrupt[job]) begin
+          restarts_kept[4] = restarts_kept[4] && entered[job] && !held_handed[job] &&
+              loaded[job] && load_seen[job] && lines[job] != '0 &&
+              (soft_state[job] == SOFT_HELD || soft_state[job] == SOFT_FINAL ||
+               soft_state[job] == SOFT_DONE || soft_state[job] == SOFT_RESTART);
+        end
+      end
+    end
+
+    for (genvar clause = 0; clause < RESTART_CLAUSES; clause++) begin : g_restarts
+      a_restart_kept :
+      assert property (@(posedge clk) !rst_n || !FLAGS || restarts_kept[clause]);
+    end
+
     a_soft_shape :
     assert property (@(posedge clk) !rst_n || soft_shape);
     for (genvar clause = 0; clause < JOB_CLAUSES; clause++) begin : g_jobs
@@ -1719,7 +1907,52 @@ module acf_jobq_formal
     a_soft_models :
     assert property (@(posedge clk) !rst_n || models_kept);
 
-    // Reachability
+    // Attempt numbers: the verdict models carry the current attempt of their job, and the
+    // phases carry the job and attempt of their contexts
+    logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt;
+    logic attempts_kept;
+
+    assign job_attempt = u_jobq.job_attempt;
+
+    always_comb begin
+      attempts_kept = u_load_attempt.read_index == u_load.read_index &&
+          u_load_attempt.count == u_load.count && u_bit_tag.read_index == u_bit.read_index &&
+          u_bit_tag.count == u_bit.count;
+      for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
+        if (JOB_INDEX_WIDTH'(index - u_load.read_index) < u_load.count) begin
+          attempts_kept = attempts_kept &&
+              u_load_attempt.entries[index] == job_attempt[u_load.entries[index]];
+        end
+        if (JOB_INDEX_WIDTH'(index - u_bit.read_index) < u_bit.count) begin
+          attempts_kept = attempts_kept &&
+              u_bit_tag.entries[index][CONTEXT_WIDTH+:ATTEMPT_WIDTH] ==
+              job_attempt[u_bit.entries[index]];
+        end
+      end
+      if (slot_active && phase.line_active) begin
+        attempts_kept = attempts_kept && (!current_valid[phase.line_context] ||
+            !u_jobq.u_soft.current_running[phase.line_context] ||
+            (current_job[phase.line_context] == phase.line_job &&
+             job_attempt[phase.line_job] == phase.line_attempt));
+      end
+      if (slot_active && phase.bit_active && verdict_due[phase.bit_job]) begin
+        attempts_kept = attempts_kept && job_attempt[phase.bit_job] == phase.bit_attempt;
+      end
+    end
+
+    a_soft_attempts :
+    assert property (@(posedge clk) !rst_n || attempts_kept);
+
+  end
+
+  // Reachability of the soft cases, left to the soft cover task
+  if (SOFT && !FLAGS) begin : g_soft_cover
+    done_t                       soft_offer;
+    logic  [JOB_INDEX_WIDTH-1:0] soft_offer_job;
+
+    assign soft_offer = soft_done.rec;
+    assign soft_offer_job = soft_offer.job;
+
     c_soft_ok :
     cover property (@(posedge clk) rst_n && soft_done.valid && soft_offer.status == STATUS_OK &&
         soft_offer.iterations == ITER_WIDTH'(2));
@@ -1733,14 +1966,475 @@ module acf_jobq_formal
     cover property (@(posedge clk) rst_n && soft_handover &&
         held_route[soft_offer_job] == ROUTE_HARD);
     c_two_contexts :
-    cover property (@(posedge clk) rst_n && slot_active && phase.line_active && phase.bit_active);
+    cover property (@(posedge clk) rst_n && g_soft.slot_active && phase.line_active && phase.bit_active);
     c_queued :
-    cover property (@(posedge clk) rst_n && queued_valid != '0 && current_valid == '1);
+    cover property (@(posedge clk) rst_n && g_soft.queued_valid != '0 && g_soft.current_valid == '1);
     c_soft_aborted :
     cover property (@(posedge clk) rst_n && soft_handover && soft_offer.status == STATUS_ABORTED &&
-        lines[soft_offer_job] != '0);
+        g_soft.lines[soft_offer_job] != '0);
     c_early_verdict :
     cover property (@(posedge clk) rst_n && soft_verdict.valid && bit_running);
+  end
+
+  // State parity. Flags come only from phases that ran: a line or accumulator flag names the
+  // context, job and attempt of a line phase from the cycle after its start until PARITY_DRAIN
+  // cycles after its slot is done, and a bit flag those of a bit phase from the cycle after its
+  // start until the cycle of its verdict. Windows of old attempts stay open, so stale flags come
+  // too. We keep the windows per job index and attempt number, and mark the current attempt of
+  // each job tainted when a flag of a phase that feeds its result arrives.
+  if (SOFT && FLAGS) begin : g_parity
+    localparam int unsigned ATTEMPT_COUNT = 2 ** ATTEMPT_WIDTH;
+    localparam int unsigned WINDOW_COUNT = FLIGHT_COUNT * ATTEMPT_COUNT;
+    localparam int unsigned WINDOW_AGE_WIDTH = $clog2(PARITY_DRAIN + 2);
+    localparam logic [WINDOW_AGE_WIDTH-1:0] WINDOW_CLOSED = WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1);
+    localparam int unsigned COUNT_WIDTH = RESTART_WIDTH + 1;
+
+    function automatic int unsigned window(logic [JOB_INDEX_WIDTH-1:0] job,
+                                           logic [ATTEMPT_WIDTH-1:0] attempt);
+      return int'(job) * ATTEMPT_COUNT + int'(attempt);
+    endfunction
+
+    logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt;
+    logic                                       restart_pick;
+    logic [JOB_INDEX_WIDTH-1:0]                 restart_pick_job;
+    logic [FLIGHT_COUNT-1:0]                    fresh;
+
+    assign job_attempt = u_jobq.job_attempt;
+    assign restart_pick = g_soft.restart_pick;
+    assign restart_pick_job = g_soft.restart_pick_job;
+
+    always_comb begin
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        fresh[job] = (dispatch_take && dispatch.job == JOB_INDEX_WIDTH'(job)) ||
+            (restart_pick && restart_pick_job == JOB_INDEX_WIDTH'(job));
+      end
+    end
+
+    // A line phase is speculative when its job still waits for the verdict of its bit phase
+    logic                       launch_spec;
+    logic                       launch_spec_previous;
+    logic [JOB_INDEX_WIDTH-1:0] spec_job;
+
+    assign spec_job = g_soft.line_job;
+    assign launch_spec = g_soft.launch && g_soft.launch_line && g_soft.verdict_due[spec_job] &&
+        !(soft_verdict.valid && soft_verdict.job == spec_job &&
+          soft_verdict.attempt == job_attempt[spec_job]);
+
+    always_ff @(posedge clk) begin
+      launch_spec_previous <= rst_n && launch_spec;
+    end
+
+    parity_flag_t [2:0] flags_previous;
+
+    always_ff @(posedge clk) begin
+      flags_previous <= rst_n ? {u_jobq.bit_flag, u_jobq.acc_flag, u_jobq.line_flag} : '0;
+    end
+
+    // Line windows
+    logic [WINDOW_COUNT-1:0][WINDOW_AGE_WIDTH-1:0] real_age;
+    logic [WINDOW_COUNT-1:0][WINDOW_AGE_WIDTH-1:0] spec_age;
+    logic [WINDOW_COUNT-1:0]                       spec_pending;
+    logic [WINDOW_COUNT-1:0][   CONTEXT_WIDTH-1:0] window_context;
+    logic                                          line_running;
+    logic [JOB_INDEX_WIDTH-1:0]                    running_job;
+    logic [ATTEMPT_WIDTH-1:0]                      running_attempt;
+    logic [WINDOW_COUNT-1:0]                       real_open;
+    logic [WINDOW_COUNT-1:0]                       spec_open;
+    logic                                          verdict_now;
+    int unsigned                                   verdict_window;
+    int unsigned                                   start_window;
+
+    assign verdict_now = soft_verdict.valid;
+    assign verdict_window = window(soft_verdict.job, soft_verdict.attempt);
+    assign start_window = window(phase.line_job, phase.line_attempt);
+
+    always_comb begin
+      for (int unsigned index = 0; index < WINDOW_COUNT; index++) begin
+        real_open[index] = real_age[index] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN);
+        spec_open[index] = spec_age[index] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        line_running <= 1'b0;
+        real_age <= '{default: WINDOW_CLOSED};
+        spec_age <= '{default: WINDOW_CLOSED};
+        spec_pending <= '0;
+      end else begin
+        // Ageing, except for the window of a line phase that still runs
+        for (int unsigned index = 0; index < WINDOW_COUNT; index++) begin
+          if (!(line_running && !phase.done &&
+                index == window(running_job, running_attempt) && real_age[index] == '0) &&
+              real_age[index] != WINDOW_CLOSED) begin
+            real_age[index] <= real_age[index] + 1'b1;
+          end
+          if (!(line_running && !phase.done &&
+                index == window(running_job, running_attempt) && spec_age[index] == '0) &&
+              spec_age[index] != WINDOW_CLOSED) begin
+            spec_age[index] <= spec_age[index] + 1'b1;
+          end
+          if (spec_age[index] == WINDOW_AGE_WIDTH'(PARITY_DRAIN)) begin
+            spec_pending[index] <= 1'b0;
+          end
+        end
+        if (phase.done) begin
+          line_running <= 1'b0;
+        end
+
+        // A verdict settles the speculative window of its attempt: a zero excuses it, and
+        // anything else makes it a real one
+        if (verdict_now && spec_pending[verdict_window]) begin
+          spec_pending[verdict_window] <= 1'b0;
+          if (!soft_verdict.zero) begin
+            real_age[verdict_window] <= spec_age[verdict_window] == WINDOW_CLOSED ?
+                spec_age[verdict_window] : spec_age[verdict_window] +
+                WINDOW_AGE_WIDTH'(!(line_running && !phase.done &&
+                verdict_window == window(running_job, running_attempt)));
+            spec_age[verdict_window] <= WINDOW_CLOSED;
+          end
+        end
+
+        // Line phase start
+        if (phase.start && phase.line_active) begin
+          line_running <= 1'b1;
+          running_job <= phase.line_job;
+          running_attempt <= phase.line_attempt;
+          window_context[start_window] <= phase.line_context;
+          if (launch_spec_previous && !(verdict_now && verdict_window == start_window)) begin
+            spec_age[start_window] <= '0;
+            spec_pending[start_window] <= 1'b1;
+          end else if (launch_spec_previous && soft_verdict.zero) begin
+            spec_age[start_window] <= '0;
+            spec_pending[start_window] <= 1'b0;
+          end else begin
+            real_age[start_window] <= '0;
+          end
+        end
+      end
+    end
+
+    // Bit windows: the bit phases that wait for their verdict
+    function automatic logic bit_window(logic [JOB_INDEX_WIDTH-1:0] job,
+                                        logic [ATTEMPT_WIDTH-1:0] attempt,
+                                        logic [CONTEXT_WIDTH-1:0] context_id);
+      logic found;
+      found = 1'b0;
+      for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
+        if (JOB_INDEX_WIDTH'(index - u_bit.read_index) < u_bit.count &&
+            u_bit.entries[index] == job && u_bit_tag.entries[index] == {attempt, context_id}) begin
+          found = 1'b1;
+        end
+      end
+      return found;
+    endfunction
+
+    function automatic logic bit_window_any(logic [JOB_INDEX_WIDTH-1:0] job,
+                                            logic [ATTEMPT_WIDTH-1:0] attempt);
+      logic found;
+      found = 1'b0;
+      for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
+        if (JOB_INDEX_WIDTH'(index - u_bit.read_index) < u_bit.count &&
+            u_bit.entries[index] == job &&
+            u_bit_tag.entries[index][CONTEXT_WIDTH+:ATTEMPT_WIDTH] == attempt) begin
+          found = 1'b1;
+        end
+      end
+      return found;
+    endfunction
+
+    // Flags only from open windows
+    logic line_allowed;
+    logic acc_allowed;
+    logic bit_allowed;
+    int unsigned line_window;
+    int unsigned acc_window;
+
+    assign line_window = window(line_flag_job, line_flag_attempt);
+    assign acc_window = window(acc_flag_job, acc_flag_attempt);
+    assign line_allowed = (real_open[line_window] || spec_open[line_window]) &&
+        window_context[line_window] == line_flag_context;
+    assign acc_allowed = (real_open[acc_window] || spec_open[acc_window]) &&
+        window_context[acc_window] == acc_flag_context;
+    assign bit_allowed = bit_window(bit_flag_job, bit_flag_attempt, bit_flag_context);
+
+    always_comb begin
+      if (rst_n) begin
+        if (line_flag_go) assume (line_allowed);
+        if (acc_flag_go) assume (acc_allowed);
+        if (bit_flag_go) assume (bit_allowed);
+      end
+    end
+
+    // Taint of the current attempt of each job. A flag of a speculative line phase is held
+    // until its verdict, and a flag that either line phase may have sent counts as a real one.
+    logic [FLIGHT_COUNT-1:0] tainted;
+    logic [FLIGHT_COUNT-1:0] flag_held;
+    logic [FLIGHT_COUNT-1:0] hit_real;
+    logic [FLIGHT_COUNT-1:0] hit_spec;
+    logic [FLIGHT_COUNT-1:0] hit_any;
+    logic [FLIGHT_COUNT-1:0] verdict_bad;
+    logic [FLIGHT_COUNT-1:0] verdict_good;
+
+    always_comb begin
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        int unsigned current;
+        current = window(JOB_INDEX_WIDTH'(job), job_attempt[job]);
+        hit_real[job] = 1'b0;
+        hit_spec[job] = 1'b0;
+        hit_any[job] = 1'b0;
+        if (line_parity.valid && line_flag_job == JOB_INDEX_WIDTH'(job) &&
+            line_flag_attempt == job_attempt[job]) begin
+          hit_any[job] = 1'b1;
+          if (real_open[current]) hit_real[job] = 1'b1;
+          else if (spec_pending[current]) hit_spec[job] = 1'b1;
+        end
+        if (acc_parity.valid && acc_flag_job == JOB_INDEX_WIDTH'(job) &&
+            acc_flag_attempt == job_attempt[job]) begin
+          hit_any[job] = 1'b1;
+          if (real_open[current]) hit_real[job] = 1'b1;
+          else if (spec_pending[current]) hit_spec[job] = 1'b1;
+        end
+        if (bit_parity.valid && bit_flag_job == JOB_INDEX_WIDTH'(job) &&
+            bit_flag_attempt == job_attempt[job]) begin
+          hit_any[job] = 1'b1;
+          hit_real[job] = 1'b1;
+        end
+        verdict_bad[job] = soft_verdict.valid && soft_verdict.job == JOB_INDEX_WIDTH'(job) &&
+            soft_verdict.attempt == job_attempt[job] && !soft_verdict.zero;
+        verdict_good[job] = soft_verdict.valid && soft_verdict.job == JOB_INDEX_WIDTH'(job) &&
+            soft_verdict.attempt == job_attempt[job] && soft_verdict.zero;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        tainted <= '0;
+        flag_held <= '0;
+      end else begin
+        for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+          if (fresh[job]) begin
+            tainted[job] <= 1'b0;
+            flag_held[job] <= 1'b0;
+          end else begin
+            if (hit_real[job] || ((flag_held[job] || hit_spec[job]) && verdict_bad[job])) begin
+              tainted[job] <= 1'b1;
+            end
+            if (verdict_bad[job] || verdict_good[job]) begin
+              flag_held[job] <= 1'b0;
+            end else if (hit_spec[job]) begin
+              flag_held[job] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // Restart limit latched at dispatch, and the restarts each job made
+    logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] latched;
+    logic [FLIGHT_COUNT-1:0][  COUNT_WIDTH-1:0] restarts;
+
+    always_ff @(posedge clk) begin
+      if (dispatch_take) begin
+        latched[dispatch.job] <= restart_limit;
+        restarts[dispatch.job] <= '0;
+      end
+      if (restart_pick) begin
+        restarts[restart_pick_job] <= restarts[restart_pick_job] + 1'b1;
+      end
+    end
+
+    // A corrupt attempt never completes OK: an OK record needs an untainted attempt with no
+    // flag held and no window left open that feeds its result
+    done_t                       rec;
+    logic  [JOB_INDEX_WIDTH-1:0] rec_job;
+    int unsigned                 rec_window;
+
+    assign rec = soft_done.rec;
+    assign rec_job = rec.job;
+    assign rec_window = window(rec_job, job_attempt[rec_job]);
+
+    a_corrupt_not_ok :
+    assert property (@(posedge clk) !rst_n || !(soft_done.valid && rec.status == STATUS_OK) ||
+        (!tainted[rec_job] && !flag_held[rec_job] && !real_open[rec_window] &&
+         !spec_pending[rec_window] && !bit_window_any(
+        rec_job, job_attempt[rec_job]
+    )));
+
+    // A restart stays within the limit latched at dispatch, and every record reports the
+    // restarts made
+    a_restart_limit :
+    assert property (@(posedge clk) !rst_n || !restart_pick ||
+        (flag_held[restart_pick_job] == 1'b0 && restarts[restart_pick_job] <
+         COUNT_WIDTH'(latched[restart_pick_job]) && g_soft.entered[restart_pick_job] &&
+         !held_handed[restart_pick_job]));
+    a_restart_count :
+    assert property (@(posedge clk) !rst_n || !soft_done.valid ||
+        COUNT_WIDTH'(rec.restarts) == restarts[rec_job]);
+    // The unit's own counts against the shadows
+    logic counts_kept;
+
+    always_comb begin
+      counts_kept = 1'b1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        if (held[job]) begin
+          counts_kept = counts_kept && u_jobq.job_limit[job] == latched[job] &&
+              COUNT_WIDTH'(u_jobq.job_restarts[job]) == restarts[job] &&
+              restarts[job] <= COUNT_WIDTH'(latched[job]);
+          if (!g_soft.entered[job]) begin
+            counts_kept = counts_kept && restarts[job] == '0;
+          end
+        end
+      end
+    end
+
+    a_parity_counts :
+    assert property (@(posedge clk) !rst_n || counts_kept);
+
+    // The unit sees what the shadow sees, a cycle later
+    logic taint_kept;
+
+    always_comb begin
+      taint_kept = 1'b1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        if (held[job]) begin
+          taint_kept = taint_kept &&
+              (!tainted[job] || u_jobq.job_corrupt[job] || u_jobq.u_soft.job_corrupt_now[job]) &&
+              (!u_jobq.job_held[job] || flag_held[job]) &&
+              (!flag_held[job] || u_jobq.job_held[job] || u_jobq.u_soft.u_restart.line_spec[job] ||
+               u_jobq.job_corrupt[job] || u_jobq.u_soft.job_corrupt_now[job]) &&
+              (!flag_held[job] || (g_soft.verdict_due[job] &&
+               spec_pending[window(JOB_INDEX_WIDTH'(job), job_attempt[job])]));
+        end
+      end
+    end
+
+    a_parity_taint :
+    assert property (@(posedge clk) !rst_n || taint_kept);
+
+    // Windows against the slot and the unit's drain count: a speculative window waits for a
+    // verdict of the current attempt, only the running line phase has age 0, and the drain of a
+    // job lasts at least as long as the real window of its current attempt
+    logic [4:0] windows_kept;
+
+    always_comb begin
+      windows_kept = '1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        int unsigned current;
+        current = window(JOB_INDEX_WIDTH'(job), job_attempt[job]);
+        if (held[job] && !g_soft.loaded[job]) begin
+          windows_kept[4] = windows_kept[4] && !real_open[current] && !spec_open[current] &&
+              !bit_window_any(JOB_INDEX_WIDTH'(job), job_attempt[job]);
+          for (int unsigned source = 0; source < 3; source++) begin
+            windows_kept[4] = windows_kept[4] && !(flags_previous[source].valid &&
+                flags_previous[source].job == JOB_INDEX_WIDTH'(job) &&
+                flags_previous[source].attempt == job_attempt[job]);
+          end
+        end
+      end
+      windows_kept[0] = !line_running || (g_soft.slot_active && phase.line_active &&
+          phase.line_job == running_job && phase.line_attempt == running_attempt);
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        for (int unsigned attempt = 0; attempt < ATTEMPT_COUNT; attempt++) begin
+          int unsigned index;
+          logic        running;
+          index = job * ATTEMPT_COUNT + attempt;
+          running = line_running && running_job == JOB_INDEX_WIDTH'(job) &&
+              running_attempt == ATTEMPT_WIDTH'(attempt);
+          windows_kept[1] = windows_kept[1] && (!spec_pending[index] || (spec_open[index] &&
+              held[job] && g_soft.verdict_due[job] &&
+              job_attempt[job] == ATTEMPT_WIDTH'(attempt)));
+          windows_kept[2] = windows_kept[2] && real_age[index] <= WINDOW_CLOSED &&
+              spec_age[index] <= WINDOW_CLOSED && (real_age[index] != '0 || running) &&
+              (spec_age[index] != '0 || running) &&
+              !(real_age[index] == '0 && spec_age[index] == '0);
+          if (held[job] && job_attempt[job] == ATTEMPT_WIDTH'(attempt) && real_open[index] &&
+              real_age[index] != '0) begin
+            windows_kept[3] = windows_kept[3] && 32'(u_jobq.u_soft.u_restart.drain[job]) +
+                32'(real_age[index]) >= PARITY_DRAIN + 1;
+          end
+        end
+      end
+    end
+
+    for (genvar clause = 0; clause < 5; clause++) begin : g_windows
+      a_parity_windows :
+      assert property (@(posedge clk) !rst_n || windows_kept[clause]);
+    end
+    a_hard_restarts :
+    assert property (@(posedge clk) !rst_n || !hard_done.valid || hard_done.rec.restarts == '0);
+
+    // STATE_ERROR only for a tainted attempt of a job out of restarts, and with no result
+    a_state_error_record :
+    assert property (@(posedge clk) !rst_n || !(soft_done.valid &&
+        rec.status == STATUS_STATE_ERROR) || (tainted[rec_job] &&
+        restarts[rec_job] >= COUNT_WIDTH'(latched[rec_job]) && rec.stage == STAGE_NONE &&
+        rec.iterations == '0 && rec.corrected == '0 && !rec.retry));
+
+    // A new attempt never takes a number whose windows are still open, so no late flag of an
+    // older attempt can be taken for one of the new attempt
+    logic [FLIGHT_COUNT-1:0] number_free;
+
+    always_comb begin
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        logic [ATTEMPT_WIDTH-1:0] next;
+        int unsigned              next_window;
+        next = job_attempt[job] + 1'b1;
+        next_window = window(JOB_INDEX_WIDTH'(job), next);
+        number_free[job] = !real_open[next_window] && !spec_open[next_window] &&
+            !bit_window_any(JOB_INDEX_WIDTH'(job), next);
+      end
+    end
+
+    a_attempt_fresh :
+    assert property (@(posedge clk) !rst_n || (fresh & ~number_free) == '0);
+
+    // A flag that names an older attempt, or that arrives after a restart has started a new
+    // one, never makes the current attempt corrupt
+    logic [FLIGHT_COUNT-1:0] cause_previous;
+
+    always_ff @(posedge clk) begin
+      cause_previous <= rst_n ? hit_any & ~fresh : '0;
+    end
+
+    a_flags_registered :
+    assert property (@(posedge clk) !rst_n || u_jobq.u_soft.u_flags.flags == flags_previous);
+    a_stale_dropped :
+    assert property (@(posedge clk) !rst_n ||
+        (u_jobq.u_soft.job_corrupt_now & ~cause_previous & ~(flag_held & verdict_bad)) == '0);
+
+    // Reachability
+    c_restart :
+    cover property (@(posedge clk) rst_n && restart_pick);
+    c_state_error :
+    cover property (@(posedge clk) rst_n && soft_done.valid && rec.status == STATUS_STATE_ERROR);
+    c_spec_excused :
+    cover property (@(posedge clk) rst_n && soft_done.valid && rec.status == STATUS_OK &&
+        spec_open[rec_window] && !spec_pending[rec_window]);
+    c_error_event :
+    cover property (@(posedge clk) rst_n && state_error.valid);
+  end
+
+  // Without flags nothing turns corrupt, restarts or counts an error
+  if (!FLAGS) begin : g_quiet
+    logic quiet;
+
+    always_comb begin
+      quiet = u_jobq.job_corrupt == '0 && u_jobq.job_held == '0 && u_jobq.job_counted == '0 &&
+          u_jobq.u_soft.event_pending == '0 && u_jobq.u_soft.u_restart.tail_pending == '0 &&
+          u_jobq.u_soft.u_restart.station == '0 &&
+          !u_jobq.u_soft.load_from_restart && !state_error.valid &&
+          !u_jobq.u_soft.u_flags.flags[0].valid && !u_jobq.u_soft.u_flags.flags[1].valid &&
+          !u_jobq.u_soft.u_flags.flags[2].valid;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        quiet = quiet && u_jobq.soft_state[job] != SOFT_RESTART &&
+            (!held[job] || !u_jobq.u_soft.outcome[job].state_error) &&
+            u_jobq.job_restarts[job] == '0;
+      end
+    end
+
+    a_parity_quiet :
+    assert property (@(posedge clk) !rst_n || quiet);
   end
 
   // Soft progress. The loader takes a request, gives a load verdict, the ring controller ends a

@@ -4,7 +4,8 @@
 // tracking admits into the admission bank the unit shows, never into a held slot, and releases only
 // jobs it holds, which we count per slot and bank in a shadow. Commits are seen on the APB pins.
 // Every profile write carries the (63,45) code. We check the drain rules against the shadow, so the
-// live counters themselves are checked too.
+// live counters themselves are checked too. RESTART_LIMIT and STATE_INJECT are checked from the
+// bus as well.
 module acf_regs_formal
   import acf_pkg::*;
   import acf_regs_pkg::*;
@@ -58,6 +59,7 @@ module acf_regs_formal
   acf_abort_if abort ();
   acf_pass_if pass ();
   acf_stat_if stat ();
+  acf_inject_if inject ();
 
   logic                  pready;
   logic [WORD_WIDTH-1:0] prdata;
@@ -80,7 +82,8 @@ module acf_regs_formal
       .profile (profile),
       .abort   (abort),
       .pass_mon(pass),
-      .stat    (stat)
+      .stat    (stat),
+      .inject  (inject)
   );
 
   assign admit.admit_valid = rst_n && admit_valid;
@@ -296,7 +299,50 @@ module acf_regs_formal
     end
   end
 
+  // Restart limit and state injection, both taken from the bus
+  logic limit_accepted;
+  logic inject_accepted;
+  logic inject_accepted_previous;
+  logic [WORD_WIDTH-1:0] inject_data_previous;
+  logic [RESTART_WIDTH-1:0] limit_shadow;
+  logic inject_in_range;
+
+  assign limit_accepted = apb_done && pwrite && paddr == REG_RESTART_LIMIT && pstrb[0] &&
+      !pslverr;
+  assign inject_accepted = apb_done && pwrite && paddr == REG_STATE_INJECT && !pslverr;
+  assign inject_in_range = inject.store == STORE_BUNDLE ? inject.index <= POS_WIDTH'(MAX_Q) :
+      inject.index < POS_WIDTH'(MAX_N);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_shadow <= RESTART_LIMIT_RESET;
+      inject_accepted_previous <= 1'b0;
+    end else begin
+      if (limit_accepted) begin
+        limit_shadow <= pwdata[RESTART_WIDTH-1:0];
+      end
+      inject_accepted_previous <= inject_accepted;
+    end
+    inject_data_previous <= pwdata;
+  end
+
+  a_limit_register :
+  assert property (@(posedge clk) !rst_n || admit.restart_limit == limit_shadow);
+  a_inject_pulse :
+  assert property (@(posedge clk) !rst_n || inject.valid == inject_accepted_previous);
+  a_inject_fields :
+  assert property (@(posedge clk) !rst_n || !inject.valid || (inject_in_range &&
+      inject.at_once == !inject_data_previous[INJECT_MODE_BIT] &&
+      inject.context_id == inject_data_previous[INJECT_CONTEXT_BIT+:CONTEXT_WIDTH] &&
+      inject.store == store_e'(inject_data_previous[INJECT_STORE_LSB+:STORE_WIDTH]) &&
+      inject.index == inject_data_previous[INJECT_INDEX_LSB+:POS_WIDTH]));
+
   // Reachability of the cases above
+  c_inject_bundle :
+  cover property (@(posedge clk) rst_n && inject.valid && inject.store == STORE_BUNDLE &&
+      !inject.at_once);
+  c_restart_limit :
+  cover property (@(posedge clk) rst_n && admit.restart_limit == RESTART_WIDTH'(3));
   c_bank_copied :
   cover property (@(posedge clk) rst_n && apb_running && g_slot[0].g_bank[1].words !=
       g_slot[0].g_bank[1].words_previous);

@@ -18,10 +18,12 @@ FORMAL = Path(__file__).resolve().parent
 # must reach every cover statement.
 TASKS = [
     ("acf_jobq.sby", "soft", "prove"),
+    ("acf_jobq.sby", "parity_cover", "cover"),
     ("acf_jobq.sby", "safety", "prove"),
     ("acf_jobq.sby", "soft_progress", "prove"),
     ("acf_jobq.sby", "soft_cover", "cover"),
     ("acf_jobq.sby", "progress", "prove"),
+    ("acf_jobq.sby", "parity", "prove"),
     ("acf_jobq.sby", "cover", "cover"),
     ("acf_regs.sby", "prove", "prove"),
     ("acf_regs.sby", "cover", "cover"),
