@@ -516,17 +516,10 @@ def soft_mixed_traffic(sc):
         sc.profile(slot, code, shortening, policy, kmax=int(sc.rng.integers(1, 9)), map1=RESET_MAP1,
                    map3=RESET_MAP3)
     sc.wait_idle()
-    last_on_bank = [[None, None] for _ in range(k.NUM_SLOTS)]
-
-    def note(job):
-        if job.candidates:
-            for bank in set(job.candidates.values()):
-                last_on_bank[job.slot][bank] = job
-        return job
 
     def traffic(count, send=True):
         for _ in range(count):
-            note(_random_soft_job(sc, tags(), layout, send=send))
+            _random_soft_job(sc, tags(), layout, send=send)
 
     def restage(slot):
         code, shortening, _ = layout[slot]
@@ -546,25 +539,24 @@ def soft_mixed_traffic(sc):
         traffic(int(sc.rng.integers(4, 12)))
 
         # A job on the slot holds its passes back, and with them every later pass, so the slot
-        # is busy at both commits. The first flips at once because the other bank has drained.
-        held = note(_random_soft_job(sc, tags(), layout, slot=slot, send=False))
+        # is busy at both commits. The first flips at once because the other bank has drained,
+        # which takes a wait in each path.
+        held = _random_soft_job(sc, tags(), layout, slot=slot, send=False)
         held_on[slot] = held
         sc.wait_cmd(held)
-        other = 1 - sc.admission[slot]
-        if last_on_bank[slot][other] is not None:
-            sc.wait_cpl(last_on_bank[slot][other])
+        sc.wait_bank(slot, 1 - sc.admission[slot])
         restage(slot)
         sc.commit(slot)
         traffic(int(sc.rng.integers(2, 6)), send=False)
         for _ in range(2):
-            note(_random_soft_job(sc, tags(), layout, slot=slot, send=False))
+            _random_soft_job(sc, tags(), layout, slot=slot, send=False)
 
         # The second commit waits for the held job's bank, and holds commands naming the slot
         restage(slot)
         sc.commit(slot)
         sc.check_pending(slot, True)
         traffic(int(sc.rng.integers(1, 4)), send=False)
-        note(_random_soft_job(sc, tags(), layout, slot=slot, send=False))
+        _random_soft_job(sc, tags(), layout, slot=slot, send=False)
         traffic(int(sc.rng.integers(1, 4)), send=False)
         sc.send()
     sc.wait_idle()
@@ -868,6 +860,77 @@ def awgn_short(sc):
     gen_cases.awgn(sc, 0, points, count=8)
 
 
+# Completions of the two paths
+def _overtaking_round(sc, tags, owner_tag, slot, shortening, weight):
+    """A soft (63,45) job on slot 1, three (1023,813) hard jobs on slot, the last of which owns
+    owner_tag, and a second soft job. Returns the first soft job, the owner and the second soft
+    job."""
+    early = sc.decode(tags(), 1, 0, 0)
+    for _ in range(2):
+        sc.decode(tags(), slot, 2, shortening, [weight])
+    owner = sc.decode(owner_tag, slot, 2, shortening, [weight])
+    late = sc.decode(tags(), 1, 0, 0)
+    for job in (early, late):
+        require(sc.predict(1, job.image).path == k.PATH_SOFT, "the soft jobs must start soft")
+    return early, owner, late
+
+
+def _soft_and_hard_slots(sc):
+    sc.profile(0, 2, 0, HARD)
+    sc.profile(1, 0, 0, SOFT1, map1=RESET_MAP1)
+    sc.wait_idle()
+
+
+def cross_path_tag_reuse(sc):
+    """A soft job overtakes a backlog of hard jobs. When the wait for it ends, the tag of the
+    older soft job is free and the tag of the last hard job is still live."""
+    _soft_and_hard_slots(sc)
+    tags = Tags(16)
+    for round_index, stall in enumerate((70, 80, 90)):
+        # The output stall stretches each hard job's 26 output beats to 90 cycles or more, far
+        # longer than the soft job takes, so the soft job completes first
+        sc.knobs(out_stall=stall)
+        weight = int(sc.rng.integers(0, t_max(2) + 1))
+        early, owner, late = _overtaking_round(sc, tags, 200 + round_index, 0, 0, weight)
+        sc.wait_cpl(late, still_live=(owner,))
+        require(early.done_known and not owner.done_known, "the wait must complete the soft path only")
+        taken = sc.decode(owner.tag, 1, 0, 0)
+        require(taken.invalid == acftxn.scenario.INVALID_TAG, "the hard job's tag must be live")
+        reused = sc.decode(early.tag, 1, 0, 0, [1])
+        require(reused.invalid == acftxn.scenario.INVALID_NONE and not reused.tag_uncertain,
+                "the older soft job's tag must be free")
+        sc.wait_idle()
+    sc.read(k.REG_IRQ_STATUS)
+
+
+def cross_path_commit_pending(sc):
+    """A commit moves slot 0 to its other bank under a backlog of hard jobs, and a soft job
+    overtakes the backlog. A second commit after the wait for the soft job waits for the last
+    hard job, and holds the next command on the slot."""
+    _soft_and_hard_slots(sc)
+    tags = Tags(16)
+    shortening = 0
+    for stall in (70, 80, 90):
+        sc.knobs(out_stall=stall)
+        weight = int(sc.rng.integers(0, t_max(2) + 1))
+        _, owner, late = _overtaking_round(sc, tags, tags(), 0, shortening, weight)
+        sc.wait_cmd(owner)
+        shortening = int(sc.rng.integers(1, 200))
+        flips = sc.events.count(("flip", 0))
+        sc.profile(0, 2, shortening, HARD)
+        require(sc.events.count(("flip", 0)) == flips + 1, "the first commit must flip at once")
+
+        sc.wait_cpl(late, still_live=(owner,))
+        shortening = int(sc.rng.integers(1, 200))
+        sc.profile(0, 2, shortening, HARD)
+        require(sc.pending[0] is not None, "the second commit must wait for the hard job")
+        sc.check_pending(0, True)
+        sc.decode(tags(), 0, 2, shortening, [weight])
+        sc.wait_idle()
+        sc.read(k.REG_COMMIT_STATUS)
+        sc.read(k.live_addr(0))
+
+
 CASES = {
     "awgn_short": awgn_short,
     "soft_already_codeword": soft_already_codeword,
@@ -882,6 +945,8 @@ CASES = {
     "soft_two_contexts": soft_two_contexts,
     "hard_weight_limit": hard_weight_limit,
     "soft_map3_entries": soft_map3_entries,
+    "cross_path_tag_reuse": cross_path_tag_reuse,
+    "cross_path_commit_pending": cross_path_commit_pending,
 }
 
 # The abort sweep must reach an abort one cycle, and two cycles, before a first presentation

@@ -1,13 +1,14 @@
 """Transaction-level model of the whole block, driven by a scenario in script order."""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
 from . import constants as k
+from . import parity
 from . import script as op
 from .framing import ExpectedJob, Item, ScenarioError, simulate
-from .outcome import job_result, no_data
+from .outcome import completion_path, job_result, no_data
 from .profile import RESET, merge, word_is_legal
 
 NO_GEN = 0xFFFF
@@ -54,6 +55,12 @@ class Job:
     late_flip_at: int = None
     drained_item: int = None
     stage_flip_drained: int = None
+    state_reads: list = field(default_factory=list)
+    state_flips: list = field(default_factory=list)
+    restart_flip: bool = False
+    outcomes: dict = field(default_factory=dict)
+    paths_seen: set = None
+    path_cache: dict = field(default_factory=dict)
 
     @property
     def expects_passes(self):
@@ -94,8 +101,14 @@ class Scenario:
         self.read_checks = []
         self.barriers = []
         self.completion_waits = []
+        self.live_claims = set()
         self.input_drained = 0
         self.irq_enable = 0
+        self.restart_history = []
+        self.pinned = False
+        self.pinned_from = 0
+        self.pinned_live = set()
+        self.state_settled = True
         self._power_on()
 
     # State that reset returns to
@@ -107,6 +120,8 @@ class Scenario:
         self.flip_job = [None] * k.NUM_SLOTS
         self.quiescent = True
         self.irq_enable = 0
+        self.restart_value = k.RESTART_LIMIT_RESET
+        self.restart_history.append((len(self.jobs), self.restart_value))
         self.events.append(("reset",))
 
     # Images and passes
@@ -248,7 +263,7 @@ class Scenario:
             and not job.tag_uncertain
             and job.admitted_known
             and not job.done_known
-            and not self._own_items_released(job)
+            and (not self._own_items_released(job) or self._pinned_live(job) or job.index in self.live_claims)
         )
 
     def _known_undispatched(self, job):
@@ -268,21 +283,92 @@ class Scenario:
     # Waits
     def wait_cmd(self, job):
         self.steps.append([op.WAIT_CMD, job.index, 0, 0, 0, 0])
+        self.live_claims.clear()
         for other in self._epoch_jobs():
             if other.index <= job.index:
                 other.admitted_known = True
 
-    def wait_cpl(self, job):
+    def wait_cpl(self, job, still_live=()):
+        """Wait for the job's completion. It completes jobs admitted before it only where the
+        interface orders the two: in the hard path, or in the soft path unless the older job
+        failed a HARD stage and this one started soft. Jobs in still_live are ones the test
+        knows to be live when the wait ends and for the steps up to the next wait. The
+        testbench checks that claim wherever a later step depends on it."""
         self.steps.append([op.WAIT_CPL, job.index, 0, 0, 0, 0])
         self.completion_waits.append((job, self.released))
+        self.live_claims.clear()
+        framing = self._framing_so_far()
+        paths = self._paths(job, framing)
         for other in self._epoch_jobs():
             if other.index <= job.index:
                 other.admitted_known = True
-                self._mark_done(other)
+                if other is job or (not other.done_known and self._ordered(self._paths(other, framing), paths)):
+                    self._mark_done(other)
+        for other in still_live:
+            if other.epoch != self.epoch or other.done_known or not other.admitted_known:
+                raise ScenarioError(f"job {other.index} cannot be known live after the wait for job {job.index}")
+            self.live_claims.add(other.index)
         self._resolve_pending()
+
+    def _framing_so_far(self):
+        """Framing errors of this epoch's jobs whose last pass closes in the beats released so
+        far. Copies of the items are framed, so the final framing in finish() starts clean."""
+        jobs = [other for other in self._epoch_jobs() if other.expects_passes]
+        expected = []
+        for other in jobs:
+            profile = self.gens[next(iter(other.candidates))]
+            count = 1 if other.op == k.OP_ENCODE else other.reads
+            expected.append(ExpectedJob(other.index, other.tag, [(profile.pass_bits(other.op) + 31) // 32] * count))
+        items = [replace(entry) for entry in self.items[: self.released] if entry.epoch == self.epoch]
+        try:
+            outcome = simulate(expected, items)
+        except ScenarioError:
+            return {}
+        return {index: outcome.framing_error[index] for index in outcome.close}
+
+    def _paths(self, job, framing):
+        """Every path the job may complete in, as PATH_HARD, PATH_SOFT_AFTER_HARD and PATH_SOFT.
+        A job whose passes have not all closed may still get a framing error."""
+        if job.invalid != INVALID_NONE:
+            return {k.PATH_HARD}
+        errors = [framing[job.index]] if job.index in framing else [False, True]
+        paths = set()
+        for gen in job.candidates:
+            for error in errors:
+                if (gen, error) not in job.path_cache:
+                    job.path_cache[gen, error] = completion_path(job, self.gens[gen], error, job.image)
+                path = job.path_cache[gen, error]
+                paths |= {k.PATH_HARD, k.PATH_SOFT_AFTER_HARD} if path == k.PATH_EITHER else {path}
+        # A tag that may be taken leaves the job INVALID, and an abort that lands before the
+        # job moves to the soft path leaves it in the hard path
+        if job.tag_uncertain or job.abort_state != ABORT_NONE:
+            paths.add(k.PATH_HARD)
+        job.paths_seen = paths if job.paths_seen is None else job.paths_seen | paths
+        return paths
+
+    @staticmethod
+    def _ordered(older, younger):
+        """True when an older job in any of the paths older must complete before a younger
+        job in any of the paths younger."""
+        for first in older:
+            for second in younger:
+                if (first == k.PATH_HARD) != (second == k.PATH_HARD):
+                    return False
+                if first == k.PATH_SOFT_AFTER_HARD and second == k.PATH_SOFT:
+                    return False
+        return True
+
+    def wait_bank(self, slot, bank):
+        """Wait until no job may be bound to the bank, youngest first, so that a commit that
+        writes it flips at once."""
+        holders = self._maybe_bound(slot, bank)
+        while holders:
+            self.wait_cpl(holders[-1])
+            holders = self._maybe_bound(slot, bank)
 
     def wait_idle(self):
         self.steps.append([op.WAIT_IDLE, 0, 0, 0, 0, 0])
+        self.live_claims.clear()
         self.barriers.append((self.epoch, self.released, len(self.jobs)))
         for other in self._epoch_jobs():
             other.admitted_known = True
@@ -308,11 +394,13 @@ class Scenario:
 
     def delay(self, cycles):
         self.steps.append([op.DELAY, cycles, 0, 0, 0, 0])
+        self.live_claims.clear()
 
     def wait_input(self):
         """Wait until every released beat has been accepted. A job with a data beat among them
         is then known to be dispatched."""
         self.steps.append([op.WAIT_INPUT, 0, 0, 0, 0, 0])
+        self.live_claims.clear()
         self.input_drained = self.released
 
     def knobs(self, in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0):
@@ -338,6 +426,9 @@ class Scenario:
             k.REG_DROP_COUNT: "drop_count",
             k.REG_IRQ_STATUS: "irq_status",
             k.REG_IRQ_ENABLE: "irq_enable",
+            k.REG_RESTART_LIMIT: "restart_limit",
+            k.REG_STATE_INJECT: "state_inject",
+            k.REG_STATE_ERROR_LAST: "state_error_last",
         }
         if addr in fixed:
             return fixed[addr], 0, 0
@@ -356,6 +447,8 @@ class Scenario:
                 return "corrected", slot, 0
             if within == 4:
                 return "uncorrectable", slot, 0
+            if within == k.REG_STATE_ERRORS - k.REG_CORRECTED:
+                return "state_errors", slot, 0
             index = (within - 8) // 4
             if 0 <= index < k.HISTOGRAM_BINS:
                 return "histogram", slot, index
@@ -377,7 +470,7 @@ class Scenario:
         if decoded is None:
             return op.ERR_YES
         name, slot, index = decoded
-        if name in ("id", "status", "commit_status", "live", "bank0", "bank1"):
+        if name in ("id", "status", "commit_status", "live", "bank0", "bank1", "state_error_last"):
             return op.ERR_YES
         if name in ("abort", "commit", "parity_inject") and strb != 0xF:
             return op.ERR_YES
@@ -411,6 +504,8 @@ class Scenario:
         if name == "irq_enable":
             self.irq_enable = merge(self.irq_enable, data, strb) & k.IRQ_MASK
             return op.ERR_NO
+        if name in ("restart_limit", "state_inject", "state_errors"):
+            return self._state_write(name, slot, data, strb)
         raise AssertionError(name)
 
     def _clear_event(self, name, detail):
@@ -431,6 +526,8 @@ class Scenario:
 
     def read(self, addr):
         decoded = self.decode_addr(addr)
+        if self.quiescent and decoded and decoded[0] in ("state_errors", "state_error_last", "irq_status"):
+            self.settle_state()
         step = [op.READ, addr, 0, 0, 0, self.wait_states(addr)]
         self.steps.append(step)
         if decoded is None:
@@ -439,8 +536,12 @@ class Scenario:
         name, slot, index = decoded
         if name == "id":
             self._fixed(step, k.ID_VALUE)
-        elif name in ("abort", "commit", "parity_inject"):
+        elif name in ("abort", "commit", "parity_inject", "state_inject"):
             self._fixed(step, 0)
+        elif name == "restart_limit":
+            self._fixed(step, self.restart_value)
+        elif name in ("state_errors", "state_error_last"):
+            self._state_read(step, name, slot)
         elif name in ("staging", "bank0", "bank1"):
             if name == "staging":
                 profile = self.staging[slot]
@@ -764,6 +865,7 @@ class Scenario:
             raise ScenarioError("a first beat after reset needs the command it belongs to")
         self.epoch += 1
         self._power_on()
+        self.live_claims.clear()
         step = [op.RESET, cycles, op.NO_JOB, 0xFFF, 0, op.NO_ITEM]
         self.steps.append(step)
         job = None
@@ -790,6 +892,8 @@ class Scenario:
         name, _, word = decoded
         if name == "id":
             return k.ID_VALUE
+        if name == "restart_limit":
+            return k.RESTART_LIMIT_RESET
         if name in ("staging", "bank0", "bank1"):
             return k.RESET_PROFILE[word]
         return 0
@@ -803,6 +907,7 @@ class Scenario:
         for job in self.jobs:
             self._check_late_flip(job)
             self._results(job)
+            self._check_paths(job)
         for check in self.read_checks:
             self._resolve_read(check)
 
@@ -856,6 +961,16 @@ class Scenario:
         if job.close[0] < job.late_flip_at:
             raise ScenarioError(f"job {job.index}: the flip may land after its last pass closed")
 
+    @staticmethod
+    def _check_paths(job):
+        if job.paths_seen is None or job.abort_state != ABORT_NONE or job.tag_uncertain:
+            return
+        for result in job.results.values():
+            path = result.path
+            final = {k.PATH_HARD, k.PATH_SOFT_AFTER_HARD} if path == k.PATH_EITHER else {path}
+            if not final <= job.paths_seen:
+                raise AssertionError(f"job {job.index}: completion path {path} was not foreseen at a wait")
+
     def _results(self, job):
         if job.invalid != INVALID_NONE:
             job.results = {NO_GEN: no_data(k.INVALID)}
@@ -868,15 +983,21 @@ class Scenario:
             job.results[gen] = job_result(
                 job, self.gens[gen], job.framing_error, job.image, late_flip=job.late_flip_at is not None
             )
+        self._state_outcomes(job)
 
     def _job_certain(self, job):
+        if job.abort_state != ABORT_NONE and (job.state_reads or job.state_flips):
+            return False
         if job.abort_state != ABORT_NONE or job.tag_uncertain:
             return job.abort_state == ABORT_KNOWN and not job.tag_uncertain
         if job.invalid != INVALID_NONE:
             return True
         if not job.results:
             return False
-        keys = {(r.status, r.stage, r.iterations, r.corrected) for r in job.results.values()}
+        if any(len(outcomes) > 1 for outcomes in job.outcomes.values()):
+            return False
+        keys = {(r.status, r.stage, r.iterations, r.corrected, r.restarts, r.state_errors)
+                for r in job.results.values()}
         return len(keys) == 1
 
     def _job_final(self, job):
@@ -892,6 +1013,11 @@ class Scenario:
         start = max(i for i, event in enumerate(history) if event[0] == "reset")
         window = history[start + 1:]
         kind = check.kind
+        if kind in (op.TRACK_STATE_ERRORS, op.TRACK_STATE_LAST):
+            value = self._state_view(check)
+            if value is not None:
+                self._fixed(check.step, value)
+            return
         if kind in (op.TRACK_STATUS, op.TRACK_LIVE):
             self._fixed(check.step, 0)
             return
@@ -973,7 +1099,179 @@ class Scenario:
                     value |= k.IRQ_DONE
                     if status == k.UNCORRECTABLE:
                         value |= k.IRQ_UNCORRECTABLE
-                    if status in (k.PROFILE_ERROR, k.FRAMING_ERROR, k.INVALID):
+                    if status in (k.PROFILE_ERROR, k.FRAMING_ERROR, k.INVALID, k.STATE_ERROR):
                         value |= k.IRQ_ERROR
+                    if self._job_final(job).state_errors:
+                        value |= k.IRQ_STATE
             if unknown != k.IRQ_MASK:
                 self._fixed(check.step, value, ~unknown & 0xFFFF_FFFF)
+
+    # State parity
+    STATE_SETTLE = 256
+
+    def _pinned_live(self, job):
+        return self.pinned and (job.index >= self.pinned_from or job.index in self.pinned_live)
+
+    def pin_completions(self, hold):
+        """Hold cpl_ready low like hold_completions. While held, every job known to be live at
+        this point, and every job admitted later, stays live."""
+        if hold:
+            self.pinned_live = {job.index for job in self._epoch_jobs() if self._known_live(job)}
+            self.pinned_from = len(self.jobs)
+        self.pinned = bool(hold)
+        self.hold_completions(hold)
+
+    def restart_limit_of(self, job):
+        value = k.RESTART_LIMIT_RESET
+        for first, written in self.restart_history:
+            if first <= job.index:
+                value = written
+        return value
+
+    def restart_limit(self, value, strb=0xF, expect=None):
+        return self.write(k.REG_RESTART_LIMIT, value, strb, expect=expect)
+
+    def _state_write(self, name, slot, data, strb):
+        if name == "state_errors":
+            self._clear_event("state_errors", slot)
+            return op.ERR_NO
+        if name == "state_inject":
+            return op.ERR_YES if parity.inject_refused(data, strb) else op.ERR_NO
+        err, value = parity.restart_write(self.restart_value, data, strb)
+        if value != self.restart_value:
+            for job in self._epoch_jobs():
+                if job.invalid != INVALID_NONE or job.done_known:
+                    continue
+                if not self._known_dispatched(job):
+                    raise ScenarioError(f"job {job.index} may or may not latch the new RESTART_LIMIT")
+            self.restart_value = value
+            self.restart_history.append((len(self.jobs), value))
+        return op.ERR_YES if err else op.ERR_NO
+
+    def state_inject(self, store, context, index, mode, strb=0xF, reserved=0):
+        """Write STATE_INJECT. Returns the injection, or None when the write is refused."""
+        value = parity.inject_word(store, context, index, mode) | reserved
+        err = self.write(k.REG_STATE_INJECT, value, strb)
+        self.state_settled = False
+        if err:
+            return None
+        return parity.Injection(store, context, index, mode, value)
+
+    def state_inject_at(self, job, event, offset, store, context, index, mode=parity.AT_ONCE):
+        """Have the testbench write STATE_INJECT offset cycles after an event of job (AFTER_CLOSE,
+        AFTER_OUTPUT or AFTER_COMPLETION); the outcome is left open with state_maybe."""
+        value = parity.inject_word(store, context, index, mode)
+        if parity.inject_refused(value, 0xF):
+            raise ScenarioError("a timed injection must be accepted")
+        if not 0 <= offset <= 0xFFFF:
+            raise ScenarioError("the offset of a timed injection is 0 to 65535 cycles")
+        self.steps.append([op.STATE_INJECT_AT, value, job.index, event, offset, 0])
+        self.state_settled = False
+        self.quiescent = False
+        return parity.Injection(store, context, index, mode, value)
+
+    def state_hit(self, job, injection):
+        """The job's next attempt takes a next-write injection armed while its context was idle."""
+        if injection is None or injection.mode != parity.NEXT_WRITE:
+            raise ScenarioError("state_hit takes an accepted next-write injection")
+        if job.state_flips:
+            raise ScenarioError("a job takes either known hits or open flips")
+        job.state_reads.append(injection)
+        self.state_settled = False
+
+    def state_maybe(self, jobs, injection):
+        """The flip may be found by any of these jobs, by any read the spec allows, or by none."""
+        if injection is None:
+            raise ScenarioError("state_maybe takes an accepted injection")
+        for job in jobs:
+            if job.state_reads:
+                raise ScenarioError("a job takes either known hits or open flips")
+            job.state_flips.append(injection)
+        self.state_settled = False
+
+    def restart_flip(self, job, store, word):
+        """Flip a word of the bank that job is bound to while it waits to restart, so that the
+        restart's stage start fails its parity check. No other live job may use that bank."""
+        slot = job.slot
+        if set(job.candidates.values()) != {store} or len(job.candidates) != 1:
+            raise ScenarioError(f"job {job.index} is not known to be bound to bank {store}")
+        for other in self._maybe_bound(slot, store):
+            if other is not job:
+                raise ScenarioError(f"job {other.index} also uses bank {store} of slot {slot}")
+        old = self.bank_gen[slot][store]
+        gen = len(self.gens)
+        self.gens.append(self.gens[old].flipped(word))
+        self.bank_gen[slot][store] = gen
+        job.restart_flip = True
+        self.steps.append([op.INJECT, k.inject_value(slot, store, word), gen, 0, op.ERR_NO, 0xF])
+
+    def poll(self, addr, value, mask=0xFFFF_FFFF, timeout=20000):
+        """Read addr until (data & mask) == value; fail after timeout cycles."""
+        if self.decode_addr(addr) is None:
+            raise ScenarioError("poll an existing register")
+        self.steps.append([op.POLL, addr, value, mask, timeout, self.wait_states(addr)])
+
+    def settle_state(self):
+        """Wait out a speculative line phase whose error may be counted after its completion."""
+        if not self.state_settled:
+            self.delay(self.STATE_SETTLE)
+            self.state_settled = True
+
+    def read_state(self, slot):
+        self.settle_state()
+        self.read(k.state_errors_addr(slot))
+        self.read(k.REG_STATE_ERROR_LAST)
+        self.read(k.REG_IRQ_STATUS)
+
+    def _state_read(self, step, name, slot):
+        track = op.TRACK_STATE_ERRORS if name == "state_errors" else op.TRACK_STATE_LAST
+        step[4] = track << 4 | slot << 8
+        if self.quiescent:
+            self.read_checks.append(ReadCheck(step, track, slot, 0, len(self.events), True))
+
+    def _state_outcomes(self, job):
+        if not (job.state_reads or job.state_flips) or job.invalid != INVALID_NONE:
+            return
+        limit = self.restart_limit_of(job)
+        for gen, result in list(job.results.items()):
+            # Without a soft stage no attempt can find anything
+            if not result.soft:
+                continue
+            kmax = self.gens[gen].kmax
+            ok = result.status == k.OK
+            if job.state_reads:
+                reads = []
+                for injection in job.state_reads:
+                    read = parity.next_write_read(injection.store, result.iterations, ok, kmax)
+                    reads.append(None if read is None else (injection.store, injection.context, read))
+                outcomes = [parity.run_attempts(result, job.tag, limit, reads, job.restart_flip)]
+            else:
+                flips = [(injection.store, injection.context) for injection in job.state_flips]
+                outcomes = parity.maybe_outcomes(result, job.tag, limit, flips, kmax)
+            job.outcomes[gen] = outcomes
+            job.results[gen] = outcomes[0]
+
+    def _state_view(self, check):
+        """Fixed value of STATE_ERRORS or STATE_ERROR_LAST where every counted error is certain."""
+        history = self.events[: check.event_position]
+        start = max(i for i, event in enumerate(history) if event[0] == "reset")
+        total = 0
+        last = 0
+        for event in history[start + 1:]:
+            if event[0] == "clear" and event[1] == "state_errors" and event[2] == check.slot:
+                if not event[3]:
+                    return None
+                total = 0
+            elif event[0] == "done":
+                job = self.jobs[event[1]]
+                if job.state_reads or job.state_flips:
+                    if not self._job_certain(job):
+                        return None
+                    result = self._job_final(job)
+                    if result.state_errors:
+                        last = result.state_last | parity.LAST_VALID
+                        if job.slot == check.slot:
+                            total += result.state_errors
+        if check.kind == op.TRACK_STATE_ERRORS:
+            return min(total, k.COUNTER_MAX)
+        return last
