@@ -830,6 +830,135 @@ module acf_jobq_chk
     else failed("a_held_cause");
   end
 
+  // A job parked for its last verdict leaves SOFT_FINAL with that verdict, whatever its attempt
+  for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_final_wait
+    a_final_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      soft_state[job] == SOFT_FINAL |-> verdict_due[job])
+    else failed("a_final_waits");
+  end
+
+  // Restarts seen from outside the counters: an attempt that advances with no dispatch is a
+  // restart pick. The limit is latched here from the dispatch cycle.
+  logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] attempt_before;
+  logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] restarts_seen;
+  logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] limit_seen;
+  logic [FLIGHT_COUNT-1:0]                    dispatched_now;
+  logic [FLIGHT_COUNT-1:0]                    restarted;
+  logic [FLIGHT_COUNT-1:0]                    attempt_flagged;
+  logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] flagged_attempt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatched_now  <= '0;
+      attempt_flagged <= '0;
+    end else begin
+      dispatched_now <= '0;
+      if (dispatch_valid && dispatch_ready) dispatched_now[dispatch_job] <= 1'b1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        if (flag_match[job]) begin
+          attempt_flagged[job] <= 1'b1;
+          flagged_attempt[job] <= job_attempt[job];
+        end
+      end
+      if (dispatch_valid && dispatch_ready) attempt_flagged[dispatch_job] <= 1'b0;
+    end
+    attempt_before <= job_attempt;
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      if (restarted[job]) restarts_seen[job] <= restarts_seen[job] + 1'b1;
+    end
+    if (dispatch_valid && dispatch_ready) begin
+      restarts_seen[dispatch_job] <= '0;
+      limit_seen[dispatch_job] <= restart_limit;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      restarted[job] = rst_n && job_attempt[job] != attempt_before[job] && !dispatched_now[job];
+    end
+  end
+
+  for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_restart_count
+    a_dispatch_attempt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dispatched_now[job] |-> job_attempt[job] == attempt_before[job] + 1'b1 &&
+          job_restarts[job] == '0 && job_limit[job] == limit_seen[job])
+    else failed("a_dispatch_attempt");
+    a_restart_pick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      restarted[job] |-> job_attempt[job] == attempt_before[job] + 1'b1 &&
+          restarts_seen[job] < limit_seen[job] && $past(
+        soft_state[job] == SOFT_RESTART
+    ))
+    else failed("a_restart_pick");
+    a_restart_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      busy[job] && !restarted[job] |-> job_restarts[job] == restarts_seen[job])
+    else failed("a_restart_count");
+  end
+
+  a_soft_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid |-> soft_done_rec.restarts == restarts_seen[soft_done_rec.job])
+  else failed("a_soft_restarts");
+  a_hard_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_rec.restarts == '0)
+  else failed("a_hard_restarts");
+  a_state_error_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid && soft_done_rec.status == STATUS_STATE_ERROR |->
+        attempt_flagged[soft_done_rec.job] &&
+        flagged_attempt[soft_done_rec.job] == job_attempt[soft_done_rec.job] &&
+        restarts_seen[soft_done_rec.job] >= limit_seen[soft_done_rec.job] &&
+        soft_done_rec.stage == STAGE_NONE && soft_done_rec.iterations == '0 &&
+        soft_done_rec.corrected == '0 && !soft_done_rec.retry)
+  else failed("a_state_error_record");
+
+  // Open windows per job index. A line phase is open while it runs and until PARITY_DRAIN
+  // cycles after its done, a bit phase until its verdict and a load until its verdict.
+  localparam int unsigned AttemptCount = 2 ** ATTEMPT_WIDTH;
+
+  logic [FLIGHT_COUNT-1:0][AttemptCount-1:0] line_open;
+  logic [FLIGHT_COUNT-1:0]                   bit_open;
+  logic [FLIGHT_COUNT-1:0]                   load_open;
+  logic [FLIGHT_COUNT-1:0][AttemptCount-1:0] line_open_before;
+  logic [FLIGHT_COUNT-1:0]                   verdict_open_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bit_open  <= '0;
+      load_open <= '0;
+    end else begin
+      if (soft_verdict_valid) bit_open[soft_verdict_job] <= 1'b0;
+      if (phase_start && phase_bit_active) bit_open[phase_bit_job] <= 1'b1;
+      if (load_verdict_valid) load_open[load_verdict_job] <= 1'b0;
+      if (load_take) load_open[load_job] <= 1'b1;
+    end
+    line_open_before <= line_open;
+    verdict_open_before <= bit_open | load_open;
+  end
+
+  always_comb begin
+    line_open = '0;
+    if (slot_on && phase_line_active) line_open[phase_line_job][phase_line_attempt] = 1'b1;
+    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+      if (line_ended[index] && line_age[index] < PARITY_DRAIN) begin
+        line_open[line_ended_job[index]][line_ended_attempt[index]] = 1'b1;
+      end
+    end
+  end
+
+  // A new attempt number must not name a line window that is still open, which a 2-bit attempt
+  // could after four advances of one job index, and no verdict of the index may be outstanding
+  for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_attempt_fresh
+    a_attempt_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_attempt[job] != attempt_before[job] |->
+          !line_open_before[job][job_attempt[job]] && !verdict_open_before[job])
+    else failed("a_attempt_fresh");
+  end
+
   // Cover points of state parity, reported and demanded like reset_iterate_load
   localparam int unsigned ParityCovers = 7;
   int unsigned parity_hits[ParityCovers];

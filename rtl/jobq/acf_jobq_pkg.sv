@@ -6,7 +6,8 @@ package acf_jobq_pkg;
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned ORDER_INDEX_WIDTH = 3;
   localparam int unsigned SOFT_POINTER_WIDTH = JOB_INDEX_WIDTH + 1;
-  localparam int unsigned DRAIN_WIDTH = $clog2(PARITY_DRAIN + 1);
+  localparam int unsigned DRAIN_START = PARITY_DRAIN + 1;
+  localparam int unsigned DRAIN_WIDTH = $clog2(DRAIN_START + 1);
   localparam int unsigned FLAG_SOURCES = 3;
 
   // Read and pass counts

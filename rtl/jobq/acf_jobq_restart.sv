@@ -249,16 +249,18 @@ module acf_jobq_restart
     if (event_found && !event_tail) pending_next[event_job] = 1'b0;
   end
 
-  // Line drain. A speculative line phase that turns real at a nonzero verdict may already have
-  // ended, so we start its drain again at that verdict.
+  // Line drain. A flag may arrive PARITY_DRAIN cycles after done and is matched one cycle
+  // later, so the count starts at PARITY_DRAIN + 1 and reaches zero only once every flag of the
+  // phase has been matched. A speculative line phase that turns real at a nonzero verdict may
+  // already have ended, so we start its drain again at that verdict.
   always_comb begin
     for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
       drain_next[job] = drain[job] == '0 ? '0 : drain[job] - 1'b1;
       if (line_end && line_end_job == JOB_INDEX_WIDTH'(job) && !spec_line[job]) begin
-        drain_next[job] = DRAIN_WIDTH'(PARITY_DRAIN);
+        drain_next[job] = DRAIN_WIDTH'(DRAIN_START);
       end
       if (verdict_take && verdict_job == JOB_INDEX_WIDTH'(job) && !verdict_zero && spec_line[job]) begin
-        drain_next[job] = DRAIN_WIDTH'(PARITY_DRAIN);
+        drain_next[job] = DRAIN_WIDTH'(DRAIN_START);
       end
       if (job_write && job_write_index == JOB_INDEX_WIDTH'(job)) drain_next[job] = '0;
     end
@@ -334,7 +336,7 @@ module acf_jobq_restart
           tail_tag[index] <= job_info[tail_create_job[index]].tag;
           tail_slot[index] <= job_info[tail_create_job[index]].slot;
           tail_counted[index] <= tail_create_counted[index];
-          tail_prior[index] <= drain[tail_create_job[index]];
+          tail_prior[index] <= drain_next[tail_create_job[index]];
           tail_live[index] <= tail_create_live[index];
           tail_count[index] <= DRAIN_WIDTH'(PARITY_DRAIN);
         end

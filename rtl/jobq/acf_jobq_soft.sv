@@ -569,10 +569,12 @@ module acf_jobq_soft
     end
 
     // Bit phase verdict. A zero ends the job even while its speculative line phase runs. The
-    // verdict of a corrupt attempt only clears the wait for it.
+    // verdict of a corrupt attempt only clears the wait for it. A corrupt job that waits in
+    // SOFT_FINAL must still leave it here, because the restart step below skips aborted jobs.
     if (verdict_take) begin
       job = soft_verdict_job;
       verdict_due_next[job] = 1'b0;
+      if (job_corrupt[job] && state_next[job] == SOFT_FINAL) state_next[job] = SOFT_DONE;
     end
     if (verdict_take && !job_corrupt[soft_verdict_job]) begin
       job = soft_verdict_job;

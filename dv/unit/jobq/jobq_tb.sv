@@ -1997,6 +1997,64 @@ module jobq_tb;
     seq_restart_limit = RESTART_LIMIT_RESET;
   endtask
 
+  task automatic wait_bit_phase(int id);
+    int waited = 0;
+    while (!(slot_busy && phase.bit_active && job_owner[phase.bit_job] == id)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("command %0d never ran a bit phase", id));
+        $finish;
+      end
+    end
+  endtask
+
+  // The verdict comes after the slot ends, so the aborted job leaves its context to wait for it
+  task automatic test_parity_abort();
+    int ids[2];
+    int events_before;
+    $display("[%0d] state parity errors of aborted jobs", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    set_soft_fields(1, 0, 8, 4, 4);
+    slot_lengths = '{20};
+    soft_verdict_delay = 12;
+    soft_script(1'b0, 0, 0);
+    seq_restart_limit = 2'd1;
+
+    // Flag first, then the abort in the same bit phase
+    events_before = state_error_count;
+    decode(8'h64, 1, 2'd1, ids[0]);
+    wait_bit_phase(ids[0]);
+    send_flag(ids[0], 2'd2, STORE_MSG, 1'b0);
+    abort_now(8'h64);
+    wait_idle();
+    expect_outcome(ids[0], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    check(commands[ids[0]].accepted.restarts == 2'd0 && state_error_count == events_before + 1,
+          $sformatf(
+          "flag then abort: %0d state errors, %0d restarts",
+          state_error_count - events_before,
+          commands[ids[0]].accepted.restarts
+          ));
+
+    // Abort first, then the flag
+    events_before = state_error_count;
+    decode(8'h65, 1, 2'd1, ids[1]);
+    wait_bit_phase(ids[1]);
+    abort_now(8'h65);
+    send_flag(ids[1], 2'd2, STORE_BUNDLE, 1'b0);
+    wait_idle();
+    expect_outcome(ids[1], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    check(commands[ids[1]].accepted.restarts == 2'd0 && state_error_count == events_before + 1,
+          $sformatf(
+          "abort then flag: %0d state errors, %0d restarts",
+          state_error_count - events_before,
+          commands[ids[1]].accepted.restarts
+          ));
+    seq_restart_limit = RESTART_LIMIT_RESET;
+  endtask
+
   task automatic test_soft_interleave();
     int ids[10];
     int paired_before;
@@ -2239,6 +2297,7 @@ module jobq_tb;
     test_soft_abort();
     test_soft_profile_error();
     test_state_parity();
+    test_parity_abort();
     random_traffic(1500, -1);
     random_traffic(800, 400);
 
