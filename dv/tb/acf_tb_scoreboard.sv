@@ -472,7 +472,8 @@ module acf_tb_scoreboard #(
     logic [31:0] lasts[$];
     logic [31:0] kept[$];
     int slot = j_slot[job];
-    if (!j_state_possible[job] || e.alt < 0) return;
+    // An aborted job has no matched outcome but may have met any error of its outcomes first
+    if (!j_state_possible[job] || (e.alt < 0 && !aborted)) return;
     for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
       if (a_gen[alt] != s_gen[job]) continue;
       if (!aborted && !same_outcome(job, e.alt, alt)) continue;
