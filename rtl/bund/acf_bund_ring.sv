@@ -29,12 +29,15 @@ module acf_bund_ring
   // Add before the move. No saturation is needed, because a bundle holds q - 1 lines of at
   // most 63, at most 1953 in all, and the total's width holds 2047. A line group writes fresh
   // parity on every total, and a bit group carries the stored bit along unchecked.
+  total_t  [MAX_BUNDLES-1:0] summed_total;
   stored_t [MAX_BUNDLES-1:0] summed;
   stored_t [MAX_BUNDLES-1:0] moved;
 
+  // The sum has an array of its own, so that its parity does not read the word it is part of
   for (genvar slot = 0; slot < MAX_BUNDLES; slot++) begin : g_sum
-    assign summed[slot].total  = (clear ? total_t'(0) : totals[slot]) + add[slot];
-    assign summed[slot].parity = write ? ^summed[slot].total ^ write_flip[slot] : parity[slot];
+    assign summed_total[slot] = (clear ? total_t'(0) : totals[slot]) + add[slot];
+    assign summed[slot].total = summed_total[slot];
+    assign summed[slot].parity = write ? ^summed_total[slot] ^ write_flip[slot] : parity[slot];
   end
 
   // Move
