@@ -51,8 +51,9 @@ for pair in "$@"; do
     fi
     # Loop headers are skipped. A moved generate bound adds an instance past the end of a range, which
     # lint rejects, and a moved procedural bound only writes past the end of an array, which no port sees.
-    grep -n . "$file" | grep -E -- "$changed" |
-      grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`|for \()' |
+    # A file with no candidate line is not an error, so an empty grep must not end the script
+    grep -n . "$file" | { grep -E -- "$changed" || true; } |
+      { grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|typedef|logic|input|output|module|endmodule|`|for \()' || true; } |
       while IFS= read -r numbered; do
         line=${numbered%%:*}
         text=${numbered#*:}
