@@ -16,10 +16,11 @@ TECH_LEFS := $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcel
 
 SYNTH_BUILD := build/synth
 
-# Simulation tests
+# Simulation tests, SIM_JOBS of them at once (one per CPU by default)
 .PHONY: sim-test
 sim-test:
-	$(PYTHON) tools/run_tests.py --list dv/tests/testlist.py --build build/test $(if $(TESTS),--only $(TESTS)) $(if $(GROUP),--group $(GROUP))
+	$(PYTHON) tools/run_tests.py --list dv/tests/testlist.py --build build/test $(if $(TESTS),--only $(TESTS)) \
+	  $(if $(GROUP),--group $(GROUP)) $(if $(SIM_JOBS),--jobs $(SIM_JOBS)) --order $(TEST_TIMES)
 
 # Elaboration check: no latch, loop, undriven or multiply driven net. The SRAM macro is declared
 # by its ports only and stays a black box.

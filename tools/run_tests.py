@@ -13,6 +13,28 @@ from pathlib import Path
 
 SIM = os.environ.get("POPPY", "poppy")
 
+# Written into a test's folder once its cases are complete, with the generation commands, so
+# that the Verilator runs can take the same cases. A failed generation leaves the other file.
+CASES_DONE = "cases.done"
+CASES_FAILED = "cases.failed"
+
+
+def longest_first(tests, times_path):
+    """The tests ordered by the run times in times_path, longest first. A test without a time
+    counts as the median, so that a new test neither jumps the queue nor waits at its end."""
+    if not times_path or not Path(times_path).exists():
+        return tests
+    times = {}
+    for line in Path(times_path).read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 2 and not line.startswith("#"):
+            times[fields[0]] = float(fields[1])
+    if not times:
+        return tests
+    known = sorted(times.values())
+    median = known[len(known) // 2]
+    return sorted(tests, key=lambda test: -times.get(test["name"], median))
+
 
 def load_tests(list_path):
     spec = importlib.util.spec_from_file_location("testlist", list_path)
@@ -40,18 +62,25 @@ def run_one(root, test, build_root, timeout, check_build=False):
     build.mkdir(parents=True, exist_ok=True)
     log_path = build / "sim.log"
     started = time.time()
+    for marker in (CASES_DONE, CASES_FAILED):
+        if (build / marker).exists():
+            (build / marker).unlink()
+    lines = [step.format(build=build, root=root) for step in test.get("gen", [])]
     with open(log_path, "w") as log:
-        for step in test.get("gen", []):
-            line = step.format(build=build, root=root)
+        for line in lines:
             log.write(f"# gen: {line}\n")
             log.flush()
             try:
                 done = subprocess.run(shlex.split(line), cwd=root, stdout=log, stderr=subprocess.STDOUT,
                                       timeout=timeout)
             except subprocess.TimeoutExpired:
+                (build / CASES_FAILED).write_text("timed out\n")
                 return name, False, "case generation timed out", time.time() - started
             if done.returncode != 0:
+                (build / CASES_FAILED).write_text(f"exited {done.returncode}\n")
                 return name, False, f"case generation exited {done.returncode}", time.time() - started
+        if lines:
+            (build / CASES_DONE).write_text("\n".join(lines) + "\n")
         command = sim_command(root, test, build)
         if check_build:
             lint = command[:2] + ["--lint-only"] + command[2:]
@@ -85,6 +114,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--check-build", action="store_true", help="report a design that does not build apart")
+    parser.add_argument("--order", help="run times of an earlier run (name and seconds a line), to start the "
+                                        "longest tests first")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -103,12 +134,16 @@ def main():
         return 1
 
     build_root = Path(args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
     results = {}
+    seconds_taken = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, root, test, build_root, args.timeout, args.check_build) for test in tests]
+        futures = [pool.submit(run_one, root, test, build_root, args.timeout, args.check_build)
+                   for test in longest_first(tests, args.order)]
         for future in concurrent.futures.as_completed(futures):
             name, passed, reason, seconds = future.result()
             results[name] = (passed, reason)
+            seconds_taken[name] = seconds
             state = "PASS" if passed else "FAIL"
             detail = f": {reason} ({build_root / name / 'sim.log'})" if reason else ""
             print(f"{state} {name} {seconds:.0f} s{detail}", flush=True)
@@ -123,6 +158,8 @@ def main():
             print(f"KNOWN ISSUE {test['name']}: {test['known_issue']}")
         else:
             failed += 1
+    ranked = sorted(seconds_taken.items(), key=lambda item: -item[1])
+    (build_root / "times.txt").write_text("".join(f"{name} {seconds:.0f}\n" for name, seconds in ranked))
     if known:
         print(f"{known} known-issue tests failed as listed in the README")
     print(f"{passed} passed, {failed} failed")
