@@ -5,11 +5,14 @@ VERILATOR ?= verilator
 SLANG ?= slang
 SRAM_MODEL := rtl/mem/sim/RM_IHPSG13_2P_256x32_c2_bm_bist.sv
 
+# Run times of a full regression, by which the test runners start the longest tests first
+TEST_TIMES := dv/tests/run_times.txt
+
 include tools/acf_tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study throughput \
         iterative-throughput lone-latency \
-        mutants verilator-build verilator-test coverage formal clean
+        mutants verilator-build verilator-run verilator-test coverage coverage-report formal clean
 
 all: lint test elab
 
@@ -69,40 +72,51 @@ random-long:
 	  grep -h -E "^(RANDOM_MIX|COMPLETION|SOFT_ITERATIONS|CYCLES|TEST )" build/random-long/top_random_long/sim.log; \
 	  exit $$status
 
-# The top-level testbench also runs on Verilator, which later gives line and branch coverage
-VERILATOR_BUILD := build/verilator
-
-verilator-build:
-	@mkdir -p $(VERILATOR_BUILD)/obj
-	$(VERILATOR) --binary --timing --assert -j 0 --top-module acf_tb -Mdir $(VERILATOR_BUILD)/obj \
-	  -F rtl/acf_sim.f -F dv/tb/acf_tb.f dv/tb/acf_tb_lint.vlt > $(VERILATOR_BUILD).log 2>&1 || \
-	  { tail -n 30 $(VERILATOR_BUILD).log; exit 1; }
-
-verilator-test: verilator-build
-	$(PYTHON) dv/tests/run_verilated.py --binary $(VERILATOR_BUILD)/obj/Vacf_tb --build $(VERILATOR_BUILD)/test
-
-# Line and branch coverage of the RTL from every top-level test on a coverage build of the testbench.
-# The model is compiled at -O1 because -Os spends minutes on its largest file once the points are in.
+# The top-level testbench also runs on Verilator. One build with line coverage serves both the Verilator
+# tests and the coverage report. The model is compiled at -O1 because -Os spends minutes on its largest
+# file once the points are in.
 COVERAGE_BUILD := build/coverage
 COVERAGE_JOBS ?= 0
 
-coverage:
+verilator-build:
 	@mkdir -p $(COVERAGE_BUILD)/obj
 	$(VERILATOR) --binary --timing --assert --coverage-line -j 0 --top-module acf_tb -Mdir $(COVERAGE_BUILD)/obj \
 	  -MAKEFLAGS "OPT_FAST=-O1" -F rtl/acf_sim.f -F dv/tb/acf_tb.f dv/tb/acf_tb_lint.vlt > $(COVERAGE_BUILD)/build.log 2>&1 || \
-	  { tail -n 30 $(COVERAGE_BUILD)/build.log; echo "RESULT coverage FAIL"; exit 1; }
+	  { tail -n 30 $(COVERAGE_BUILD)/build.log; echo "RESULT verilator-build FAIL"; exit 1; }
+	@echo "RESULT verilator-build PASS"
+
+# The top-level tests on that build, each leaving its coverage beside its log. CASES=build/test takes
+# the cases that a simulator run of the same list writes, waiting up to CASES_WAIT seconds for those
+# it has not finished.
+CASES_WAIT ?= 0
+
+verilator-run:
 	rm -rf $(COVERAGE_BUILD)/test
-	-$(PYTHON) dv/tests/run_verilated.py --binary $(COVERAGE_BUILD)/obj/Vacf_tb --build $(COVERAGE_BUILD)/test \
-	  --coverage --jobs $(COVERAGE_JOBS)
+	$(PYTHON) dv/tests/run_verilated.py --binary $(COVERAGE_BUILD)/obj/Vacf_tb --build $(COVERAGE_BUILD)/test \
+	  --coverage --jobs $(COVERAGE_JOBS) --order $(TEST_TIMES) \
+	  $(if $(CASES),--cases $(CASES) --cases-wait $(CASES_WAIT))
+
+verilator-test: verilator-build
+	@$(MAKE) --no-print-directory verilator-run
+
+# Line and branch coverage of the RTL from the passing top-level tests
+coverage-report:
 	$(PYTHON) dv/coverage/report.py --tests $(COVERAGE_BUILD)/test --out $(COVERAGE_BUILD)
+
+coverage: verilator-build
+	-@$(MAKE) --no-print-directory verilator-run
+	@$(MAKE) --no-print-directory coverage-report
 
 # SymbiYosys proofs of job tracking and bank drain on the (63,45) code
 formal:
-	$(PYTHON) formal/run_formal.py --build build/formal
+	$(PYTHON) formal/run_formal.py --build build/formal $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
 
-# Planted one-line faults (deliberate test bugs), each applied to a copy of the tree
+# Planted one-line faults (deliberate test bugs), each applied to a copy of the tree. MUTANT_JOBS sets
+# the rows run at once, and CLEAN_LOG names the output of a simulation run of the same list, whose
+# verdicts then stand for the clean runs.
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build build/mutants
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build build/mutants \
+	  $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(if $(CLEAN_LOG),--clean-log $(CLEAN_LOG))
 
 ci:
 	bash .ci/run

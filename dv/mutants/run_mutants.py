@@ -153,17 +153,43 @@ def run_equivalence(source, row, tree, build_root, jobs, timeout):
     return "proved", " ".join(path.name for path in files)
 
 
-def run_mutant(source, row, build_root, proof_jobs, timeout):
+def run_mutant(source, row, build_root, proof_jobs, timeout, proof_timeout):
     if row["test"] == WAIVED:
         return row["id"], "waived", ""
     tree = make_tree(source, row, build_root)
     if tree is None:
         return row["id"], "line gone", ""
     if row["test"] == EQUIVALENT:
-        outcome, detail = run_equivalence(source, row, tree, build_root, proof_jobs, timeout)
+        outcome, detail = run_equivalence(source, row, tree, build_root, proof_jobs, proof_timeout)
     else:
         outcome, detail = run_test(row, tree, build_root, timeout)
     return row["id"], outcome, detail
+
+
+def start_order(source, rows):
+    """Proofs first, those with the most proof files first, so that the longest runs start at once."""
+    def weight(row):
+        if row["test"] == EQUIVALENT:
+            return -len(proof_files(source, row["id"]))
+        return 1
+    return sorted(rows, key=weight)
+
+
+def clean_verdicts(source, tests, build_root, jobs, timeout, earlier):
+    """Verdicts of the tests on the clean tree. A run of the same test list on this tree (the
+    regression's own log, say) is reused for the tests it has finished, and the rest run here."""
+    verdicts = {}
+    if earlier and Path(earlier).exists():
+        found = test_verdicts(Path(earlier).read_text(errors="replace"))
+        verdicts = {test: found[test] for test in tests if test in found}
+        if verdicts:
+            print(f"clean verdicts of {len(verdicts)} tests taken from {earlier}")
+    missing = [test for test in tests if test not in verdicts]
+    if missing:
+        clean = run_tests(source, missing, build_root / "clean", jobs, timeout)
+        print(clean.stdout.strip().splitlines()[-1] if clean.stdout else "clean run printed nothing")
+        verdicts.update(test_verdicts(clean.stdout))
+    return verdicts
 
 
 def main():
@@ -172,7 +198,10 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--proof-jobs", type=int, default=2, help="partitions each proof runs at once")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per test or proof file")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--proof-timeout", type=int, default=3600, help="seconds per proof file")
+    parser.add_argument("--clean-log", help="output of an earlier run of the test list on this tree, whose "
+                                            "verdicts stand for the clean runs")
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
 
@@ -184,28 +213,23 @@ def main():
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
 
-    # A test row takes part only when its test passes on the clean tree
-    tests = sorted({row["test"] for row in rows if is_test(row)})
-    clean_passed = {}
-    if tests:
-        clean = run_tests(source, tests, build_root / "clean", args.jobs, args.timeout)
-        print(clean.stdout.strip().splitlines()[-1] if clean.stdout else "clean run printed nothing")
-        clean_passed = test_verdicts(clean.stdout)
     results = {}
-    active = []
-    for row in rows:
-        if is_test(row) and not clean_passed.get(row["test"], False):
-            results[row["id"]] = "waiting"
-            print(f"WAITING {row['id']} {row['unit']}: its test {row['test']} does not pass on the clean tree")
-        else:
-            active.append(row)
-
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, source, row, build_root, args.proof_jobs, args.timeout) for row in active]
+        futures = [pool.submit(run_mutant, source, row, build_root, args.proof_jobs, args.timeout, args.proof_timeout)
+                   for row in start_order(source, rows)]
         for future in concurrent.futures.as_completed(futures):
             ident, outcome, detail = future.result()
             results[ident] = outcome
             print(f"{outcome.upper()} {ident} {detail}".rstrip(), flush=True)
+
+    # A test row counts only when its test passes on the clean tree. The rows have run
+    # already, so that the clean verdicts of a regression running beside us can be used.
+    tests = sorted({row["test"] for row in rows if is_test(row)})
+    clean_passed = clean_verdicts(source, tests, build_root, args.jobs, args.timeout, args.clean_log) if tests else {}
+    for row in rows:
+        if is_test(row) and not clean_passed.get(row["test"], False):
+            results[row["id"]] = "waiting"
+            print(f"WAITING {row['id']} {row['unit']}: its test {row['test']} does not pass on the clean tree")
 
     if waived_rows > MAX_WAIVED:
         print(f"{waived_rows} rows are waived, at most {MAX_WAIVED} may be")

@@ -7,8 +7,11 @@ import os
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
+
+CASES_DONE = "cases.done"
+CASES_FAILED = "cases.failed"
 
 
 def load_tests(list_path, only):
@@ -21,7 +24,40 @@ def load_tests(list_path, only):
     return tests
 
 
-def run_test(test, binary, build_root, timeout, coverage):
+def shared_cases(test, cases_root, deadline):
+    """The folder of the same test's cases from the simulator's run, when they were made by the
+    same commands. A run beside us may still be writing them, so we wait for them until the
+    deadline, and after it, or when that generation failed, we make our own."""
+    if cases_root is None:
+        return None
+    folder = cases_root / test["name"]
+    done = folder / CASES_DONE
+    while not done.exists():
+        if (folder / CASES_FAILED).exists() or time.monotonic() > deadline:
+            return None
+        time.sleep(5)
+    wanted = [step.format(build=folder) for step in test["gen"]]
+    return folder if done.read_text().split("\n")[: len(wanted)] == wanted else None
+
+
+def longest_first(tests, times_path):
+    """The tests ordered by the run times in times_path, longest first, a test without a time
+    taken as the median."""
+    if not times_path or not Path(times_path).exists():
+        return tests
+    times = {}
+    for line in Path(times_path).read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 2 and not line.startswith("#"):
+            times[fields[0]] = float(fields[1])
+    if not times:
+        return tests
+    known = sorted(times.values())
+    median = known[len(known) // 2]
+    return sorted(tests, key=lambda test: -times.get(test["name"], median))
+
+
+def run_test(test, binary, build_root, timeout, coverage, cases_root, deadline):
     build = build_root / test["name"]
     build.mkdir(parents=True, exist_ok=True)
     log_path = build / "run.log"
@@ -30,15 +66,21 @@ def run_test(test, binary, build_root, timeout, coverage):
         coverage_path.unlink()
     start = time.monotonic()
     ok = True
+    cases = shared_cases(test, cases_root, deadline)
     with open(log_path, "w") as log:
-        for step in test["gen"]:
-            try:
-                ok = ok and subprocess.run(step.format(build=build).split(), stdout=log, stderr=subprocess.STDOUT,
-                                           timeout=timeout).returncode == 0
-            except subprocess.TimeoutExpired:
-                ok = False
+        if cases is not None:
+            log.write(f"# cases from {cases}\n")
+            log.flush()
+        else:
+            cases = build
+            for step in test["gen"]:
+                try:
+                    ok = ok and subprocess.run(step.format(build=build).split(), stdout=log, stderr=subprocess.STDOUT,
+                                               timeout=timeout).returncode == 0
+                except subprocess.TimeoutExpired:
+                    ok = False
         if ok:
-            plusargs = [arg.format(build=build) for arg in test["plusargs"]]
+            plusargs = [arg.format(build=cases) for arg in test["plusargs"]]
             plusargs.append(f"+verilator+seed+{test['seed']}")
             if coverage:
                 plusargs.append(f"+verilator+coverage+file+{coverage_path}")
@@ -67,6 +109,12 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="write coverage.dat beside each passing test's log (needs a coverage build)")
     parser.add_argument("--only", nargs="*", help="run only these tests (names as in the test list)")
+    parser.add_argument("--cases", help="build folder of a simulator run of the same list, whose cases are used "
+                                        "instead of generating them again")
+    parser.add_argument("--cases-wait", type=int, default=0,
+                        help="seconds from the start to wait for cases that the simulator run is still writing")
+    parser.add_argument("--order", help="run times of an earlier run (name and seconds a line), to start the "
+                                        "longest tests first")
     args = parser.parse_args()
 
     tests = load_tests(args.list, args.only)
@@ -80,12 +128,15 @@ def main():
         print("0 passed, 1 failed")
         return 1
     build_root = Path(args.build).resolve()
+    cases_root = Path(args.cases).resolve() if args.cases else None
+    deadline = time.monotonic() + args.cases_wait
     jobs = args.jobs if args.jobs > 0 else (os.cpu_count() or 1)
 
     passed = failed = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        runs = [pool.submit(run_test, test, binary, build_root, args.timeout, args.coverage) for test in tests]
-        for run in runs:
+        runs = [pool.submit(run_test, test, binary, build_root, args.timeout, args.coverage, cases_root, deadline)
+                for test in longest_first(tests, args.order)]
+        for run in as_completed(runs):
             test, ok, seconds, log_path = run.result()
             note = f" {seconds:.0f} s" + ("" if ok else f" ({log_path})")
             print(f"{'PASS' if ok else 'FAIL'} verilator_{test['name']}{note}", flush=True)
