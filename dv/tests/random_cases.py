@@ -15,6 +15,7 @@ import gen_cases  # noqa: E402
 from acfmodel import codes  # noqa: E402
 from acftxn import constants as k  # noqa: E402
 from acftxn import scenario as model  # noqa: E402
+from acftxn.profile import RESET  # noqa: E402
 from gen_cases import HARD, SOFT1, SOFT3, Tags, t_max  # noqa: E402
 
 # Eb/N0 points per code that give both OK after some iterations and UNCORRECTABLE
@@ -46,6 +47,8 @@ EPISODES = (
     ("completion_hold", 3),
     ("invalid_commands", 3),
     ("quiet_check", 4),
+    ("framing", 6),
+    ("reset", 2),
 )
 
 POLICY_NAMES = {0: "none", HARD: "H", SOFT1: "S1", SOFT3: "S3", HARD | SOFT1: "H+S1", HARD | SOFT3: "H+S3",
@@ -510,6 +513,87 @@ class RandomRun:
                 sc.command(self.tags(), slot, reads=3, opcode=k.OP_ENCODE)
             self.events["invalid command fields"] += 1
             self.job()
+
+    def framing(self):
+        """Jobs with one broken pass each (TLAST missing, early or late, a pass left out) and stray
+        beats before their passes, each followed by a good job on the same slot."""
+        sc = self.sc
+        self.random_knobs()
+        for _ in range(int(self.rng.integers(2, 8))):
+            slot = int(self.rng.integers(0, k.NUM_SLOTS))
+            entry = self.layout[slot]
+            self.count_job()
+            if self.rng.random() < 0.2:
+                image = sc.encode_image(entry["code"], entry["shortening"])
+                job = sc.command(self.tags(), slot, opcode=k.OP_ENCODE, image=image, passes=False, send=False)
+                count = 1
+            else:
+                count = 3 if self.rng.random() < 0.4 else 1
+                job = sc.command(self.tags(), slot, reads=count, image=self.decode_image(slot, count),
+                                 passes=False, send=False)
+            if self.rng.random() < 0.4:
+                self.stray(job)
+            broken = int(self.rng.integers(0, count))
+            for read in range(count):
+                if read != broken:
+                    sc.item(job, read)
+                    continue
+                shape = self.broken_pass(job, read, count)
+                self.events[f"framing {shape}"] += 1
+            sc.send()
+            self.job(slot)
+
+    def broken_pass(self, job, read, count):
+        sc = self.sc
+        beats = sc._pass_beats(job)
+        shapes = ["missing TLAST", "late"] + (["early TLAST"] if beats > 1 else []) + (
+            ["pass left out"] if count > 1 else [])
+        shape = str(self.rng.choice(shapes))
+        if shape == "missing TLAST":
+            sc.item(job, read, tlast_at=0xFFFF)
+        elif shape == "late":
+            extra = int(self.rng.integers(1, 4))
+            sc.item(job, read, beats=beats + extra, tlast_at=beats + extra - 1 if self.rng.random() < 0.5 else 0xFFFF)
+        elif shape == "early TLAST":
+            sc.item(job, read, tlast_at=int(self.rng.integers(0, beats - 1)))
+        return shape
+
+    def stray(self, job):
+        """Beats that no pass takes: without a first-beat flag, or a first beat naming a tag that no
+        job near this one holds."""
+        sc = self.sc
+        beats = int(self.rng.integers(1, 4))
+        if self.rng.random() < 0.5:
+            sc.item(None, tag=job.tag, pass_index=0, beats=beats, first=False, image=job.image, gate=job.index)
+        else:
+            tag = (self.tags.next + 128) & 0xFF
+            sc.item(None, tag=tag, pass_index=int(self.rng.integers(0, 3)), beats=beats, image=job.image,
+                    gate=job.index)
+        self.events["framing stray beats"] += 1
+
+    def reset(self):
+        """Reset in mid-traffic. A register read, a command and the first beat of its pass come in
+        the first cycle after it, and the slots are programmed again."""
+        sc = self.sc
+        self.random_knobs()
+        for _ in range(int(self.rng.integers(3, 20))):
+            self.job()
+        sc.delay(int(self.rng.integers(0, 2000)))
+        for slot in range(k.NUM_SLOTS):
+            self.layout[slot] = dict(code=RESET.code, shortening=RESET.shortening, policy=RESET.policy)
+        slot = int(self.rng.integers(0, k.NUM_SLOTS))
+        # The testbench reads in that cycle without a wait state, so the address stays below 0x400
+        address = int(self.rng.choice([k.REG_ID, k.staging_addr(slot, 0), k.bank_addr(slot, 1, 0),
+                                       k.REG_COMMIT_STATUS, k.REG_DROP_COUNT, k.live_addr(slot)]))
+        cycles = 1 if self.rng.random() < 0.5 else int(self.rng.integers(2, 6))
+        self.count_job()
+        sc.reset(cycles=cycles, first_read=address, first_beat=True,
+                 first_job_args=dict(tag=self.tags(), slot=slot, reads=1, opcode=k.OP_DECODE,
+                                     image=self.decode_image(slot, 1)))
+        self.events["reset in mid-traffic"] += 1
+        for _ in range(int(self.rng.integers(0, 6))):
+            self.job()
+        self.program_all()
 
     def quiet_check(self):
         """Counters, histograms, live counts and the interrupt at a quiet point."""
