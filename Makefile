@@ -80,7 +80,7 @@ COVERAGE_JOBS ?= 0
 
 verilator-build:
 	@mkdir -p $(COVERAGE_BUILD)/obj
-	$(VERILATOR) --binary --timing --assert --coverage-line -j 0 --top-module acf_tb -Mdir $(COVERAGE_BUILD)/obj \
+	$(VERILATOR) --binary --timing --assert --coverage-line --coverage-user -j 0 --top-module acf_tb -Mdir $(COVERAGE_BUILD)/obj \
 	  -MAKEFLAGS "OPT_FAST=-O1" -F rtl/acf_sim.f -F dv/tb/acf_tb.f dv/tb/acf_tb_lint.vlt > $(COVERAGE_BUILD)/build.log 2>&1 || \
 	  { tail -n 30 $(COVERAGE_BUILD)/build.log; echo "RESULT verilator-build FAIL"; exit 1; }
 	@echo "RESULT verilator-build PASS"

@@ -2,7 +2,7 @@
 """Merge the Verilator coverage of the top-level tests and check it against the sign-off figures."""
 
 import argparse
-import ast
+import importlib.util
 import re
 import subprocess
 import sys
@@ -20,7 +20,7 @@ NOT_MEASURED = re.compile(r"^rtl/(chk|mem/sim)/")
 OUTCOME_LINES = ("COMPLETIONS", "COMPLETION_STAGES", "SOFT_ITERATIONS")
 OUTCOME_BINS = (
     [("COMPLETIONS", status) for status in ("OK", "UNCORRECTABLE", "PROFILE_ERROR", "FRAMING_ERROR", "INVALID",
-                                            "ABORTED")]
+                                            "ABORTED", "STATE_ERROR")]
     + [("COMPLETION_STAGES", stage) for stage in ("HARD", "SOFT1", "SOFT3")]
     + [("SOFT_ITERATIONS", str(count)) for count in range(9)]
 )
@@ -41,15 +41,14 @@ def relative(path):
 
 
 # Coverage data
-def read_points(path):
-    """Points of a Verilator coverage file as (fields, count)."""
+def read_points_text(text, where="coverage data"):
     points = []
-    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
-        if not text or text.startswith("#"):
+    for number, line in enumerate(text.splitlines(), 1):
+        if not line or line.startswith("#"):
             continue
-        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
         if not match:
-            raise Failure(f"{path}:{number}: line not understood")
+            raise Failure(f"{where}:{number}: line not understood")
         fields = {}
         for pair in match.group(1).split("\x01"):
             if pair:
@@ -57,10 +56,15 @@ def read_points(path):
                 fields[key] = value
         for key in ("f", "l", "t"):
             if key not in fields:
-                raise Failure(f"{path}:{number}: point without '{key}'")
+                raise Failure(f"{where}:{number}: point without '{key}'")
         fields["f"] = relative(fields["f"])
         points.append((fields, int(match.group(2))))
     return points
+
+
+def read_points(path):
+    """Points of a Verilator coverage file as (fields, count)."""
+    return read_points_text(path.read_text(errors="replace"), str(path))
 
 
 def write_points(path, points):
@@ -139,29 +143,39 @@ def read_exclusions(path):
 
 
 # Cover points
-def dict_literal(path, name):
-    """Literal dict named name at the top level of a Python file, without running it."""
-    found = {}
-    if not path.exists():
-        return found
-    for node in ast.parse(path.read_text()).body:
-        if not isinstance(node, ast.Assign):
-            continue
-        for target in node.targets:
-            if isinstance(target, ast.Name) and target.id == name and isinstance(node.value, ast.Dict):
-                found.update(ast.literal_eval(node.value))
-            elif isinstance(target, ast.Subscript) and getattr(target.value, "id", None) == name:
-                found[ast.literal_eval(target.slice)] = ast.literal_eval(node.value)
-    return found
+def load_list(path):
+    """The test list module, whose CHECKER_COVER entries are what each run was handed."""
+    spec = importlib.util.spec_from_file_location("testlist", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
 
 
-def scoreboard_points(path):
+def scoreboard_points(sources):
+    """Cover bits of the END step by name: COVER_ localparams of the scoreboard, and the COVER_
+    constants of the model for bits that the model's outcomes set."""
     points = {}
-    for name, bit in re.findall(r"localparam\s+int\s+COVER_(\w+)\s*=\s*(\d+)\s*;", path.read_text()):
-        points[int(bit)] = name
+    for path in sources:
+        text = path.read_text()
+        for name, bit in re.findall(r"localparam\s+int\s+COVER_(\w+)\s*=\s*(\d+)\s*;", text):
+            points[int(bit)] = name
+        for name, bit in re.findall(r"^COVER_(\w+)\s*=\s*1\s*<<\s*(\d+)\s*$", text, re.MULTILINE):
+            points[int(bit)] = name
     if not points:
-        raise Failure(f"no COVER_ points in {relative(path)}")
+        raise Failure("no COVER_ points in " + ", ".join(relative(path) for path in sources))
     return points
+
+
+def end_mask(run):
+    """Mask of the END step in the run's script, which the testbench fails on when unmet."""
+    script = run / "script.txt"
+    if not script.exists():
+        return 0
+    for line in script.read_text().splitlines():
+        words = line.split()
+        if len(words) >= 2 and int(words[0], 16) == 0xFF:
+            return int(words[1], 16)
+    return 0
 
 
 def checker_hits(log_text):
@@ -175,6 +189,20 @@ def checker_hits(log_text):
                 if not name or not value.isdigit():
                     raise Failure(f"checker cover line not understood: {line}")
                 hits[name] = hits.get(name, 0) + int(value)
+    return hits
+
+
+def sva_hits(path):
+    """Hit counts of the bound checkers' cover properties in one run's coverage file, by label.
+    Verilator merges the instances of a generate loop into one point."""
+    hits = {}
+    for line in path.read_text(errors="replace").splitlines():
+        if "t\x02user" not in line:
+            continue
+        for fields, count in read_points_text(line):
+            if fields["f"].startswith("rtl/chk/"):
+                label = fields.get("o", "")
+                hits[label] = hits.get(label, 0) + count
     return hits
 
 
@@ -211,10 +239,11 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--cases", nargs="+",
-                        default=["dv/tests/gen_cases.py", "dv/tests/corner_cases.py", "dv/tests/coverage_cases.py"],
-                        help="test sources whose COVER dicts name the cover points each test must reach")
-    parser.add_argument("--scoreboard", default="dv/tb/acf_tb_scoreboard.sv")
+    parser.add_argument("--list", default="dv/tests/testlist.py",
+                        help="test list whose CHECKER_COVER entries name the checker points each test must reach")
+    parser.add_argument("--cover-names", nargs="+",
+                        default=["dv/tb/acf_tb_scoreboard.sv", "dv/model/acftxn/parity.py"],
+                        help="files that name the cover bits of the END step")
     parser.add_argument("--tool", default="verilator_coverage")
     args = parser.parse_args()
 
@@ -324,34 +353,41 @@ def main():
         if percent(hit, total) < args.target:
             failures.append(f"{kind} coverage {percent(hit, total):.2f}% is below {args.target:g}%")
 
-    # Cover points of the scoreboard: each demanded by some test and reached by a passing one
-    names = scoreboard_points(ROOT / args.scoreboard)
-    demands = {}
-    for source in args.cases:
-        demands.update(dict_literal(ROOT / source, "COVER"))
+    # Cover bits of the END step: each demanded by some run's script and reached by a passing one,
+    # whose END step fails the run when a demanded bit was not hit
+    names = scoreboard_points([ROOT / source for source in args.cover_names])
+    masks = {run.name: end_mask(run) for run in runs}
     for bit, name in sorted(names.items()):
-        demanding = sorted(test for test, mask in demands.items() if mask >> bit & 1)
-        reached = [test for test in demanding if f"top_{test}" in passed]
+        demanding = sorted(run for run, mask in masks.items() if mask >> bit & 1)
+        reached = [run for run in demanding if run in passed]
         state = "hit" if reached else "MISSED"
-        print(f"cover {name:<18} {state:<7} demanded by {', '.join(demanding) or 'no test'}")
+        print(f"cover {name:<22} {state:<7} demanded by {', '.join(demanding) or 'no test'}")
         if not reached:
             failures.append(f"cover point {name} is not reached by a passing test that demands it")
 
-    # Cover points of the bound checkers, as the runs report them: each demanded by some test through
-    # its CHECKER_COVER entry, and reached in a passing run of a test that demands it
+    # Cover points of the bound checkers: those of acf_jobq_chk from the CHECKER_COVER lines of the
+    # runs, and the cover properties of the others from each run's coverage file. Each must be named
+    # in the CHECKER_COVER entry of some test and reached in a passing run of such a test.
     checker_demands = defaultdict(list)
-    for source in args.cases:
-        for test, listed in dict_literal(ROOT / source, "CHECKER_COVER").items():
-            for name in listed.split(","):
-                checker_demands[name].append(test)
-    run_hits = {run.name: checker_hits((run / "run.log").read_text(errors="replace")) for run in runs}
+    for test, listed in load_list(ROOT / args.list).CHECKER_COVER.items():
+        for name in listed.split(","):
+            checker_demands[name].append(f"top_{test}")
+    run_hits = {}
+    for run in runs:
+        hits = checker_hits((run / "run.log").read_text(errors="replace"))
+        if run.name in passed:
+            hits.update(sva_hits(run / "coverage.dat"))
+        run_hits[run.name] = hits
+    properties = set().union(*(sva_hits(path) for path in data[:1]))
+    if not properties:
+        failures.append("the coverage files hold no cover property of the bound checkers "
+                        "(the testbench must be built with --coverage-user)")
     reported = set().union(*run_hits.values())
     for name in sorted(reported | set(checker_demands)):
         demanding = sorted(checker_demands.get(name, []))
-        reached = [test for test in demanding
-                   if f"top_{test}" in passed and run_hits.get(f"top_{test}", {}).get(name, 0) > 0]
+        reached = [run for run in demanding if run in passed and run_hits.get(run, {}).get(name, 0) > 0]
         state = "hit" if reached else "MISSED"
-        print(f"cover {name:<18} {state:<7} demanded by {', '.join(demanding) or 'no test'} (checker)")
+        print(f"cover {name:<22} {state:<7} demanded by {', '.join(demanding) or 'no test'} (checker)")
         if not reached:
             failures.append(f"checker cover point {name} is not reached by a passing test that demands it")
 

@@ -541,3 +541,45 @@ COVER = {
     "parity_llr_after_taps": parity.COVER_STATE_HEALED,
     "parity_bundle_mid_line": parity.COVER_STATE_RESTART,
 }
+
+
+# A second next-write injection replaces the waiting one of its store and context. The second
+# index lies past the (63,45) ring, so the small job runs clean and the large job after it takes it.
+def parity_inject_replaced(sc):
+    tags = setup(sc)
+    small_image = word(sc, 1, SMALL, iterating(2), "two or more iterations")
+    large_image = word(sc, 0, LARGE, iterating(2), "two or more iterations")
+    far = codes.CODES[SMALL].n + int(sc.rng.integers(0, codes.CODES[LARGE].n - codes.CODES[SMALL].n))
+    for store in (parity.CHAN, parity.MSG):
+        quiet(sc)
+        sc.state_inject(store, 0, index_of(sc, store, SMALL), parity.NEXT_WRITE)
+        injection = sc.state_inject(store, 0, far, parity.NEXT_WRITE)
+        job = sc.command(tags(), 1, image=small_image)
+        require(lone_context(job) == 0, "a lone job decodes in context 0")
+        quiet(sc)
+        sc.read_state(1)
+
+        job = sc.command(tags(), 0, image=large_image)
+        sc.state_hit(job, injection)
+        quiet(sc)
+        sc.read_state(0)
+
+
+CASES["parity_inject_replaced"] = parity_inject_replaced
+
+
+# Cover points of the bound checkers that a test must reach, handed to its run as +CHECKER_COVER
+CHECKER_COVER = {
+    "parity_store_chan": "restart_taken,c_report_chan,c_next_write,c_line_clean_read,c_bit_clean_read",
+    "parity_store_llr": "c_report_llr,c_next_write",
+    "parity_store_msg": "c_bit_report_msg,c_next_write",
+    "parity_store_bundle": "c_acc_report,c_inject_write",
+    "parity_limits": "state_error_done",
+    "parity_limit_lowered": "restart_limit_lowered",
+    "parity_abort": "abort_meets_error",
+    "parity_profile_flip": "restart_profile_error",
+    "parity_idle_heal": "c_at_once,c_inject_now",
+    "parity_llr_after_taps": "c_at_once,c_at_once_moving",
+    "parity_bundle_mid_line": "c_bit_report_bundle",
+    "parity_inject_replaced": "c_next_write_replaced",
+}

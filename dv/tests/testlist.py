@@ -127,10 +127,11 @@ SEEDS.update(dict_literal(CORNER_FILE, "SEEDS"))
 SEEDS.update(dict_literal(COVERAGE_FILE, "SEEDS"))
 SEEDS.update(dict_literal(PARITY_FILE, "SEEDS"))
 
-# Cover points of the bound checkers that a test must reach, from the same two files
+# Cover points of the bound checkers that a test must reach, from the same three files
 CHECKER_COVER = {}
 CHECKER_COVER.update(dict_literal(CORNER_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(COVERAGE_FILE, "CHECKER_COVER"))
+CHECKER_COVER.update(dict_literal(PARITY_FILE, "CHECKER_COVER"))
 
 # Runs that start the design from a random two-state value in every register
 RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit"]
