@@ -848,10 +848,16 @@ module acf_jobq_chk
   logic [FLIGHT_COUNT-1:0]                    attempt_flagged;
   logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] flagged_attempt;
 
+  // The shadow is cleared with the counters. A reset of one cycle would otherwise leave the
+  // attempt from before it in attempt_before, and the first cycle after it would look like a
+  // restart pick of every index whose attempt was not zero.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dispatched_now  <= '0;
       attempt_flagged <= '0;
+      attempt_before  <= '0;
+      restarts_seen   <= '0;
+      limit_seen      <= '0;
     end else begin
       dispatched_now <= '0;
       if (dispatch_valid && dispatch_ready) dispatched_now[dispatch_job] <= 1'b1;
@@ -862,16 +868,28 @@ module acf_jobq_chk
         end
       end
       if (dispatch_valid && dispatch_ready) attempt_flagged[dispatch_job] <= 1'b0;
-    end
-    attempt_before <= job_attempt;
-    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-      if (restarted[job]) restarts_seen[job] <= restarts_seen[job] + 1'b1;
-    end
-    if (dispatch_valid && dispatch_ready) begin
-      restarts_seen[dispatch_job] <= '0;
-      limit_seen[dispatch_job] <= restart_limit;
+
+      attempt_before <= job_attempt;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        if (restarted[job]) restarts_seen[job] <= restarts_seen[job] + 1'b1;
+      end
+      if (dispatch_valid && dispatch_ready) begin
+        restarts_seen[dispatch_job] <= '0;
+        limit_seen[dispatch_job] <= restart_limit;
+      end
     end
   end
+
+  // Restart state after reset
+  logic reset_before;
+
+  always_ff @(posedge clk) reset_before <= !rst_n;
+
+  a_restart_state_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reset_before |-> job_attempt == '0 && job_restarts == '0 && job_limit == '0 &&
+        job_corrupt == '0 && job_held == '0 && job_counted == '0)
+  else failed("a_restart_state_reset");
 
   always_comb begin
     for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
@@ -927,16 +945,18 @@ module acf_jobq_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bit_open  <= '0;
+      bit_open <= '0;
       load_open <= '0;
+      line_open_before <= '0;
+      verdict_open_before <= '0;
     end else begin
       if (soft_verdict_valid) bit_open[soft_verdict_job] <= 1'b0;
       if (phase_start && phase_bit_active) bit_open[phase_bit_job] <= 1'b1;
       if (load_verdict_valid) load_open[load_verdict_job] <= 1'b0;
       if (load_take) load_open[load_job] <= 1'b1;
+      line_open_before <= line_open;
+      verdict_open_before <= bit_open | load_open;
     end
-    line_open_before <= line_open;
-    verdict_open_before <= bit_open | load_open;
   end
 
   always_comb begin

@@ -2055,6 +2055,68 @@ module jobq_tb;
     seq_restart_limit = RESTART_LIMIT_RESET;
   endtask
 
+  // A flag on a speculative line phase before its zero verdict is held and counted at that
+  // verdict. The job keeps its result, so the flag does not mark the command corrupt.
+  task automatic send_held_flag(int id, store_e store);
+    seq_flag_valid = 1'b1;
+    seq_flag_source = 2'd0;
+    seq_flag_context = CONTEXT_WIDTH'(commands[id].load_context);
+    seq_flag_job = JOB_INDEX_WIDTH'(commands[id].job);
+    seq_flag_attempt = commands[id].load_attempt;
+    seq_flag_store = store;
+    @(negedge clk);
+    seq_flag_valid = 1'b0;
+  endtask
+
+  // Waits for the line phase that starts before the verdict of bit phase bits
+  task automatic wait_speculative_line(int id, int bits);
+    int waited = 0;
+    while (!(slot_busy && commands[id].verdict_wait && commands[id].bit_phases == bits &&
+             commands[id].line_phases == bits + 1)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("command %0d never ran a speculative line phase", id));
+        $finish;
+      end
+    end
+  endtask
+
+  // The speculative line phase runs on after the zero verdict, so a second flag of the same
+  // attempt reaches the tail record, which must not count it again
+  task automatic test_parity_tail();
+    int id;
+    int events_before;
+    $display("[%0d] held flag of a speculative line phase, then a flag from its tail", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    slot_lengths = '{24};
+    soft_verdict_delay = 12;
+    soft_script(1'b0, 3, 4);
+    seq_restart_limit = 2'd1;
+    events_before = state_error_count;
+    decode(8'h66, 1, 2'd1, id);
+
+    wait_speculative_line(id, 3);
+    idle(2);
+    send_held_flag(id, STORE_LLR);
+    check(commands[id].verdict_wait, "verdict came before the held flag");
+
+    while (commands[id].verdict_wait) @(negedge clk);
+    idle(2);
+    check(slot_busy, "speculative line phase ended before its tail flag");
+    send_held_flag(id, STORE_MSG);
+
+    wait_idle();
+    expect_outcome(id, STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(commands[id].accepted.restarts == 2'd0 && state_error_count == events_before + 1 &&
+              state_error_last_tag == 8'h66,
+          $sformatf("held and tail flags: %0d state errors, %0d restarts",
+                    state_error_count - events_before, commands[id].accepted.restarts));
+    seq_restart_limit = RESTART_LIMIT_RESET;
+  endtask
+
   task automatic test_soft_interleave();
     int ids[10];
     int paired_before;
@@ -2189,7 +2251,7 @@ module jobq_tb;
     end
   endtask
 
-  task automatic random_traffic(int count, int reset_at);
+  task automatic random_traffic(int count, int reset_at, int reset_cycles = 2);
     int id;
     bit [1:0] op;
     bit [1:0] reads;
@@ -2222,7 +2284,7 @@ module jobq_tb;
       if (index == reset_at) begin
         idle(5);
         rst_n = 1'b0;
-        idle(2);
+        idle(reset_cycles);
         rst_n = 1'b1;
       end
       idle($urandom_range(percent(20) ? 30 : 2));
@@ -2298,8 +2360,9 @@ module jobq_tb;
     test_soft_profile_error();
     test_state_parity();
     test_parity_abort();
+    test_parity_tail();
     random_traffic(1500, -1);
-    random_traffic(800, 400);
+    random_traffic(800, 400, 1);
 
     $display("OK %0d, UNCORRECTABLE %0d, PROFILE_ERROR %0d, FRAMING_ERROR %0d, INVALID %0d",
              status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4]);
