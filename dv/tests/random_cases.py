@@ -14,9 +14,12 @@ import acftxn  # noqa: E402
 import gen_cases  # noqa: E402
 from acfmodel import codes  # noqa: E402
 from acftxn import constants as k  # noqa: E402
+from acftxn import parity  # noqa: E402
 from acftxn import scenario as model  # noqa: E402
 from acftxn.profile import RESET  # noqa: E402
+from corner_cases import FALLBACK_POINTS  # noqa: E402
 from gen_cases import HARD, SOFT1, SOFT3, Tags, t_max  # noqa: E402
+from parity_cases import pair_contexts  # noqa: E402
 
 # Eb/N0 points per code that give both OK after some iterations and UNCORRECTABLE
 AWGN_POINTS = {
@@ -49,6 +52,8 @@ EPISODES = (
     ("quiet_check", 4),
     ("framing", 6),
     ("reset", 2),
+    ("state_hit", 3),
+    ("state_traffic", 4),
 )
 
 POLICY_NAMES = {0: "none", HARD: "H", SOFT1: "S1", SOFT3: "S3", HARD | SOFT1: "H+S1", HARD | SOFT3: "H+S3",
@@ -605,6 +610,8 @@ class RandomRun:
         sc.read(k.REG_STATUS)
         sc.read(k.REG_COMMIT_STATUS)
         sc.read(k.REG_IRQ_STATUS)
+        sc.read(k.REG_RESTART_LIMIT)
+        self.read_state_all()
         sc.check_irq()
         sc.write(k.REG_IRQ_ENABLE, int(self.rng.integers(0, 32)))
         sc.check_irq()
@@ -619,6 +626,169 @@ class RandomRun:
             for index in range(k.HISTOGRAM_BINS):
                 sc.write(k.histogram_addr(slot, index), 0)
         self.events["quiet check"] += 1
+
+    # State parity
+    def soft1_slots(self):
+        return [s for s in range(k.NUM_SLOTS) if self.layout[s]["policy"] & SOFT1]
+
+    def bound_profile(self, slot):
+        sc = self.sc
+        return sc.gens[sc.bank_gen[slot][sc.admission[slot]]]
+
+    def state_quiet(self):
+        """Idle, then long enough for a dropped speculative line phase to end, since it still
+        writes messages and bundle totals."""
+        self.idle()
+        self.sc.delay(200)
+
+    def state_index(self, code, store):
+        c = codes.CODES[code]
+        limit = c.q + 1 if store == parity.BUNDLE else c.n
+        if self.rng.random() < 0.2:
+            return int(self.rng.choice([0, limit - 1]))
+        return int(self.rng.integers(0, limit))
+
+    def new_restart_limit(self):
+        """RESTART_LIMIT is written at quiet points only, because a job latches it at dispatch."""
+        sc = self.sc
+        roll = self.rng.random()
+        if roll < 0.4:
+            return
+        if roll < 0.5:
+            sc.restart_limit(int(self.rng.integers(4, 1 << 32)), expect=1)
+            self.events["RESTART_LIMIT refused"] += 1
+        elif roll < 0.55:
+            sc.restart_limit(int(self.rng.integers(0, 1 << 32)), strb=int(self.rng.choice([0x0, 0x2, 0xE])),
+                             expect=0)
+            self.events["RESTART_LIMIT without byte 0"] += 1
+        else:
+            value = int(self.rng.integers(0, 4))
+            sc.restart_limit(value, expect=0)
+            self.events[f"RESTART_LIMIT {value}"] += 1
+        sc.read(k.REG_RESTART_LIMIT)
+
+    def soft_word(self, slot, iterations):
+        """An AWGN word of one read that the slot decodes in its SOFT1 stage with at least this
+        many iterations."""
+        entry = self.layout[slot]
+        code = entry["code"]
+        points = AWGN_POINTS[code, 1] + tuple(p for p in FALLBACK_POINTS if p < min(AWGN_POINTS[code, 1]))
+        for point in points:
+            try:
+                image, _ = self.sc.pick_awgn(slot, code, entry["shortening"], point,
+                                             lambda r: r.soft and r.iterations >= iterations, tries=200)
+                return image
+            except acftxn.ScenarioError:
+                continue
+        return None
+
+    def soft_images(self, slot, context, iterations=1):
+        """Words for a soft job that decodes in the given context after idle: alone for context 0,
+        and second of a pair for context 1, behind one that iterates long enough for it to load."""
+        images = [self.soft_word(slot, 4)] if context else []
+        images.append(self.soft_word(slot, iterations))
+        return None if None in images else images
+
+    def soft_jobs(self, slot, images):
+        """Commands for the words of soft_images. Returns the job in the wanted context."""
+        sc = self.sc
+        jobs = []
+        for image in images:
+            self.count_job()
+            jobs.append(sc.command(self.tags(), slot, image=image))
+        if len(jobs) == 2:
+            placed = pair_contexts(*jobs)[1]
+        else:
+            placed = jobs[0] if parity.SoftContexts().load(jobs[0].index) == 0 else None
+        if placed is not jobs[-1]:
+            raise acftxn.ScenarioError("soft jobs after idle load in the wrong context")
+        return jobs[-1]
+
+    def read_state_all(self):
+        sc = self.sc
+        sc.settle_state()
+        for slot in range(k.NUM_SLOTS):
+            sc.read(k.state_errors_addr(slot))
+        sc.read(k.REG_STATE_ERROR_LAST)
+        sc.read(k.REG_IRQ_STATUS)
+
+    def state_hit(self):
+        """A next-write injection armed at a quiet point and taken by a known job, alone in
+        context 0 or second of a pair in context 1, with exact counters afterwards."""
+        sc = self.sc
+        slots = self.soft1_slots()
+        if not slots:
+            return self.burst()
+        slot = int(self.rng.choice(slots))
+        code = self.layout[slot]["code"]
+        self.state_quiet()
+        self.new_restart_limit()
+        sc.knobs(in_gap=0, out_stall=int(self.rng.integers(0, 10)), cpl_stall=int(self.rng.integers(0, 10)))
+        if self.rng.random() < 0.5:
+            sc.write(k.state_errors_addr(slot), 0)
+        context = int(self.bound_profile(slot).kmax >= 4 and self.rng.random() < 0.5)
+        images = self.soft_images(slot, context, 2 if context else 1)
+        if images is None:
+            self.events["state hit without a soft word"] += 1
+            return self.burst()
+        store = int(self.rng.integers(0, 4))
+        injection = sc.state_inject(store, context, self.state_index(code, store), parity.NEXT_WRITE)
+        job = self.soft_jobs(slot, images)
+        sc.state_hit(job, injection)
+        self.events[f"state hit {parity.STORE_NAMES[store]} context {context}"] += 1
+
+        # Jobs without a soft stage beside it
+        for _ in range(int(self.rng.integers(0, 4))):
+            self.job(self.other_slot(slot), encode=True)
+        self.state_quiet()
+        sc.read_state(slot)
+        sc.read(k.REG_RESTART_LIMIT)
+
+    def state_traffic(self):
+        """One STATE_INJECT write at a random point of a burst, left open to every job that can
+        take it. An injection at once can reach only jobs admitted before it, and decodes stay on
+        one code so that its index names a slot of every ring they move. A next-write injection
+        waits for its position, so a job that surely writes it closes the episode."""
+        sc = self.sc
+        slots = self.soft1_slots()
+        if not slots:
+            return self.burst()
+        self.state_quiet()
+        self.new_restart_limit()
+        self.random_knobs()
+        mode = int(self.rng.random() < 0.5)
+        store = int(self.rng.integers(0, 4))
+        flush_slot = int(self.rng.choice(slots))
+        code = self.layout[flush_slot]["code"]
+        context = int(self.rng.integers(0, 2))
+        if mode == parity.NEXT_WRITE and self.bound_profile(flush_slot).kmax < 4:
+            context = 0
+        index = self.state_index(code, store)
+        if mode == parity.AT_ONCE:
+            pool = [s for s in range(k.NUM_SLOTS) if self.layout[s]["code"] == code]
+        else:
+            pool = list(range(k.NUM_SLOTS))
+            # The words that close the episode are drawn before the injection is armed
+            flush_images = self.soft_images(flush_slot, context)
+            if flush_images is None:
+                self.events["state flip without a soft word"] += 1
+                return self.burst()
+
+        before = [self.job(int(self.rng.choice(pool))) for _ in range(int(self.rng.integers(1, 12)))]
+        sc.delay(int(self.rng.integers(0, 1500)))
+        injection = sc.state_inject(store, context, index, mode)
+        after = [self.job(int(self.rng.choice(pool))) for _ in range(int(self.rng.integers(0, 12)))]
+        name = "at once" if mode == parity.AT_ONCE else "next write"
+        self.events[f"state flip {name} {parity.STORE_NAMES[store]} context {context}"] += 1
+
+        open_to = before
+        if mode == parity.NEXT_WRITE:
+            self.state_quiet()
+            sc.knobs(in_gap=0, out_stall=5, cpl_stall=5)
+            open_to = before + after + [self.soft_jobs(flush_slot, flush_images)]
+        sc.state_maybe(open_to, injection)
+        self.state_quiet()
+        self.read_state_all()
 
     # Run
     def run(self):
@@ -683,7 +853,17 @@ def mix_lines(sc, run):
                 counts[f"expected soft iterations {result.iterations}"] += 1
             if result.retry:
                 counts["expected retry"] += 1
-    lines = [f"RANDOM_MIX jobs={len(jobs)}"]
+    low = high = 0
+    for job in jobs:
+        outcomes = [result for results in job.outcomes.values() for result in results]
+        if not outcomes:
+            continue
+        counts["state parity hit named"] += bool(job.state_reads)
+        counts["state parity flip left open"] += bool(job.state_flips)
+        if job.abort_state == model.ABORT_NONE:
+            low += min(result.state_errors for result in outcomes)
+        high += max(result.state_errors for result in outcomes)
+    lines = [f"RANDOM_MIX jobs={len(jobs)}", f"RANDOM_MIX state errors counted, allowed: {low} to {high}"]
     for key in sorted(counts):
         lines.append(f"RANDOM_MIX {key}: {counts[key]}")
     for key in sorted(run.events):
