@@ -937,11 +937,70 @@ module acf_jobq_chk
   // cycles after its done, a bit phase until its verdict and a load until its verdict.
   localparam int unsigned AttemptCount = 2 ** ATTEMPT_WIDTH;
 
-  logic [FLIGHT_COUNT-1:0][AttemptCount-1:0] line_open;
-  logic [FLIGHT_COUNT-1:0]                   bit_open;
-  logic [FLIGHT_COUNT-1:0]                   load_open;
-  logic [FLIGHT_COUNT-1:0][AttemptCount-1:0] line_open_before;
-  logic [FLIGHT_COUNT-1:0]                   verdict_open_before;
+  logic [ FLIGHT_COUNT-1:0][AttemptCount-1:0] line_open;
+  logic [ FLIGHT_COUNT-1:0]                   bit_open;
+  logic [ FLIGHT_COUNT-1:0]                   load_open;
+  logic [ FLIGHT_COUNT-1:0][AttemptCount-1:0] line_open_before;
+  logic [ FLIGHT_COUNT-1:0]                   verdict_open_before;
+
+  // A speculative line phase whose job then meets a zero verdict becomes the tail record of its
+  // context, and its flags go to that record ahead of the index. Such a window is not held
+  // against a new attempt of the index, but no line phase of the same job and attempt may start
+  // on that context while it is open.
+  logic                                       running_spec;
+  logic                                       running_tail;
+  logic [CONTEXT_COUNT-1:0]                   ended_spec;
+  logic [CONTEXT_COUNT-1:0]                   ended_tail;
+  logic                                       zero_take;
+  logic                                       running_spec_now;
+  logic                                       running_tail_now;
+
+  assign zero_take = soft_verdict_valid && soft_verdict_zero && bit_open[soft_verdict_job] &&
+      soft_verdict_attempt == job_attempt[soft_verdict_job];
+  assign running_spec_now = phase_start ? bit_open[phase_line_job] : running_spec;
+  assign running_tail_now = slot_on && phase_line_active &&
+      (!phase_start && running_tail || zero_take && running_spec_now &&
+       soft_verdict_job == phase_line_job && soft_verdict_attempt == phase_line_attempt);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_spec <= 1'b0;
+      running_tail <= 1'b0;
+      ended_spec   <= '0;
+      ended_tail   <= '0;
+    end else begin
+      if (slot_on && phase_line_active) begin
+        running_spec <= running_spec_now &&
+            !(soft_verdict_valid && soft_verdict_job == phase_line_job);
+        running_tail <= running_tail_now;
+      end
+
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (soft_verdict_valid && ended_spec[index] && line_ended_job[index] == soft_verdict_job) begin
+          ended_spec[index] <= 1'b0;
+          if (zero_take && line_ended_attempt[index] == soft_verdict_attempt) begin
+            ended_tail[index] <= 1'b1;
+          end
+        end
+        if (phase_done && slot_running && phase_line_active &&
+            phase_line_context == CONTEXT_WIDTH'(index)) begin
+          ended_spec[index] <= running_spec_now &&
+              !(soft_verdict_valid && soft_verdict_job == phase_line_job);
+          ended_tail[index] <= running_tail_now;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_tail_reuse
+    a_tail_reuse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      phase_start && phase_line_active && phase_line_context == index && line_ended[index] &&
+          ended_tail[index] && line_age[index] < PARITY_DRAIN |->
+          phase_line_job != line_ended_job[index] ||
+          phase_line_attempt != line_ended_attempt[index])
+    else failed("a_tail_reuse");
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -961,9 +1020,11 @@ module acf_jobq_chk
 
   always_comb begin
     line_open = '0;
-    if (slot_on && phase_line_active) line_open[phase_line_job][phase_line_attempt] = 1'b1;
+    if (slot_on && phase_line_active && !running_tail_now) begin
+      line_open[phase_line_job][phase_line_attempt] = 1'b1;
+    end
     for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-      if (line_ended[index] && line_age[index] < PARITY_DRAIN) begin
+      if (line_ended[index] && !ended_tail[index] && line_age[index] < PARITY_DRAIN) begin
         line_open[line_ended_job[index]][line_ended_attempt[index]] = 1'b1;
       end
     end
