@@ -217,17 +217,19 @@ module acf_bund_chk
         inject.context_id == CONTEXT_ID && !inject.at_once;
 
     // After the move, bundle b sits in slot (b - group_base + move) mod (q + 1)
-    always_comb begin
-      int bundles;
-      int landing;
-      bundles = int'(code_bundles(phase.line_code));
-      landing = (int'(waiting_bundle_model) - int'(msg.group.group_base) +
-          (msg.group.last ? int'(LAST_MOVE) : int'(FULL_MOVE))) % bundles;
-      if (landing < 0) landing += bundles;
-      write_expected = '0;
-      if (waiting_model && int'(waiting_bundle_model) < bundles) write_expected[landing] = 1'b1;
-      flip_expected = '0;
-      if (32'(inject.index) < MAX_BUNDLES) flip_expected[int'(inject.index)] = 1'b1;
+    int bundles;
+    int landing_raw;
+    int landing;
+
+    assign bundles = int'(code_bundles(phase.line_code));
+    assign landing_raw = (int'(waiting_bundle_model) - int'(msg.group.group_base) +
+        (msg.group.last ? int'(LAST_MOVE) : int'(FULL_MOVE))) % bundles;
+    assign landing = landing_raw < 0 ? landing_raw + bundles : landing_raw;
+
+    for (genvar slot = 0; slot < MAX_BUNDLES; slot++) begin : g_expected
+      assign write_expected[slot] = waiting_model && int'(waiting_bundle_model) < bundles &&
+          landing == slot;
+      assign flip_expected[slot] = 32'(inject.index) == slot;
     end
 
     always_ff @(posedge clk) begin
@@ -242,23 +244,38 @@ module acf_bund_chk
     end
 
     // A line group leaves every total of its context with good parity, but for the one bundle
-    // that a waiting injection names
-    a_line_write_parity :
-    assert property (@(posedge clk) disable iff (!rst_n) line_here && !pulse_now |=> slots_bad(
-        totals[ctx], total_parity[ctx], $past(phase.line_code)
-    ) == $past(
-        write_expected
-    ));
+    // that a waiting injection names, and an injection at once off a move flips exactly the named
+    // slot. Both are checked from registered copies in the next cycle, so that every simulator
+    // compares the totals after the edge with the expectation from before it.
+    logic                   line_check_q;
+    logic                   now_check_q;
+    code_e                  line_code_q;
+    logic [MAX_BUNDLES-1:0] write_expected_q;
+    logic [MAX_BUNDLES-1:0] flip_expected_q;
+    logic [MAX_BUNDLES-1:0] parity_before_q;
 
-    // At once, off a move: exactly the named slot flips
-    a_inject_now :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pulse_now && !line_here && !bit_move |=>
-        (total_parity[ctx] ^ $past(
-        total_parity[ctx]
-    )) == $past(
-        flip_expected
-    ));
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        line_check_q <= 1'b0;
+        now_check_q  <= 1'b0;
+      end else begin
+        a_line_write_parity :
+        assert (!line_check_q ||
+                slots_bad(totals[ctx], total_parity[ctx], line_code_q) == write_expected_q)
+        else $error("acf_bund_chk: a_line_write_parity failed");
+
+        a_inject_now :
+        assert (!now_check_q || (total_parity[ctx] ^ parity_before_q) == flip_expected_q)
+        else $error("acf_bund_chk: a_inject_now failed");
+
+        line_check_q <= line_here && !pulse_now;
+        now_check_q  <= pulse_now && !line_here && !bit_move;
+      end
+      line_code_q      <= phase.line_code;
+      write_expected_q <= write_expected;
+      flip_expected_q  <= flip_expected;
+      parity_before_q  <= total_parity[ctx];
+    end
 
     a_inject_index :
     assert property (@(posedge clk) disable iff (!rst_n)
