@@ -30,12 +30,13 @@ module acf_gate_x_monitor (
     input logic [10:0] cpl_corrected,
     input logic [ 2:0] cpl_slot,
     input logic        cpl_bank,
+    input logic [ 1:0] cpl_restarts,
 
     input logic irq
 );
 
   localparam int CONTROLS = 7;
-  localparam int FIELDS = 12;
+  localparam int FIELDS = 13;
   localparam int MESSAGE_LIMIT = 20;
 
   string control_name[CONTROLS] = '{
@@ -59,7 +60,8 @@ module acf_gate_x_monitor (
       "cpl_iterations",
       "cpl_corrected",
       "cpl_slot",
-      "cpl_bank"
+      "cpl_bank",
+      "cpl_restarts"
   };
 
   logic [CONTROLS-1:0] control_unknown;
@@ -80,6 +82,7 @@ module acf_gate_x_monitor (
   };
 
   assign field_unknown = {
+    $isunknown(cpl_restarts),
     $isunknown(cpl_bank),
     $isunknown(cpl_slot),
     $isunknown(cpl_corrected),
@@ -96,7 +99,7 @@ module acf_gate_x_monitor (
 
   // A field counts only while its valid (or the read response) is 1
   assign field_qualified = {
-    {8{cpl_valid === 1'b1}}, {3{m_axis_tvalid === 1'b1}}, read_response === 1'b1
+    {9{cpl_valid === 1'b1}}, {3{m_axis_tvalid === 1'b1}}, read_response === 1'b1
   };
 
   int   cycles = 0;
