@@ -309,7 +309,10 @@ Flag latency
   three cycles after the taps, long before the bit phase's verdict, which still has acf_vnu and the remainder engine
   ahead of it. Job tracking counts on every line-phase report by ``PARITY_DRAIN`` (four) cycles after done, and on
   every bit-phase report by the verdict of its phase, so a phase's verdict and its parity result are decided
-  together. The bound checkers of acf_line and acf_bund work out the expected reports from the units' inputs and
+  together. An OK completion does not wait for the last line phase's reports to drain. It relies on those reports
+  arriving before the verdict of the bit phase that follows, which starts two cycles after done at the earliest and
+  needs its groups, acf_bund's two cycles, acf_vnu's five and the remainder engine before its verdict. The formal
+  harness gives its neighbours free timing and finds the case where that order is broken (see the formal notes). The bound checkers of acf_line and acf_bund work out the expected reports from the units' inputs and
   hold them to these latencies.
 
 Ring parity in acf_mem

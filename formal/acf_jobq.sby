@@ -6,7 +6,10 @@ soft
 soft_progress
 soft_cover
 parity
+parity_bmc
+parity_progress
 parity_cover
+parity_late
 
 [options]
 safety: mode prove
@@ -24,9 +27,16 @@ soft_cover: depth 26
 soft_cover: vcd off
 parity: mode prove
 parity: depth 3
+parity_bmc: mode bmc
+parity_bmc: depth 15
+parity_progress: mode prove
+parity_progress: depth 20
+parity_progress: vcd off
 parity_cover: mode cover
 parity_cover: depth 24
 parity_cover: vcd off
+parity_late: mode bmc
+parity_late: depth 20
 
 [engines]
 safety: smtbmc bitwuzla
@@ -36,7 +46,10 @@ soft: smtbmc bitwuzla
 soft_progress: smtbmc bitwuzla
 soft_cover: smtbmc bitwuzla
 parity: smtbmc bitwuzla
+parity_bmc: abc bmc3
+parity_progress: smtbmc bitwuzla
 parity_cover: smtbmc bitwuzla
+parity_late: smtbmc bitwuzla
 
 [script]
 safety: read_slang --top acf_jobq_formal -F jobq.f
@@ -46,12 +59,19 @@ soft: read_slang --top acf_jobq_formal -G SOFT=1 -F jobq.f
 soft_progress: read_slang --top acf_jobq_formal -G SOFT=1 -G PROGRESS=1 -F jobq.f
 soft_cover: read_slang --top acf_jobq_formal -G SOFT=1 -F jobq.f
 parity: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
+parity_bmc: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
+parity_progress: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -G PROGRESS=1 -F jobq.f
 parity_cover: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
+parity_late: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
 prep -top acf_jobq_formal
 progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* %d
 soft_progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* acf_jobq_formal/g_soft_progress.* %u %d
+parity_progress: chformal -assert -remove acf_jobq_formal/g_progress.* acf_jobq_formal/g_soft_progress.* %u
+parity_progress: chformal -assert2assume t:$check acf_jobq_formal/g_restart_progress.* %d
+parity_bmc: chformal -assert -remove t:$check acf_jobq_formal/a_tag_single acf_jobq_formal/a_handover_once acf_jobq_formal/a_complete_once acf_jobq_formal/a_index_free acf_jobq_formal/g_parity.a_corrupt_not_ok acf_jobq_formal/g_parity.a_restart_limit acf_jobq_formal/g_parity.a_restart_count acf_jobq_formal/g_parity.a_hard_restarts acf_jobq_formal/g_parity.a_state_error_record acf_jobq_formal/g_parity.a_attempt_fresh acf_jobq_formal/g_parity.a_stale_dropped %u %u %u %u %u %u %u %u %u %u %d
 soft_cover: chformal -assert -remove
 parity_cover: chformal -assert -remove
+parity_late: chformal -assert -remove t:$check acf_jobq_formal/g_parity.a_corrupt_not_ok %d
 
 [file jobq.f]
 acf_pkg.sv

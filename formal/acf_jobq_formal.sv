@@ -23,7 +23,8 @@ module acf_jobq_formal
     parameter int unsigned COMPLETION_BOUND    = 14,
     parameter int unsigned SOFT_SLOT_BOUND     = 12,
     parameter int unsigned SOFT_OFFER_LIMIT    = 6,
-    parameter int unsigned SOFT_DISPATCH_DELAY = 6
+    parameter int unsigned SOFT_DISPATCH_DELAY = 6,
+    parameter int unsigned SOFT_RESTART_BOUND  = 24
 ) (
     input logic clk,
     input logic reset_request,
@@ -1985,8 +1986,8 @@ module acf_jobq_formal
   if (SOFT && FLAGS) begin : g_parity
     localparam int unsigned ATTEMPT_COUNT = 2 ** ATTEMPT_WIDTH;
     localparam int unsigned WINDOW_COUNT = FLIGHT_COUNT * ATTEMPT_COUNT;
-    localparam int unsigned WINDOW_AGE_WIDTH = $clog2(PARITY_DRAIN + 2);
-    localparam logic [WINDOW_AGE_WIDTH-1:0] WINDOW_CLOSED = WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1);
+    localparam int unsigned WINDOW_AGE_WIDTH = $clog2(PARITY_DRAIN + 3);
+    localparam logic [WINDOW_AGE_WIDTH-1:0] WINDOW_CLOSED = WINDOW_AGE_WIDTH'(PARITY_DRAIN + 2);
     localparam int unsigned COUNT_WIDTH = RESTART_WIDTH + 1;
 
     function automatic int unsigned window(logic [JOB_INDEX_WIDTH-1:0] job,
@@ -2277,6 +2278,8 @@ module acf_jobq_formal
     always_comb begin
       counts_kept = 1'b1;
       for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        counts_kept = counts_kept &&
+            u_jobq.u_soft.u_restart.drain[job] <= DRAIN_WIDTH'(DRAIN_START);
         if (held[job]) begin
           counts_kept = counts_kept && u_jobq.job_limit[job] == latched[job] &&
               COUNT_WIDTH'(u_jobq.job_restarts[job]) == restarts[job] &&
@@ -2314,8 +2317,10 @@ module acf_jobq_formal
 
     // Windows against the slot and the unit's drain count: a speculative window waits for a
     // verdict of the current attempt, only the running line phase has age 0, and the drain of a
-    // job lasts at least as long as the real window of its current attempt
-    logic [4:0] windows_kept;
+    // job stays above zero until a cycle after the real window of its current attempt closes
+    localparam int unsigned WINDOW_CLAUSES = 6;
+
+    logic [WINDOW_CLAUSES-1:0] windows_kept;
 
     always_comb begin
       windows_kept = '1;
@@ -2330,6 +2335,17 @@ module acf_jobq_formal
                 flags_previous[source].job == JOB_INDEX_WIDTH'(job) &&
                 flags_previous[source].attempt == job_attempt[job]);
           end
+        end
+      end
+      // A registered line or accumulator flag names a window that was open a cycle before
+      for (int unsigned source = 0; source < 2; source++) begin
+        int unsigned flagged;
+        flagged = window(flags_previous[source].job, flags_previous[source].attempt);
+        if (flags_previous[source].valid) begin
+          windows_kept[5] = windows_kept[5] &&
+              (real_age[flagged] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1) ||
+               spec_age[flagged] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1)) &&
+              window_context[flagged] == flags_previous[source].context_id;
         end
       end
       windows_kept[0] = !line_running || (g_soft.slot_active && phase.line_active &&
@@ -2348,16 +2364,16 @@ module acf_jobq_formal
               spec_age[index] <= WINDOW_CLOSED && (real_age[index] != '0 || running) &&
               (spec_age[index] != '0 || running) &&
               !(real_age[index] == '0 && spec_age[index] == '0);
-          if (held[job] && job_attempt[job] == ATTEMPT_WIDTH'(attempt) && real_open[index] &&
-              real_age[index] != '0) begin
+          if (held[job] && job_attempt[job] == ATTEMPT_WIDTH'(attempt) &&
+              real_age[index] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1) && real_age[index] != '0) begin
             windows_kept[3] = windows_kept[3] && 32'(u_jobq.u_soft.u_restart.drain[job]) +
-                32'(real_age[index]) >= PARITY_DRAIN + 1;
+                32'(real_age[index]) >= PARITY_DRAIN + 2;
           end
         end
       end
     end
 
-    for (genvar clause = 0; clause < 5; clause++) begin : g_windows
+    for (genvar clause = 0; clause < WINDOW_CLAUSES; clause++) begin : g_windows
       a_parity_windows :
       assert property (@(posedge clk) !rst_n || windows_kept[clause]);
     end
@@ -2543,6 +2559,46 @@ module acf_jobq_formal
         soft_record_age <= SOFT_AGE_WIDTH'(SOFT_RECORD_BOUND));
     a_soft_offer_progress :
     assert property (@(posedge clk) !rst_n || soft_offer_age <= SOFT_AGE_WIDTH'(SOFT_OFFER_BOUND));
+  end
+
+  // Restart progress. A corrupt job that is not aborted has the load request of its next attempt
+  // taken, or ends as STATE_ERROR or PROFILE_ERROR, within SOFT_RESTART_BOUND cycles. Cycles with
+  // no channel ring free are not counted, as for a_load_progress.
+  if (SOFT && FLAGS && PROGRESS) begin : g_restart_progress
+    logic [FLIGHT_COUNT-1:0]                      waiting;
+    logic [FLIGHT_COUNT-1:0][SOFT_AGE_WIDTH-1:0] restart_age;
+
+    always_comb begin
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        waiting[job] = held[job] && !job_result[job].aborted &&
+            (u_jobq.job_corrupt[job] || u_jobq.soft_state[job] == SOFT_RESTART ||
+             u_jobq.u_soft.restart_owned[job]) &&
+            !(u_jobq.soft_state[job] == SOFT_DONE && (u_jobq.u_soft.outcome[job].profile_error ||
+              u_jobq.u_soft.outcome[job].state_error)) &&
+            !(load_take && u_jobq.u_soft.load_from_restart &&
+              u_jobq.load_job == JOB_INDEX_WIDTH'(job));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        restart_age <= '0;
+      end else begin
+        for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+          if (!waiting[job]) begin
+            restart_age[job] <= '0;
+          end else if (u_jobq.ring_free != '0) begin
+            restart_age[job] <= restart_age[job] + 1'b1;
+          end
+        end
+      end
+    end
+
+    for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_job
+      a_restart_progress :
+      assert property (@(posedge clk) !rst_n ||
+          restart_age[job] <= SOFT_AGE_WIDTH'(SOFT_RESTART_BOUND));
+    end
   end
 
   // Reachability of the cases above, hard path
