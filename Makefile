@@ -109,7 +109,7 @@ coverage: verilator-build
 
 # SymbiYosys proofs of job tracking and bank drain on the (63,45) code
 formal:
-	$(PYTHON) formal/run_formal.py --build build/formal $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
+	$(PYTHON) formal/run_formal.py --build build/formal --timeout 1800 $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
 
 # Planted one-line faults (deliberate test bugs), each applied to a copy of the tree. MUTANT_JOBS sets
 # the rows run at once, and CLEAN_LOG names the output of a simulation run of the same list, whose
