@@ -142,7 +142,10 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
 ] + [
     random_run(seed=1, jobs=500),
     unit("unit_regs", "regs", "acf_regs_tb", "acf_regs"),
-    unit("unit_jobq", "jobq", "jobq_tb", "jobq_tb"),
+    # The held speculative error and the stale flag are driven by the unit bench, because the top
+    # level never produces them (see the coverage notes)
+    unit("unit_jobq", "jobq", "jobq_tb", "jobq_tb",
+         extra=["+CHECKER_COVER=spec_error_dropped,stale_flag_dropped,restart_taken,abort_meets_error"]),
     unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed2", "soft", "soft_tb", "soft_tb", seed=2, vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed4", "soft", "soft_tb", "soft_tb", seed=4, vectors={"load_vectors": "load_vectors.txt"}),
