@@ -1,5 +1,6 @@
-# M52: acf_syn against its planted fault. The fault loads check_job and check_count in more cycles, so
-# the check stage stays out of the matching and the partitions that read it are proved by PDR. Both
+# M52: acf_syn against its planted fault. The fault loads check_job, check_attempt and check_count in
+# more cycles, so the check stage stays out of the matching and the partitions that read it are proved
+# by PDR. Both
 # sides start with every register at zero, which is the state after reset, because every reset value in
 # the unit is zero. The dividers hold no part of the fault and stay black boxes, whose pins are compared.
 [gold]
@@ -29,6 +30,8 @@ gold-nomatch *check_valid
 gate-nomatch *check_valid
 gold-nomatch *check_job
 gate-nomatch *check_job
+gold-nomatch *check_attempt
+gate-nomatch *check_attempt
 gold-nomatch *check_count
 gate-nomatch *check_count
 
