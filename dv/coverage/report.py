@@ -176,8 +176,14 @@ def scoreboard_points(sources):
 
 
 def end_mask(run):
-    """Mask of the END step in the run's script, which the testbench fails on when unmet."""
+    """Mask of the END step in the run's script, which the testbench fails on when unmet. A run
+    that took the simulator run's cases names their folder in its log."""
     script = run / "script.txt"
+    log = run / "run.log"
+    if not script.exists() and log.exists():
+        shared = re.search(r"^# cases from (\S+)$", log.read_text(errors="replace"), re.MULTILINE)
+        if shared:
+            script = Path(shared.group(1)) / "script.txt"
     if not script.exists():
         return 0
     for line in script.read_text().splitlines():
