@@ -199,17 +199,19 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
        waits until the old context is released and its flags and verdicts have drained, and an attempt counts one
        error.
      - ``top_parity_many_taps`` (RESTART_LIMIT 1, loader idle, OK with one restart and one count), ``unit_jobq``,
-       ``make formal``
+       ``a_attempt_fresh`` and ``a_restart_count`` in the job tracking checker
    * - 27
      - On (63,45) a speculative line phase's flag reaches the scheduler before the verdict of the bit phase before it,
        so a job that ends on a zero syndrome is restarted or ends as STATE_ERROR.
      - minor
      - A speculative line phase's flags are held until that verdict. A zero verdict drops them after counting, and
        the proofs' notion of a corrupt attempt leaves dropped phases out.
-     - ``top_parity_speculative_63``, ``top_parity_speculative_1023`` (OK, no restart, one count), ``make formal``
+     - ``top_parity_speculative_63``, ``top_parity_speculative_1023`` (OK, no restart, one count), ``unit_jobq``
+       (a held error dropped by a zero verdict, which the top level does not produce)
    * - 28
      - Software lowers RESTART_LIMIT while a job has already restarted more often. An equality compare never matches
        and the restart count wraps.
      - minor
      - The limit is latched at dispatch and compared with "at least".
-     - ``top_parity_limit_lowered``, ``make formal`` (bound against the latched limit)
+     - ``top_parity_limit_lowered``, ``a_restart_limit`` in the job tracking checker and in ``make formal``'s
+       bounded run
