@@ -47,11 +47,13 @@ Units
      - What it does
    * - acf_regs
      - APB4 register file. Eight profile slots, each with a staging profile and two banks of four parity-protected
-       words, commit and drain control, live counters per bank, parity injection, abort by tag and the drop count.
+       words, commit and drain control, live counters per bank, parity injection, abort by tag, the drop count,
+       ``RESTART_LIMIT`` and the state parity injection.
    * - acf_jobq
      - Admission and its checks, tag liveness, the 16-entry pending queue, dispatch to four job indices with the
        profile latch and parity check, the stage decision, the hard-path completion order, and the soft scheduler:
-       stage start, contexts, load requests, phase slots, verdicts and the soft-path completion order.
+       stage start, contexts, load requests, phase slots, verdicts, attempts and restarts after a state parity
+       error, and the soft-path completion order.
    * - acf_soft
      - The ingress (framing by the first-beat flag, TLAST and the pass length, alignment, routing to the decoder
        or the encoder, and the read buffer writes) and the soft loader, which maps one or three reads to channel
@@ -77,7 +79,8 @@ Units
        with their fixed taps, the ring controller that runs the phase slots, and the two packers that turn the
        loader's and acf_vnu's hard decisions into soft staging words.
    * - acf_out
-     - Output arbiter, completion port, per-slot counters and the interrupt.
+     - Output arbiter, completion port, per-slot counters (state parity errors included), ``STATE_ERROR_LAST`` and
+       the interrupt.
 
 Units talk through SystemVerilog interfaces with modports, defined in ``rtl/if``.
 
