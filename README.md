@@ -127,9 +127,10 @@ OpenROAD-flow-scripts.
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short` and `parity_restart_short` | pass | all pass (10,619, 769 and 584 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,543 edges checked) | `make gate-x` |
 
-CI (`bash .ci/run`) took 1,505 s (25 minutes) from a fresh clone with an empty HOME on our 8-core machine while
-other work kept its load at 35 to 47, against an aim of half an hour. It prints its wall time before the closing
-count.
+CI (`bash .ci/run`) passed with 367 passed and 0 failed in 1,288 s (21 minutes) of its own wall time, from a fresh
+clone with an empty HOME on our 8-core machine while other work kept the load at about 35, against an aim of half an
+hour. It prints that wall time before the closing count. The package installation before it took about eight
+minutes more on that run.
 
 The fixed-point study ran 8,000 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
