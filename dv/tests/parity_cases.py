@@ -58,6 +58,19 @@ def setup(sc, kmax=8):
     return Tags()
 
 
+# Lone (1023,813) jobs, each with an at-once flip of one store of context 0 at a swept time after its
+# last pass closed, every outcome that time allows accepted
+def timed_sweep(sc, tags, store, offsets):
+    image = word(sc, 0, LARGE, iterating(3, 5), "three to five iterations")
+    for offset in offsets:
+        quiet(sc)
+        job = sc.command(tags(), 0, image=image)
+        sc.state_maybe([job], sc.state_inject_at(job, parity.AFTER_CLOSE, offset, store, 0,
+                                                 index_of(sc, store, LARGE)))
+    quiet(sc)
+    sc.read_state(0)
+
+
 # Next-write injections, one store of each context, with the other context's job running on
 def store_case(sc, store):
     tags = setup(sc)
@@ -354,27 +367,13 @@ def parity_llr_after_taps(sc):
     sc.read_state(0)
 
     sc.profile(0, LARGE, 0, SOFT1, kmax=8, map1=RESET_MAP1)
-    image = word(sc, 0, LARGE, iterating(3, 5), "three to five iterations")
-    for offset in range(60, 700, 40):
-        quiet(sc)
-        job = sc.command(tags(), 0, image=image)
-        sc.state_maybe([job], sc.state_inject_at(job, parity.AFTER_CLOSE, offset, parity.LLR, 0,
-                                                 index_of(sc, parity.LLR, LARGE)))
-    quiet(sc)
-    sc.read_state(0)
+    timed_sweep(sc, tags, parity.LLR, range(60, 700, 40))
 
 
 # Bundle totals flipped at once while a line phase adds to them
 def parity_bundle_mid_line(sc):
     tags = setup(sc)
-    image = word(sc, 0, LARGE, iterating(3, 5), "three to five iterations")
-    for offset in range(70, 560, 30):
-        quiet(sc)
-        job = sc.command(tags(), 0, image=image)
-        sc.state_maybe([job], sc.state_inject_at(job, parity.AFTER_CLOSE, offset, parity.BUNDLE, 0,
-                                                 index_of(sc, parity.BUNDLE, LARGE)))
-    quiet(sc)
-    sc.read_state(0)
+    timed_sweep(sc, tags, parity.BUNDLE, range(70, 560, 30))
 
 
 # Younger soft jobs finish while the oldest restarts, and hold their results
