@@ -20,6 +20,9 @@ interface acf_admit_if;
   // Restarts allowed per job, latched at dispatch
   logic [    RESTART_WIDTH-1:0] restart_limit;
 
+  // Contexts that a first line phase may bind
+  logic [   CONTEXTS_WIDTH-1:0] contexts;
+
   modport jobq(
       output admit_valid,
       output admit_slot,
@@ -30,7 +33,8 @@ interface acf_admit_if;
       output flight_count,
       input admission_bank,
       input slot_hold,
-      input restart_limit
+      input restart_limit,
+      input contexts
   );
 
   modport regs(
@@ -43,6 +47,7 @@ interface acf_admit_if;
       input flight_count,
       output admission_bank,
       output slot_hold,
-      output restart_limit
+      output restart_limit,
+      output contexts
   );
 endinterface

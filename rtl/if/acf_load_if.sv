@@ -1,4 +1,4 @@
-// Load requests from the soft scheduler to the soft loader
+// Load requests from the soft scheduler to the soft loader, which fills the shared channel ring
 interface acf_load_if;
   import acf_pkg::*;
 
@@ -6,7 +6,6 @@ interface acf_load_if;
   logic                                            ready;
   logic  [JOB_INDEX_WIDTH-1:0]                     job;
   logic  [  ATTEMPT_WIDTH-1:0]                     attempt;
-  logic  [  CONTEXT_WIDTH-1:0]                     context_id;
   code_e                                           code;
   logic  [      POS_WIDTH-1:0]                     shortening;
   logic                                            three_reads;
@@ -18,7 +17,6 @@ interface acf_load_if;
       input ready,
       output job,
       output attempt,
-      output context_id,
       output code,
       output shortening,
       output three_reads,
@@ -31,7 +29,6 @@ interface acf_load_if;
       output ready,
       input job,
       input attempt,
-      input context_id,
       input code,
       input shortening,
       input three_reads,

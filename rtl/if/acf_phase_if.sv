@@ -1,85 +1,74 @@
-// Phase slots of the iterative path, from the soft scheduler to the ring controller and the lanes
+// Phases of one unit of the iterative path (the line unit or the bit unit), from the soft
+// scheduler's launcher to the ring controller. The top level has one instance per unit.
 interface acf_phase_if;
   import acf_pkg::*;
 
-  // Slot start, and the fields that hold from start until done
+  // Phase start, a one-cycle pulse. The fields are valid in the start cycle only.
   logic                        start;
-  logic                        line_active;
-  logic  [  CONTEXT_WIDTH-1:0] line_context;
-  logic  [JOB_INDEX_WIDTH-1:0] line_job;
-  logic  [  ATTEMPT_WIDTH-1:0] line_attempt;
-  logic                        line_first;
-  code_e                       line_code;
-  logic  [    SCALE_WIDTH-1:0] line_tau8;
-  logic                        bit_active;
-  logic  [  CONTEXT_WIDTH-1:0] bit_context;
-  logic  [JOB_INDEX_WIDTH-1:0] bit_job;
-  logic  [  ATTEMPT_WIDTH-1:0] bit_attempt;
-  code_e                       bit_code;
-  logic  [      POS_WIDTH-1:0] bit_shortening;
-  logic  [    SCALE_WIDTH-1:0] bit_tau8;
-  logic  [    SCALE_WIDTH-1:0] bit_lambda8;
+  logic  [  CONTEXT_WIDTH-1:0] context_id;
+  logic  [JOB_INDEX_WIDTH-1:0] job;
+  logic  [  ATTEMPT_WIDTH-1:0] attempt;
+  logic                        from_channel;
+  code_e                       code;
+  logic  [      POS_WIDTH-1:0] shortening;
+  logic  [    SCALE_WIDTH-1:0] tau8;
+  logic  [    SCALE_WIDTH-1:0] lambda8;
 
-  // Every group of the slot issued and written back
+  // Group issue: issuing while a phase's groups go out, one a cycle from the cycle after start,
+  // and issue_last in the cycle of its last group. A start is taken while issuing is low or
+  // issue_last is high.
+  logic                        issuing;
+  logic                        issue_last;
+
+  // Every group of the phase on done_context written back, one cycle after the last returns
   logic                        done;
+  logic  [  CONTEXT_WIDTH-1:0] done_context;
 
   modport scheduler(
       output start,
-      output line_active,
-      output line_context,
-      output line_job,
-      output line_attempt,
-      output line_first,
-      output line_code,
-      output line_tau8,
-      output bit_active,
-      output bit_context,
-      output bit_job,
-      output bit_attempt,
-      output bit_code,
-      output bit_shortening,
-      output bit_tau8,
-      output bit_lambda8,
-      input done
+      output context_id,
+      output job,
+      output attempt,
+      output from_channel,
+      output code,
+      output shortening,
+      output tau8,
+      output lambda8,
+      input issuing,
+      input issue_last,
+      input done,
+      input done_context
   );
 
   modport ring(
       input start,
-      input line_active,
-      input line_context,
-      input line_job,
-      input line_attempt,
-      input line_first,
-      input line_code,
-      input line_tau8,
-      input bit_active,
-      input bit_context,
-      input bit_job,
-      input bit_attempt,
-      input bit_code,
-      input bit_shortening,
-      input bit_tau8,
-      input bit_lambda8,
-      output done
+      input context_id,
+      input job,
+      input attempt,
+      input from_channel,
+      input code,
+      input shortening,
+      input tau8,
+      input lambda8,
+      output issuing,
+      output issue_last,
+      output done,
+      output done_context
   );
 
-  modport lanes(
+  modport monitor(
       input start,
-      input line_active,
-      input line_context,
-      input line_job,
-      input line_attempt,
-      input line_first,
-      input line_code,
-      input line_tau8,
-      input bit_active,
-      input bit_context,
-      input bit_job,
-      input bit_attempt,
-      input bit_code,
-      input bit_shortening,
-      input bit_tau8,
-      input bit_lambda8,
-      input done
+      input context_id,
+      input job,
+      input attempt,
+      input from_channel,
+      input code,
+      input shortening,
+      input tau8,
+      input lambda8,
+      input issuing,
+      input issue_last,
+      input done,
+      input done_context
   );
 endinterface

@@ -50,8 +50,13 @@ package acf_pkg;
   localparam int unsigned RESTART_WIDTH = 2;
   localparam logic [RESTART_WIDTH-1:0] RESTART_LIMIT_RESET = 2'd1;
 
-  // Cycles after a slot's done by which every parity flag of its groups has reached job tracking
+  // Cycles after a phase's done by which every parity flag of its groups has reached job tracking
   localparam int unsigned PARITY_DRAIN = 4;
+
+  // Contexts that first line phases may bind (CONTEXTS), 2 or 3
+  localparam int unsigned CONTEXTS_WIDTH = 2;
+  localparam logic [CONTEXTS_WIDTH-1:0] CONTEXTS_MIN = 2'd2;
+  localparam logic [CONTEXTS_WIDTH-1:0] CONTEXTS_RESET = 2'd3;
 
   typedef enum logic [CODE_WIDTH-1:0] {
     CODE_63_45    = 2'd0,
@@ -95,8 +100,8 @@ package acf_pkg;
   localparam int unsigned UPDATE_SUM_WIDTH = 13;
   localparam int unsigned SCALE_WIDTH = 4;
   localparam int unsigned LANE_COUNT = 16;
-  localparam int unsigned CONTEXT_COUNT = 2;
-  localparam int unsigned CONTEXT_WIDTH = 1;
+  localparam int unsigned CONTEXT_COUNT = 3;
+  localparam int unsigned CONTEXT_WIDTH = 2;
   localparam logic signed [CHAN_LLR_WIDTH-1:0] CHAN_LLR_MAX = 5'sd15;
   localparam logic signed [LLR_WIDTH-1:0] LLR_MAX = 7'sd63;
   localparam logic [MSG_MAG_WIDTH-1:0] MSG_MAG_MAX = '1;
@@ -146,11 +151,19 @@ package acf_pkg;
     STORE_BUNDLE = 2'd3
   } store_e;
 
-  // Position of a group in its phase, with the job and attempt it serves
+  // Position of a group in its phase, with the job and attempt it serves and the fields of its
+  // phase. Phases of different contexts follow each other back to back through the units, so every
+  // group carries its own code, shortening and scale factors. from_channel marks a line group of a
+  // job's first line phase, which reads the shared channel ring instead of its context's LLR ring.
   typedef struct packed {
     logic [CONTEXT_WIDTH-1:0]    context_id;
     logic [JOB_INDEX_WIDTH-1:0]  job;
     logic [ATTEMPT_WIDTH-1:0]    attempt;
+    code_e                       code;
+    logic                        from_channel;
+    logic [POS_WIDTH-1:0]        shortening;
+    logic [SCALE_WIDTH-1:0]      tau8;
+    logic [SCALE_WIDTH-1:0]      lambda8;
     logic [STEP_INDEX_WIDTH-1:0] step;
     logic                        first;
     logic                        last;
@@ -216,6 +229,7 @@ package acf_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_DROP_COUNT = 12'h018;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_RESTART_LIMIT = 12'h01C;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_STATE_INJECT = 12'h020;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CONTEXTS = 12'h024;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_LIVE_BASE = 12'h040;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_PROFILE_BASE = 12'h100;
   localparam int unsigned PROFILE_SLOT_STRIDE = 'h40;
@@ -237,14 +251,14 @@ package acf_pkg;
   // STATE_INJECT fields
   localparam int unsigned INJECT_INDEX_LSB = 0;
   localparam int unsigned INJECT_STORE_LSB = 12;
-  localparam int unsigned INJECT_CONTEXT_BIT = 16;
+  localparam int unsigned INJECT_CONTEXT_LSB = 16;
   localparam int unsigned INJECT_MODE_BIT = 20;
-  localparam logic [WORD_WIDTH-1:0] INJECT_WRITABLE_MASK = 32'h0011_33FF;
+  localparam logic [WORD_WIDTH-1:0] INJECT_WRITABLE_MASK = 32'h0013_33FF;
 
   // STATE_ERROR_LAST fields
   localparam int unsigned ERROR_LAST_TAG_LSB = 0;
   localparam int unsigned ERROR_LAST_STORE_LSB = 12;
-  localparam int unsigned ERROR_LAST_CONTEXT_BIT = 16;
+  localparam int unsigned ERROR_LAST_CONTEXT_LSB = 16;
   localparam int unsigned ERROR_LAST_BIT_PHASE_BIT = 20;
   localparam int unsigned ERROR_LAST_VALID_BIT = 31;
   localparam logic [WORD_WIDTH-1:0] BLOCK_ID = 32'h4143_4631;
