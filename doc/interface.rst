@@ -21,11 +21,11 @@ instance. The block is reset in every cycle in which ``rst_n`` is sampled low at
 While ``rst_n`` is low, ``pready``, ``pslverr``, ``cmd_ready``, ``s_axis_tready``, ``m_axis_tvalid``,
 ``cpl_valid`` and ``irq`` are low, so no port accepts or offers a transfer. Reset empties the pending
 queue and every in-flight job without completing them, clears all counters, the drop count and the
-interrupt status and enable, ``STATE_ERROR_LAST`` and waiting state injections, sets ``RESTART_LIMIT`` to 1,
-cancels pending commits, selects bank 0 as the admission bank of every slot,
-and loads every staging profile and bank with the reset profile and correct parity. Jobs that were in the
-block when reset was asserted produce no further beats or completions, so the host resets its own view of
-them at the same time.
+interrupt status and enable, ``STATE_ERROR_LAST`` and waiting state injections, frees every context and the
+channel ring, sets ``RESTART_LIMIT`` to 1 and ``CONTEXTS`` to 3, cancels pending commits, selects bank 0 as the
+admission bank of every slot, and loads every staging profile and bank with the reset profile and correct parity.
+Jobs that were in the block when reset was asserted produce no further beats or completions, so the host resets
+its own view of them at the same time.
 
 The APB port and the command port accept a transfer in the first cycle after reset. ``s_axis_tready``
 is high only while a dispatched job is waiting for a pass or has one open, so it is low in that cycle.
@@ -366,6 +366,94 @@ f in eighths.
 
 The initial hard decisions are those of the channel LLRs. ``tau`` and ``lambda`` are the profile's.
 
+Codeword contexts
+=================
+
+The iterative stages decode up to three codewords at once, each in a context of its own (0, 1 or 2) that holds
+its working LLRs, line messages and bundle totals. A job's channel LLRs enter the iterative decoder through the
+channel ring, which the contexts share and which holds one job at a time. With four jobs in flight, three can
+iterate while a fourth waits loaded in the channel ring. Every job decodes with its own code, shortening,
+``kmax``, ``tau`` and ``lambda``, so jobs of different profiles decode side by side. ``CONTEXTS`` (2 or 3, reset
+value 3) sets how many contexts may be bound at once.
+
+Job flow
+--------
+
+A soft stage goes through these steps after its stage start.
+
+1. The job waits for the loader, which takes one job at a time once the channel ring is free. A restarting job
+   goes first (see Attempts and restarts), and otherwise the oldest job in soft order, which is the order in
+   which jobs entered the soft path (see Completion).
+2. The load writes the channel LLRs into the channel ring and checks their hard decisions. A zero syndrome ends
+   the job as OK after 0 iterations and frees the channel ring.
+3. Otherwise the job waits in the channel ring for its first line phase, which reads the channel ring and binds
+   a context in the cycle in which that line phase is chosen. A binding takes the lowest-numbered free context,
+   and it can take place only while fewer than ``CONTEXTS`` contexts are bound. The channel ring is free again
+   once that line phase is done.
+4. The job runs its iterations in that context, each a line phase followed by a bit phase, until it ends and its
+   context is released (see Release). A context is bound from its binding up to its release, and free
+   otherwise.
+
+The binding rule makes a job's context predictable whenever the bound contexts are known at its binding, which is
+what directed tests of ``STATE_INJECT`` rely on. For example:
+
+- A soft job that arrives while no context is bound decodes in context 0.
+- Jobs A, B and C arrive one after another and each needs several iterations. A decodes in context 0, B is
+  loaded while A iterates and binds context 1, and C binds context 2 while A and B iterate. A fourth job D is
+  loaded and waits in the channel ring. When A ends first, D binds context 0.
+- With ``CONTEXTS`` = 2 the same traffic puts A in context 0 and B in context 1, and C waits in the channel ring
+  until A or B releases its context, then binds that one. No job binds context 2 while ``CONTEXTS`` is 2, since
+  context 2 is the lowest free one only while contexts 0 and 1 are both bound. A job that was bound to context 2
+  before ``CONTEXTS`` was lowered runs on there.
+
+Phases
+------
+
+The line unit runs the line phases and the bit unit the bit phases. The two units work on different contexts
+at once, and each starts a phase on a ready context as soon as it can take one, independently of the other. A
+context is ready
+
+- for a line phase when its last bit phase is done and its job goes on, that is, it has run fewer than
+  ``kmax`` iterations, is not aborted and its attempt is not corrupt. The line phase is speculative while the
+  syndrome of that bit phase is pending, and it is dropped when the syndrome turns out zero.
+- for a line phase when it is free, a job waits in the channel ring with a nonzero load syndrome, and fewer
+  than ``CONTEXTS`` contexts are bound. Such a first line phase is never speculative.
+- for a bit phase when its line phase is done, unless that line phase is speculative and its syndrome is still
+  pending.
+
+When several contexts are ready for one unit, it takes a non-speculative phase before a speculative one, and then
+the job that is oldest in soft order. A context's next phase starts only after its previous phase is done, so no
+context ever has two phases at once. A unit issues one group of 16 positions (or lines) a cycle. While a context
+is ready for it, it is idle for at most two cycles in a row, and a phase that follows another one back to back
+takes S + 1 cycles, where S = (n + 1) / 16 is 4, 16 and 64 for the three codes.
+
+Release
+-------
+
+A context is released when its job goes no further and none of the job's phases is in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - The job
+     - Its context is released
+   * - Ran the bit phase of iteration ``kmax``
+     - When that bit phase is done, whatever its syndrome
+   * - Got a zero syndrome after an earlier bit phase
+     - When its speculative line phase is done, or at once if no line phase of the job has started
+   * - Was aborted, or its attempt became corrupt (see State parity)
+     - As soon as none of its phases is in flight, which is at once when it is parked between phases
+
+A job is parked between phases when its last phase is done and its next one has not started, for example when
+its bit phase is done while the line unit serves other contexts. An aborted or corrupt job is never held until
+a next phase that will not come, so the soft path cannot stall behind it.
+
+A job that is aborted while it waits in the channel ring, before its first line phase starts, frees the channel
+ring once its load has finished, and completes as ABORTED once its load syndrome is known.
+
+A release is not seen at the ports. It decides which context a later job binds and when a restart can start.
+
 Completion
 ==========
 
@@ -443,16 +531,16 @@ Let t be the cycle in which the access phase of a write to ``ABORT`` completes. 
 that owns the written tag in cycle t + 1, which includes a job admitted in cycle t. If the job's first output beat, or its completion for a job without data, has
 not been presented in cycle t + 1 or earlier, the job completes as ABORTED with no data. Otherwise the
 abort has no effect. An abort naming a tag that is not live has no effect. An aborted job still consumes
-its passes and completes in its path's order after its last pass has closed. Aborting a soft job
-releases its context at the next phase boundary while the other context carries on.
+its passes and completes in its path's order after its last pass has closed. An aborted soft job releases its
+context as soon as none of its phases is in flight, and the other contexts carry on (see Release).
 
 State parity
 ============
 
-The iterative decoder keeps its working state in flops for hundreds of cycles: per context a channel ring, a
-working LLR ring and a line message ring with one word per position (or line), and the q + 1 bundle totals. Each of
-these words is stored with an even parity bit that is written with the word by the unit that produces it. The
-parity is checked at every read of the word that feeds a result:
+The iterative decoder keeps its working state in flops for hundreds of cycles. Each context has a working LLR ring
+and a line message ring with one word per position (or line), and the q + 1 bundle totals, and the contexts share
+the channel ring with one word per position. Each of these words is stored with an even parity bit that is written
+with the word by the unit that produces it. The parity is checked at every read of the word that feeds a result:
 
 - every tap of the channel ring or working LLR ring read by a line phase,
 - every tap of the line message ring read by a bit phase,
@@ -464,10 +552,8 @@ parity error found by any of these reads marks the job's current attempt of its 
 is then decoded again from its reads, so a single upset in this state never changes a result: a job either
 completes with data equal to an error-free decode, or completes with status STATE_ERROR and no data.
 
-Each context holds the soft job that iterates in it and can hold one more job, whose channel ring is loaded while
-the first one iterates. A soft job is loaded into a context that holds no job, context 0 first, and otherwise into a
-context whose channel ring is free, context 0 first. A job that runs alone after the block has been idle therefore
-always decodes in context 0, and a second job that arrives while it iterates decodes in context 1.
+The channel ring belongs to the job loaded into it until that job's first line phase is done, and the stores of a
+context belong to the job bound to it (see Codeword contexts).
 
 Attempts and restarts
 ---------------------
@@ -475,15 +561,17 @@ Attempts and restarts
 A soft stage runs as one or more attempts. The first attempt starts at the stage start. An attempt counts at most
 one state parity error, however many reads find it. When an attempt becomes corrupt, no further phase is started
 for it and its verdicts are ignored, even a zero syndrome, so a corrupt attempt never completes OK. Its context
-is released at the next phase boundary, as for an abort, while the other context carries on.
+is released as for an abort, as soon as none of its phases is in flight, and the other contexts carry on.
 
 Once the context is released and every verdict and parity result of the corrupt attempt has arrived, the job
 restarts if it has a restart left. A restart reads the bound bank again and checks its parity, as every stage start
 does, and a failed check completes the job as PROFILE_ERROR. It then loads the job's reads again from the read
-buffer (the job's memory regions stay reserved until its completion), rewrites its channel LLRs, a channel ring and
-its soft staging region, and counts iterations from zero. A restarting job is loaded ahead of every soft job that
-has not been loaded yet, and keeps its place in the soft path's completion order, so younger soft jobs that finish
-meanwhile hold their results until it completes.
+buffer (the job's memory regions stay reserved until its completion), rewrites its channel LLRs, the channel ring
+and its soft staging region, and counts iterations from zero. A restarting job is loaded ahead of every soft job that
+has not been loaded yet, but a job that already waits in the channel ring keeps its place, and the restart is loaded
+once the channel ring is free. The restarted job then binds a context like any other job, which need not be the
+one it left. It keeps its place in the soft path's completion order, so younger soft jobs that finish meanwhile
+hold their results until it completes.
 
 ``RESTART_LIMIT`` sets the number of restarts a job may make, 0 to 3. Its value is latched into the job at
 dispatch, so a later write changes only jobs dispatched after it. A job whose attempt becomes corrupt when it has
@@ -503,21 +591,23 @@ Counting and reporting
 ----------------------
 
 Each counted error adds one to ``STATE_ERRORS[s]`` of the job's slot (saturating at 2^32 - 1), overwrites
-``STATE_ERROR_LAST`` with the job's tag, the context, the store whose read found it and the phase kind, and sets
-``IRQ_STATUS.STATE``. When reads of several stores find errors in the same attempt, the one that reaches the
-scheduler first is reported, and stores found together are reported in the order channel ring, working LLR ring,
-line message ring, bundle totals. The counter and ``STATE_ERROR_LAST`` are updated before the completion of a job
-whose attempt was made corrupt is presented. An error found by a speculative line phase after a zero syndrome has
-ended its job is counted when it is found, which can be after that job's completion, but always before the phase
-slot that runs it has ended and 16 cycles have passed. A clear of ``STATE_ERRORS[s]`` in the cycle of an update
-wins, as for the other counters.
+``STATE_ERROR_LAST`` with the job's tag, the context of the phase whose read found it, the store and the phase
+kind, and sets ``IRQ_STATUS.STATE``. An error in the channel ring is found by the job's first line phase and
+reports the context that phase binds. When reads of several stores find errors in the same attempt, the one that
+reaches the scheduler first is reported, and stores found together are reported in the order channel ring, working
+LLR ring, line message ring, bundle totals. The counter and ``STATE_ERROR_LAST`` are updated before the completion
+of a job whose attempt was made corrupt is presented. An error found by a speculative line phase after a zero
+syndrome has ended its job is counted when it is found, which can be after that job's completion, but always within
+16 cycles after that line phase is done. A clear of ``STATE_ERRORS[s]`` in the cycle of an update wins, as for the
+other counters.
 
 Injection
 ---------
 
 ``STATE_INJECT`` lets a test corrupt each protected store through the register port alone. A write inverts the
-stored parity bit of one word of one store of one context without changing its data. Let t be the cycle in which
-the access phase of the write completes.
+stored parity bit of one word of one store without changing its data. The context field (0 to 2) names the context
+of the working LLR ring, the line message ring and the bundle totals, and is ignored for the channel ring, of which
+there is one. Let t be the cycle in which the access phase of the write completes.
 
 At once (mode 0)
   The index names a physical slot: 0 to n - 1 of a ring, where n is the code length of the job that last moved
@@ -531,21 +621,24 @@ On the next write (mode 1)
   message ring) or a bundle (0 to q) of the totals. The next time its producer writes that position or bundle in
   that context, the word is stored with an inverted parity bit: the loader for the channel ring, the bit update for
   the working LLR ring, the line update for the message ring, and the accumulation of a line group for the bundle
-  totals (every line group writes every total of its context). One such injection can wait per store and context,
-  and a second write replaces a waiting one of the same store and context. The injection waits from cycle t + 2, so
+  totals (every line group writes every total of its context). For the channel ring this is the next load that
+  writes the position, whichever job it carries. One such injection can wait per store and context, and one for
+  the channel ring. A second write replaces a waiting one of the same store and context (of the channel ring,
+  whatever its context field). The injection waits from cycle t + 2, so
   a write in cycle t + 1 does not take it. Reset discards waiting injections.
 
 A flipped word that is written again before it is read is healed: its producer writes fresh parity, and no error
 is found. This is the case for a working LLR slot flipped after its last tap of a line phase, since the bit phase
 that follows rewrites every working LLR without reading it, for a message slot flipped after its bit phase, and
-for bundle totals flipped after a bit phase, since the next line phase starts them from zero. A flip into a
-context that holds no job is healed by the next job's writes in the same way: its load rewrites the channel ring,
-its first line phase the messages and the totals, and its first bit phase the working LLRs before any read.
+for bundle totals flipped after a bit phase, since the next line phase starts them from zero. A flip into a free
+context is healed in the same way by the next job that binds it: its first line phase writes the messages and the
+totals, and its first bit phase the working LLRs, before any read. A flip into the channel ring while no job waits
+in it is healed by the next load. A flip into the channel ring while a loaded job waits there, before its first
+line phase starts, is found by that line phase.
 
 A write with an index past the range of its store (1023 or more for a ring, 33 or more for the bundle totals),
-with a reserved bit set, or with ``pstrb`` other than 0xF gets PSLVERR and has no effect. A write to
-``RESTART_LIMIT`` with a reserved bit set gets PSLVERR and has no effect, and one with ``pstrb[0]`` clear changes
-nothing and gets no PSLVERR.
+with context 3 (for any store, the channel ring included), with a reserved bit set, or with ``pstrb`` other than
+0xF gets PSLVERR and has no effect.
 
 Profiles
 ========
@@ -679,7 +772,11 @@ effect. Reading a profile word whose parity fails returns the stored data with P
      - ``STATE_INJECT``
      - WO
      - [9:0] index, [13:12] store (0 channel ring, 1 working LLR ring, 2 line message ring, 3 bundle totals),
-       [16] context, [20] mode (0 at once, 1 on the next write)
+       [17:16] context (0 to 2, 3 refused, ignored for store 0), [20] mode (0 at once, 1 on the next write)
+   * - 0x024
+     - ``CONTEXTS``
+     - RW
+     - [1:0] contexts that may be bound at once, 2 or 3, reset value 3
    * - 0x040 + 4 s
      - ``LIVE[s]``
      - RO
@@ -707,7 +804,7 @@ effect. Reading a profile word whose parity fails returns the stored data with P
    * - 0x408
      - ``STATE_ERROR_LAST``
      - RO
-     - [7:0] tag, [13:12] store, [16] context, [20] found in a bit phase (0 line phase), [31] an error was
+     - [7:0] tag, [13:12] store, [17:16] context, [20] found in a bit phase (0 line phase), [31] an error was
        recorded since reset
    * - 0x500 + 0x40 s
      - ``CORRECTED[s]``
@@ -726,6 +823,15 @@ effect. Reading a profile word whose parity fails returns the stored data with P
      - ``STATE_ERRORS[s]``
      - RW
      - State parity errors counted for jobs bound to slot s (see State parity); any write clears it
+
+``RESTART_LIMIT`` and ``CONTEXTS`` hold their fields in byte 0. A write to either with ``pstrb[0]`` clear changes
+nothing and gets no PSLVERR. With ``pstrb[0]`` set, a write gets PSLVERR and has no effect when it sets a reserved
+bit in a byte whose ``pstrb`` bit is set, and for ``CONTEXTS`` also when its value is 0 or 1. Bits of bytes whose
+``pstrb`` bit is clear are ignored.
+
+A write to ``CONTEXTS`` whose access phase completes in cycle t governs the bindings from cycle t + 1, and a
+binding in cycle t itself uses the old value. Lowering the value never unbinds a context. Jobs already bound run
+on, and no job binds while the number of bound contexts is at or above the new value.
 
 A stray beat is counted in ``DROP_COUNT``, and raises ``IRQ_STATUS.DROP``, in the cycle after the beat is
 accepted. A write to ``DROP_COUNT`` clears it in its access cycle, and a clear wins over a count in the same cycle.
@@ -817,6 +923,35 @@ Where requests meet
      - Healed. No error.
    * - ``STATE_INJECT`` and reset in the same cycle, or a waiting injection at reset
      - Discarded.
+   * - ``CONTEXTS`` write in the cycle of a binding
+     - The binding uses the old value, and bindings from the next cycle use the new one.
+   * - ``CONTEXTS`` lowered below the number of bound contexts
+     - No context is unbound. Bound jobs run on, and no job binds until fewer contexts than the new value are bound.
+   * - ``CONTEXTS`` raised while a loaded job waits for a context
+     - The job can bind a free context from the cycle after the write.
+   * - Abort of the job waiting in the channel ring, before its first line phase
+     - The channel ring is freed once the load has finished, and the next job is loaded. The aborted job completes as
+       ABORTED once its load syndrome is known.
+   * - Abort of the job waiting in the channel ring in the cycle it binds
+     - The binding stands and the first line phase runs. Its context and the channel ring are released when that
+       phase is done, and the job completes as ABORTED.
+   * - Abort of a soft job, or its attempt made corrupt, while one of its phases is in flight
+     - Its context is released when that phase is done. The other contexts carry on.
+   * - Abort of a soft job, or its attempt made corrupt, while it is parked between phases
+     - Its context is released at once. The other contexts carry on.
+   * - Restart while the channel ring holds a waiting job
+     - The waiting job keeps its place and binds first. The restart is loaded next, ahead of every job not yet
+       loaded, once the channel ring is free.
+   * - Two contexts released in one cycle
+     - Both are free from the next cycle, and the next binding takes the lower-numbered one.
+   * - Several contexts ready for one unit
+     - A non-speculative phase goes first, then the job that is oldest in soft order.
+   * - Zero syndrome while the job's speculative line phase runs
+     - The job completes as OK, and its context is released when that line phase is done.
+   * - ``STATE_INJECT`` with context 3
+     - PSLVERR, no effect, for every store.
+   * - Second ``STATE_INJECT`` on the next write into the channel ring, with another context field
+     - It replaces the waiting one, because there is one channel ring.
 
 Performance
 ===========
@@ -825,12 +960,18 @@ Performance
    :header-rows: 1
 
    * - Figure
-     - Requirement
+     - Target
    * - Hard path, 200 back-to-back (1023,813) DECODE jobs with HARD only
      - at least 28 code bits per cycle
-   * - Iterative path, two (1023,813) codewords interleaved, Kmax 5
+   * - Iterative path, 200 back-to-back (1023,813) SOFT1 codewords that all run 5 iterations (Kmax 5), ``CONTEXTS`` 2
      - at most 400 cycles per codeword on average
+   * - The same run with ``CONTEXTS`` 3
+     - at most 340 cycles per codeword on average
    * - Lone (1023,813) codeword, any policy
      - at most 1,000 cycles from the last input beat to completion
    * - Commit under full traffic
      - no idle input cycle, except for a second commit before the drain
+
+The requirements ask for 400 cycles per codeword with two codewords interleaved. That figure is measured with
+``CONTEXTS`` = 2, where two codewords iterate while the next one is loaded in the channel ring. The figure of
+340 cycles with three contexts is the design's own target.
