@@ -2,9 +2,11 @@
 // line values into the bundle ring of its context, and in a bit phase every bit group reads the q
 // totals of each bit through fixed taps and subtracts each line's own value to give its super
 // values. A bundle ring moves once per group like the position rings, so lane l of a line group
-// always adds into slot l mod (q + 1) and the bit taps sit at (l - b_k) mod (q + 1). Every total
-// carries an even parity bit, written by the accumulator and checked wherever a total or message
-// tap is read, with the flags ORed in two registered stages beside the datapath.
+// always adds into slot l mod (q + 1) and the bit taps sit at (l - b_k) mod (q + 1). Groups of
+// different contexts and codes may follow each other in either stream, so the context and code
+// come from each group. Every total carries an even parity bit, written by the accumulator and
+// checked wherever a total or message tap is read, with the flags ORed in two registered stages
+// beside the datapath.
 module acf_bund
   import acf_pkg::*;
   import acf_bund_pkg::*;
@@ -12,7 +14,6 @@ module acf_bund
     input logic clk,
     input logic rst_n,
 
-    acf_phase_if.lanes   phase,
     acf_msg_if.sink      msg,
     acf_msg_tap_if.lanes taps,
     acf_svar_if.source   svar,
@@ -24,24 +25,10 @@ module acf_bund
 
   localparam int unsigned SMALL_BUNDLES = code_bundles(CODE_63_45);
 
-  // Slot fields taken through registers, which cut their wide fan-out from the scheduler. They
-  // hold from start to done, and a line group returns and a bit group leaves the tap register one
-  // cycle after start at the earliest, so the copies are in time.
-  code_e                     line_code_q;
-  code_e                     bit_code_q;
-  logic  [CONTEXT_WIDTH-1:0] bit_context_q;
+  // Code of the returning line group
+  code_e line_code;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_code_q   <= CODE_63_45;
-      bit_code_q    <= CODE_63_45;
-      bit_context_q <= '0;
-    end else begin
-      line_code_q   <= phase.line_code;
-      bit_code_q    <= phase.bit_code;
-      bit_context_q <= phase.bit_context;
-    end
-  end
+  assign line_code = msg.group.code;
 
   // Line values of the returning group
   line_value_t [ LANE_COUNT-1:0] lane_value;
@@ -57,7 +44,7 @@ module acf_bund
   always_comb begin
     line_add = '0;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-      if (line_code_q == CODE_63_45) begin
+      if (line_code == CODE_63_45) begin
         line_add[lane%SMALL_BUNDLES] += total_t'(lane_value[lane]);
       end else begin
         line_add[lane] += total_t'(lane_value[lane]);
@@ -101,23 +88,34 @@ module acf_bund
     end
   end
 
+  // Context and code of the bit group in the tap register
+  code_e                     bit_code;
+  logic  [CONTEXT_WIDTH-1:0] bit_context;
+
+  assign bit_code    = tap_group_q.code;
+  assign bit_context = tap_group_q.context_id;
+
   // Bundle rings. A bit group moves its ring in the cycle after its taps arrive, when the tap
-  // register holds it, so that the totals line up with the registered taps.
+  // register holds it, so that the totals line up with the registered taps. A context's line and
+  // bit groups never meet here, because its next phase starts only after its last one is done,
+  // and each ring adds, moves and writes back in one cycle, so no group reads a total that an
+  // earlier group has not yet written.
   total_t [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] totals;
   logic [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] total_parity;
 
   // Pre-move slot of bundle b in the returning line group, tracked by a counter of the group's
-  // offset mod (q + 1). Only one line phase runs at a time, so one counter serves both contexts.
+  // offset mod (q + 1). Line groups return in phase order, and each phase's first group restarts
+  // the count with its own code, so one counter serves every context.
   logic [BUNDLE_INDEX_WIDTH-1:0] line_offset_q;
   logic [BUNDLE_INDEX_WIDTH-1:0] line_offset;
 
-  assign line_offset = msg.group.first ? first_offset(line_code_q) : line_offset_q;
+  assign line_offset = msg.group.first ? first_offset(line_code) : line_offset_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       line_offset_q <= '0;
     end else if (msg.valid) begin
-      line_offset_q <= bundle_add(line_offset, step_offset(line_code_q), line_code_q);
+      line_offset_q <= bundle_add(line_offset, step_offset(line_code), line_code);
     end
   end
 
@@ -142,7 +140,7 @@ module acf_bund
     logic [       MAX_BUNDLES-1:0] slot_flip;
 
     assign line_here    = msg.valid && msg.group.context_id == CONTEXT_ID;
-    assign bit_here     = tap_valid_q && bit_context_q == CONTEXT_ID;
+    assign bit_here     = tap_valid_q && bit_context == CONTEXT_ID;
     assign inject_now   = inject_here && inject.context_id == CONTEXT_ID && inject.at_once;
     assign inject_later = inject_here && inject.context_id == CONTEXT_ID && !inject.at_once;
 
@@ -164,7 +162,7 @@ module acf_bund
       end
     end
 
-    assign waiting_slot = bundle_add(waiting_bundle_q, line_offset, line_code_q);
+    assign waiting_slot = bundle_add(waiting_bundle_q, line_offset, line_code);
 
     for (genvar slot = 0; slot < MAX_BUNDLES; slot++) begin : g_flip
       assign write_flip[slot] = waiting_q && waiting_slot == BUNDLE_INDEX_WIDTH'(slot);
@@ -176,7 +174,7 @@ module acf_bund
         .rst_n     (rst_n),
         .move      (line_here || bit_here),
         .last      (line_here ? msg.group.last : tap_group_q.last),
-        .code      (line_here ? line_code_q : bit_code_q),
+        .code      (line_here ? line_code : bit_code),
         .write     (line_here),
         .clear     (line_here && msg.group.first),
         .add       (line_here ? line_add : '0),
@@ -214,7 +212,7 @@ module acf_bund
   end
 
   always_ff @(posedge clk) begin
-    acc_error_q   <= total_error[msg.group.context_id] & bundle_mask(line_code_q);
+    acc_error_q   <= total_error[msg.group.context_id] & bundle_mask(line_code);
     acc_context_q <= msg.group.context_id;
     acc_job_q     <= msg.group.job;
     acc_attempt_q <= msg.group.attempt;
@@ -243,7 +241,7 @@ module acf_bund
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       tap_error[lane] = 1'b0;
       for (int unsigned k = 0; k < MAX_Q; k++) begin
-        tap_error[lane] |= k < code_q(bit_code_q) &&
+        tap_error[lane] |= k < code_q(bit_code) &&
             ^{tap_q[lane][k].sign, tap_q[lane][k].min1, tap_q[lane][k].min2, tap_parity_q[lane][k]};
       end
     end
@@ -266,7 +264,7 @@ module acf_bund
 
   always_ff @(posedge clk) begin
     bit_tap_error_q   <= tap_error & tap_group_q.lane_valid;
-    bit_total_error_q <= total_error[bit_context_q] & bundle_mask(bit_code_q);
+    bit_total_error_q <= total_error[bit_context] & bundle_mask(bit_code);
     bit_context_id_q  <= tap_group_q.context_id;
     bit_job_q         <= tap_group_q.job;
     bit_attempt_q     <= tap_group_q.attempt;
@@ -295,8 +293,8 @@ module acf_bund
     acf_bund_lane #(
         .LANE(lane)
     ) u_lane (
-        .code  (bit_code_q),
-        .totals(totals[bit_context_q]),
+        .code  (bit_code),
+        .totals(totals[bit_context]),
         .taps  (tap_q[lane]),
         .svar  (lane_svar[lane])
     );
@@ -321,23 +319,6 @@ module acf_bund
 
   // Fields that only the checker looks at
   logic unused_inputs;
-  assign unused_inputs = ^{
-      phase.start,
-      phase.line_active,
-      phase.line_context,
-      phase.line_job,
-      phase.line_attempt,
-      phase.line_first,
-      phase.line_tau8,
-      phase.bit_active,
-      phase.bit_job,
-      phase.bit_attempt,
-      phase.bit_shortening,
-      phase.bit_tau8,
-      phase.bit_lambda8,
-      phase.done,
-      msg.parity,
-      inject.index[POS_WIDTH-1:BUNDLE_INDEX_WIDTH]
-  };
+  assign unused_inputs = ^{msg.parity, inject.index[POS_WIDTH-1:BUNDLE_INDEX_WIDTH]};
 
 endmodule

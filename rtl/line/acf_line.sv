@@ -1,9 +1,11 @@
 // Line unit of the iterative decoder. Every cycle with valid taps carries one group of 16 lines,
 // and each lane turns the q working LLRs of its line into a line message. The taps come straight
 // from the ring muxes over long wires, so we register them before any logic. Messages leave
-// LINE_LATENCY cycles after their taps with the group they came with, and nothing stalls. Beside
-// the datapath we check the stored parity of every tap out of the tap register and report a group
-// with any bad tap three cycles after its taps, well before the message leaves.
+// LINE_LATENCY cycles after their taps with the group they came with, and nothing stalls. Phases of
+// different contexts and codes follow each other with no gap, so every stage takes the code, tau
+// and tap source from its own group. Beside the datapath we check the stored parity of every tap
+// out of the tap register and report a group with any bad tap three cycles after its taps, well
+// before the message leaves.
 module acf_line
   import acf_pkg::*;
   import acf_line_pkg::*;
@@ -11,9 +13,8 @@ module acf_line
     input logic clk,
     input logic rst_n,
 
-    acf_phase_if.lanes phase,
-    acf_tap_if.lanes   taps,
-    acf_msg_if.source  msg,
+    acf_tap_if.lanes  taps,
+    acf_msg_if.source msg,
 
     acf_parity_if.source parity
 );
@@ -22,9 +23,7 @@ module acf_line
   logic                                                 tap_valid;
   group_t                                               tap_group;
   logic      [LANE_COUNT-1:0][MAX_Q-1:0][LLR_WIDTH-1:0] tap_values;
-  code_e                                                tap_code;
   logic      [LANE_COUNT-1:0][MAX_Q-1:0]                tap_parity;
-  logic                                                 tap_first;
   logic                                                 msg_valid;
   group_t                                               msg_group;
   line_msg_t [LANE_COUNT-1:0]                           msg_values;
@@ -38,23 +37,18 @@ module acf_line
   group_t                                              group_delay [LINE_LATENCY];
 
   // Tap register
-  code_e                                               held_code;
-  logic   [ SCALE_WIDTH-1:0]                           held_tau8;
   logic   [  LANE_COUNT-1:0][MAX_Q-1:0][LLR_WIDTH-1:0] held_taps;
   logic   [  LANE_COUNT-1:0][MAX_Q-1:0]                held_parity;
-  logic                                                held_first;
 
-  // Quad and line stages
+  // Group fields of the tap, quad and line stages
+  code_e                                               held_code;
   code_e                                               quad_code;
-  logic   [ SCALE_WIDTH-1:0]                           quad_tau8;
   logic   [ SCALE_WIDTH-1:0]                           line_tau8;
 
   assign tap_valid  = taps.valid;
   assign tap_group  = taps.group;
   assign tap_values = taps.taps;
-  assign tap_code   = phase.line_code;
   assign tap_parity = taps.parity;
-  assign tap_first  = phase.line_first;
 
   assign msg.valid  = msg_valid;
   assign msg.group  = msg_group;
@@ -79,17 +73,15 @@ module acf_line
   assign msg_valid = valid_delay[LINE_LATENCY-1];
   assign msg_group = group_delay[LINE_LATENCY-1];
 
-  // Taps and phase fields
+  // Taps
   always_ff @(posedge clk) begin
-    held_code   <= tap_code;
-    held_tau8   <= phase.line_tau8;
     held_taps   <= tap_values;
     held_parity <= tap_parity;
-    held_first  <= tap_first;
-    quad_code   <= held_code;
-    quad_tau8   <= held_tau8;
-    line_tau8   <= quad_tau8;
   end
+
+  assign held_code = group_delay[0].code;
+  assign quad_code = group_delay[1].code;
+  assign line_tau8 = group_delay[LINE_STAGE].tau8;
 
   // Lanes
   for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_lane
@@ -134,7 +126,7 @@ module acf_line
 
   always_ff @(posedge clk) begin
     lane_error_q   <= lane_error & group_delay[0].lane_valid;
-    lane_first_q   <= held_first;
+    lane_first_q   <= group_delay[0].from_channel;
     lane_context_q <= group_delay[0].context_id;
     lane_job_q     <= group_delay[0].job;
     lane_attempt_q <= group_delay[0].attempt;

@@ -2,8 +2,9 @@
 // LLR into U over three register stages and scales U by lambda in a fourth. The output stage pins
 // shortened positions to +63, adds the even parity bit of every new LLR for the working LLR ring
 // and sends the hard decisions to the remainder engine, with the number of positions that differ
-// from read 0 on the phase's last word. The latency is fixed, so the ring controller only counts
-// the groups that come back.
+// from read 0 on the phase's last word. Bit phases of different jobs and codes follow each other
+// with no gap, so each stage takes tau, lambda, the code and the shortening from its own group.
+// The latency is fixed, so the ring controller only counts the groups that come back.
 module acf_vnu
   import acf_pkg::*;
   import acf_vnu_pkg::*;
@@ -11,7 +12,6 @@ module acf_vnu
     input logic clk,
     input logic rst_n,
 
-    acf_phase_if.lanes phase,
     acf_svar_if.sink   svar,
     acf_chan_if.sink   chan,
     acf_llr_if.source  llr,
@@ -43,24 +43,16 @@ module acf_vnu
     end
   end
 
-  // End of the wire positions, taken through a register. The slot fields hold from start to
-  // done, and a group reaches this unit BUND_LATENCY cycles after start at the earliest, so the
-  // copy is in time.
-  logic [POSITION_WIDTH-1:0] wire_end_q;
+  // Shortened positions of the group, at and above the end of its wire positions
+  logic [POSITION_WIDTH-1:0] code_length;
+  logic [POSITION_WIDTH-1:0] wire_end;
+  logic [    LANE_COUNT-1:0] shortened;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wire_end_q <= '0;
-    end else begin
-      wire_end_q <= POSITION_WIDTH'(code_n(phase.bit_code)) - POSITION_WIDTH'(phase.bit_shortening);
-    end
-  end
-
-  // Shortened positions of the group
-  logic [LANE_COUNT-1:0] shortened;
+  assign code_length = POSITION_WIDTH'(code_n(svar.group.code));
+  assign wire_end    = code_length - POSITION_WIDTH'(svar.group.shortening);
 
   for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_shortened
-    assign shortened[lane] = POSITION_WIDTH'(svar.group.group_base) + POSITION_WIDTH'(lane) >= wire_end_q;
+    assign shortened[lane] = POSITION_WIDTH'(svar.group.group_base) + POSITION_WIDTH'(lane) >= wire_end;
   end
 
   // Group fields along the pipeline
@@ -110,8 +102,8 @@ module acf_vnu
         .partial_load(term_valid_q),
         .update_load (partial_valid_q),
         .scale_load  (update_valid_q),
-        .tau8        (phase.bit_tau8),
-        .lambda8     (phase.bit_lambda8),
+        .tau8        (svar.group.tau8),
+        .lambda8     (update_group_q.lambda8),
         .own_sign    (svar.own_sign[lane]),
         .svar        (svar.svar[lane]),
         .chan_llr    (chan.llr[lane]),
@@ -172,10 +164,10 @@ module acf_vnu
   always_ff @(posedge clk) begin
     if (scale_valid_q) begin
       llr.group           <= scale_group_q;
-      llr.meta.job        <= phase.bit_job;
-      llr.meta.attempt    <= phase.bit_attempt;
-      llr.meta.code       <= phase.bit_code;
-      llr.meta.shortening <= phase.bit_shortening;
+      llr.meta.job        <= scale_group_q.job;
+      llr.meta.attempt    <= scale_group_q.attempt;
+      llr.meta.code       <= scale_group_q.code;
+      llr.meta.shortening <= scale_group_q.shortening;
       llr.llr             <= llr_next;
       llr.parity          <= parity_next;
       llr.hard            <= hard_next;
@@ -197,23 +189,6 @@ module acf_vnu
   // The remainder engine is always ready, which the checker asserts. The channel LLR memory keeps
   // no parity, and its chan.parity is tied to zero.
   logic unused_inputs;
-  assign unused_inputs = ^{
-      syn_words.ready,
-      chan.valid,
-      chan.group,
-      chan.meta,
-      chan.parity,
-      phase.start,
-      phase.line_active,
-      phase.line_context,
-      phase.line_job,
-      phase.line_attempt,
-      phase.line_first,
-      phase.line_code,
-      phase.line_tau8,
-      phase.bit_active,
-      phase.bit_context,
-      phase.done
-  };
+  assign unused_inputs = ^{syn_words.ready, chan.valid, chan.group, chan.meta, chan.parity};
 
 endmodule

@@ -1,4 +1,5 @@
-// Bit update of one lane: q term parts, four partial sums of eight, the channel term, then lambda
+// Bit update of one lane: q term parts, four partial sums of eight, the channel term, then lambda.
+// tau8 comes with the terms' own group and lambda8 with the group in the update register.
 module acf_vnu_lane
   import acf_pkg::*;
   import acf_vnu_pkg::*;
@@ -16,19 +17,6 @@ module acf_vnu_lane
     output scaled_llr_t                      scaled_llr
 );
 
-  // Local copies of tau and lambda. The slot fields hold from start to done and the first group
-  // arrives BUND_LATENCY cycles after start, so the copies are in time. They keep the wide fan-out
-  // of both factors inside the lane, and keep stops synthesis from joining the copies of all lanes.
-  (* keep *)
-  logic [SCALE_WIDTH-1:0] tau8_q;
-  (* keep *)
-  logic [SCALE_WIDTH-1:0] lambda8_q;
-
-  always_ff @(posedge clk) begin
-    tau8_q    <= tau8;
-    lambda8_q <= lambda8;
-  end
-
   // Term parts
   term_parts_t [MAX_Q-1:0] parts_q;
   logic signed [CHAN_LLR_WIDTH-1:0] chan_term_q;
@@ -36,7 +24,7 @@ module acf_vnu_lane
   always_ff @(posedge clk) begin
     if (term_load) begin
       for (int unsigned k = 0; k < MAX_Q; k++) begin
-        parts_q[k] <= term_parts(svar[k], own_sign, tau8_q);
+        parts_q[k] <= term_parts(svar[k], own_sign, tau8);
       end
       chan_term_q <= chan_llr;
     end
@@ -84,7 +72,7 @@ module acf_vnu_lane
   // Lambda and the cap at 63
   always_ff @(posedge clk) begin
     if (scale_load) begin
-      scaled_llr <= scale_update(update_q, lambda8_q);
+      scaled_llr <= scale_update(update_q, lambda8);
     end
   end
 
