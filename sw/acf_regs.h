@@ -13,6 +13,7 @@
 #define ACF_DROP_COUNT              0x018u
 #define ACF_RESTART_LIMIT           0x01Cu
 #define ACF_STATE_INJECT            0x020u
+#define ACF_CONTEXTS                0x024u
 #define ACF_LIVE(slot)              (0x040u + 4u * (slot))
 #define ACF_STAGING(slot, word)     (0x100u + 0x40u * (slot) + 4u * (word))
 #define ACF_BANK0(slot, word)       (0x110u + 0x40u * (slot) + 4u * (word))
@@ -52,10 +53,17 @@
 #define ACF_RESTART_LIMIT_VALUE(v)  ((v) & 3u)
 #define ACF_RESTART_LIMIT_RESET     1u
 
-/* STATE_INJECT: index is a slot at once, or a position or bundle on the next write */
+/* CONTEXTS: contexts that a job's first line phase may bind, 2 or 3 */
+#define ACF_CONTEXTS_VALUE(v)       ((v) & 3u)
+#define ACF_CONTEXTS_MIN            2u
+#define ACF_CONTEXTS_MAX            3u
+#define ACF_CONTEXTS_RESET          3u
+
+/* STATE_INJECT: index is a slot at once, or a position or bundle on the next write. The context
+   is 0 to 2, and for the shared channel ring it is checked but has no effect. */
 #define ACF_STATE_INJECT_WORD(store, index, context, next_write)                                \
   (((uint32_t)(index) & 0x3FFu) | (((uint32_t)(store) & 3u) << 12) |                            \
-   (((uint32_t)(context) & 1u) << 16) | (((uint32_t)(next_write) & 1u) << 20))
+   (((uint32_t)(context) & 3u) << 16) | (((uint32_t)(next_write) & 1u) << 20))
 #define ACF_STATE_CHAN              0u
 #define ACF_STATE_LLR               1u
 #define ACF_STATE_MSG               2u
@@ -64,11 +72,12 @@
 #define ACF_INJECT_NEXT_WRITE       1u
 #define ACF_RING_SLOTS              1023u
 #define ACF_BUNDLE_SLOTS            33u
+#define ACF_CONTEXT_COUNT           3u
 
 /* STATE_ERROR_LAST */
 #define ACF_ERROR_LAST_TAG(v)       ((v) & 0xFFu)
 #define ACF_ERROR_LAST_STORE(v)     (((v) >> 12) & 3u)
-#define ACF_ERROR_LAST_CONTEXT(v)   (((v) >> 16) & 1u)
+#define ACF_ERROR_LAST_CONTEXT(v)   (((v) >> 16) & 3u)
 #define ACF_ERROR_LAST_BIT_PHASE(v) (((v) >> 20) & 1u)
 #define ACF_ERROR_LAST_VALID(v)     (((v) >> 31) & 1u)
 

@@ -35,13 +35,14 @@ module acf_regs_chk
     input logic                 profile_req_valid,
     input logic                 profile_rsp_valid,
 
-    // Restart limit and state parity injection
-    input logic   [RESTART_WIDTH-1:0] restart_limit,
-    input logic                       inject_valid,
-    input logic                       inject_at_once,
-    input logic   [CONTEXT_WIDTH-1:0] inject_context,
-    input store_e                     inject_state_store,
-    input logic   [    POS_WIDTH-1:0] inject_index
+    // Restart limit, context count and state parity injection
+    input logic   [ RESTART_WIDTH-1:0] restart_limit,
+    input logic   [CONTEXTS_WIDTH-1:0] contexts,
+    input logic                        inject_valid,
+    input logic                        inject_at_once,
+    input logic   [ CONTEXT_WIDTH-1:0] inject_context,
+    input store_e                      inject_state_store,
+    input logic   [     POS_WIDTH-1:0] inject_index
 );
 
   localparam int unsigned LIVE_LIMIT = PENDING_DEPTH + FLIGHT_COUNT;
@@ -61,17 +62,23 @@ module acf_regs_chk
   logic                                profile_req_q;
   int unsigned                         failures = 0;
 
-  // Bus view of RESTART_LIMIT and STATE_INJECT
+  // Bus view of RESTART_LIMIT, CONTEXTS and STATE_INJECT
   logic                                limit_access;
   logic                                limit_refused;
   logic                                limit_accepted;
   logic                                limit_expected;
   logic        [    RESTART_WIDTH-1:0] limit_expected_value;
   logic        [       WORD_WIDTH-1:0] written_bytes;
+  logic                                contexts_access;
+  logic                                contexts_refused;
+  logic                                contexts_accepted;
+  logic                                contexts_expected;
+  logic        [   CONTEXTS_WIDTH-1:0] contexts_expected_value;
   logic                                state_inject_access;
   logic                                state_inject_refused;
   logic                                state_inject_accepted;
   logic        [        POS_WIDTH-1:0] state_inject_index;
+  logic        [    CONTEXT_WIDTH-1:0] state_inject_context;
   logic                                state_inject_bundle;
   logic                                inject_expected;
   logic        [       WORD_WIDTH-1:0] inject_expected_word;
@@ -92,11 +99,18 @@ module acf_regs_chk
   assign limit_refused = pstrb[0] && (written_bytes >> RESTART_WIDTH) != '0;
   assign limit_accepted = limit_access && !pslverr && pstrb[0];
 
+  assign contexts_access = apb_done && pwrite && paddr == REG_CONTEXTS;
+  assign contexts_refused = pstrb[0] && ((written_bytes >> CONTEXTS_WIDTH) != '0 ||
+      32'(pwdata[CONTEXTS_WIDTH-1:0]) < 2);
+  assign contexts_accepted = contexts_access && !pslverr && pstrb[0];
+
   assign state_inject_access = apb_done && pwrite && paddr == REG_STATE_INJECT;
   assign state_inject_index = pwdata[INJECT_INDEX_LSB+:POS_WIDTH];
+  assign state_inject_context = pwdata[INJECT_CONTEXT_LSB+:CONTEXT_WIDTH];
   assign state_inject_bundle = pwdata[INJECT_STORE_LSB+:STORE_WIDTH] == STORE_BUNDLE;
   assign state_inject_refused = pstrb != '1 || (pwdata & ~INJECT_WRITABLE_MASK) != '0 ||
-      32'(state_inject_index) >= (state_inject_bundle ? MAX_Q + 1 : MAX_N);
+      32'(state_inject_index) >= (state_inject_bundle ? MAX_Q + 1 : MAX_N) ||
+      32'(state_inject_context) >= CONTEXT_COUNT;
   assign state_inject_accepted = state_inject_access && !pslverr;
 
   // A reset released at a clock edge already reads high when that edge's attempts are judged,
@@ -128,17 +142,20 @@ module acf_regs_chk
     profile_req_q <= profile_req_valid;
   end
 
-  // Restart limit and injection expected from the bus
+  // Restart limit, context count and injection expected from the bus
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      limit_expected  <= 1'b0;
-      inject_expected <= 1'b0;
+      limit_expected    <= 1'b0;
+      contexts_expected <= 1'b0;
+      inject_expected   <= 1'b0;
     end else begin
-      limit_expected  <= limit_accepted;
-      inject_expected <= state_inject_accepted;
+      limit_expected    <= limit_accepted;
+      contexts_expected <= contexts_accepted;
+      inject_expected   <= state_inject_accepted;
     end
-    limit_expected_value <= pwdata[RESTART_WIDTH-1:0];
-    inject_expected_word <= pwdata;
+    limit_expected_value    <= pwdata[RESTART_WIDTH-1:0];
+    contexts_expected_value <= pwdata[CONTEXTS_WIDTH-1:0];
+    inject_expected_word    <= pwdata;
   end
 
   // Commits accepted on the bus and not yet seen as a flip
@@ -216,6 +233,28 @@ module acf_regs_chk
   assert property (@(posedge clk) disable iff (!settled) !limit_expected |-> $stable(restart_limit))
   else fail("limit_held_a");
 
+  // Context count. Only 2 and 3 are legal values, so the field never holds 0 or 1 out of reset.
+  contexts_reset_value_a :
+  assert property (@(posedge clk) rst_n && !reset_history[0] |-> contexts == CONTEXTS_RESET)
+  else fail("contexts_reset_value_a");
+
+  contexts_legal_a :
+  assert property (@(posedge clk) disable iff (!rst_n) contexts == 2'd2 || contexts == 2'd3)
+  else fail("contexts_legal_a");
+
+  contexts_refusal_a :
+  assert property (@(posedge clk) disable iff (!settled) contexts_access |-> pslverr == contexts_refused)
+  else fail("contexts_refusal_a");
+
+  contexts_written_a :
+  assert property (@(posedge clk) disable iff (!settled)
+    contexts_expected |-> contexts == contexts_expected_value)
+  else fail("contexts_written_a");
+
+  contexts_held_a :
+  assert property (@(posedge clk) disable iff (!settled) !contexts_expected |-> $stable(contexts))
+  else fail("contexts_held_a");
+
   // State parity injection
   inject_refusal_a :
   assert property (@(posedge clk) disable iff (!settled)
@@ -235,7 +274,7 @@ module acf_regs_chk
     inject_valid |->
       inject_index == inject_expected_word[INJECT_INDEX_LSB+:POS_WIDTH] &&
       inject_state_store == store_e'(inject_expected_word[INJECT_STORE_LSB+:STORE_WIDTH]) &&
-      inject_context == inject_expected_word[INJECT_CONTEXT_BIT+:CONTEXT_WIDTH] &&
+      inject_context == inject_expected_word[INJECT_CONTEXT_LSB+:CONTEXT_WIDTH] &&
       inject_at_once == !inject_expected_word[INJECT_MODE_BIT])
   else fail("inject_fields_a");
 

@@ -1,6 +1,6 @@
 // Register file of the codec, behind an APB4 slave port. It holds the profile slots with their
 // commit and drain tracking, the live-job counts, profile and state parity injection, abort by tag,
-// the restart limit and the drop counter, and it forwards 0x400 to 0x7FF to the output unit with
+// the restart limit, the context count and the drop counter, and it forwards 0x400 to 0x7FF to the output unit with
 // one wait state. Local registers answer in the first access cycle from the request captured in
 // the setup phase.
 module acf_regs
@@ -48,6 +48,7 @@ module acf_regs
   localparam int unsigned PARITY_INJECT_WORD_LSB = 8;
   localparam int unsigned DROP_COUNT_WIDTH = 16;
   localparam logic [WORD_WIDTH-1:0] RESTART_LIMIT_MASK = (1 << RESTART_WIDTH) - 1;
+  localparam logic [WORD_WIDTH-1:0] CONTEXTS_MASK = (1 << CONTEXTS_WIDTH) - 1;
   localparam logic [POS_WIDTH-1:0] RING_SLOTS = POS_WIDTH'(MAX_N);
   localparam logic [POS_WIDTH-1:0] BUNDLE_SLOTS = POS_WIDTH'(MAX_Q + 1);
   localparam logic [PROFILE_WORD_WIDTH-1:0] CFG_WORD = 2'd0;
@@ -65,6 +66,7 @@ module acf_regs
     TARGET_DROP_COUNT,
     TARGET_RESTART_LIMIT,
     TARGET_STATE_INJECT,
+    TARGET_CONTEXTS,
     TARGET_LIVE,
     TARGET_STAGING,
     TARGET_BANK
@@ -112,8 +114,10 @@ module acf_regs
   logic           [PROFILE_WORD_WIDTH-1:0] inject_word;
   logic           [        WORD_WIDTH-1:0] strobe_mask;
   logic                                    limit_error;
+  logic                                    contexts_error;
   store_e                                  state_store;
   logic           [         POS_WIDTH-1:0] state_index;
+  logic           [     CONTEXT_WIDTH-1:0] state_context;
   logic                                    state_inject_error;
 
   // Effects of a local access
@@ -123,6 +127,7 @@ module acf_regs
   logic                                    staging_write;
   logic                                    drop_clear;
   logic                                    limit_write;
+  logic                                    contexts_write;
   logic                                    state_inject_write;
 
   // Commit state and profiles
@@ -138,8 +143,9 @@ module acf_regs
   logic           [         TAG_WIDTH-1:0] abort_tag;
   logic           [  DROP_COUNT_WIDTH-1:0] drop_count;
 
-  // Restart limit and state parity injection
+  // Restart limit, context count and state parity injection
   logic           [     RESTART_WIDTH-1:0] restart_limit;
+  logic           [    CONTEXTS_WIDTH-1:0] contexts;
   logic                                    inject_valid;
   logic                                    inject_at_once;
   logic           [     CONTEXT_WIDTH-1:0] inject_context;
@@ -200,6 +206,7 @@ module acf_regs
       REG_DROP_COUNT:    decode_target = TARGET_DROP_COUNT;
       REG_RESTART_LIMIT: decode_target = TARGET_RESTART_LIMIT;
       REG_STATE_INJECT:  decode_target = TARGET_STATE_INJECT;
+      REG_CONTEXTS:      decode_target = TARGET_CONTEXTS;
       default:           decode_target = TARGET_NONE;
     endcase
 
@@ -247,12 +254,17 @@ module acf_regs
   // Reserved bits count only in the bytes the write carries. Without pstrb[0] the write changes
   // nothing and is not refused, as for the interrupt registers.
   assign limit_error = request_strb[0] && (request_wdata & strobe_mask & ~RESTART_LIMIT_MASK) != '0;
+  assign contexts_error = request_strb[0] && ((request_wdata & strobe_mask & ~CONTEXTS_MASK) != '0 ||
+      request_wdata[CONTEXTS_WIDTH-1:0] < CONTEXTS_MIN);
 
-  // State injection: whole word only, and an index inside the largest code's store
+  // State injection: whole word only, an index inside the largest code's store and an existing
+  // context. The channel ring is shared, but its context field is still checked.
   assign state_store = store_e'(request_wdata[INJECT_STORE_LSB+:STORE_WIDTH]);
   assign state_index = request_wdata[INJECT_INDEX_LSB+:POS_WIDTH];
+  assign state_context = request_wdata[INJECT_CONTEXT_LSB+:CONTEXT_WIDTH];
   assign state_inject_error = !strobe_full || (request_wdata & ~INJECT_WRITABLE_MASK) != '0 ||
-      state_index >= (state_store == STORE_BUNDLE ? BUNDLE_SLOTS : RING_SLOTS);
+      state_index >= (state_store == STORE_BUNDLE ? BUNDLE_SLOTS : RING_SLOTS) ||
+      32'(state_context) >= CONTEXT_COUNT;
 
   // Profile word access, with strobes merged into the old staging word before the check
   assign selected = target == TARGET_STAGING ? staging[target_slot][target_word] :
@@ -299,6 +311,10 @@ module acf_regs
         local_error = request_write && limit_error;
       end
       TARGET_STATE_INJECT: local_error = request_write && state_inject_error;
+      TARGET_CONTEXTS: begin
+        local_rdata = WORD_WIDTH'(contexts);
+        local_error = request_write && contexts_error;
+      end
       TARGET_LIVE: begin
         local_rdata = WORD_WIDTH'(live[target_slot][0]) |
             (WORD_WIDTH'(live[target_slot][1]) << LIVE_BANK_STRIDE);
@@ -328,6 +344,7 @@ module acf_regs
       merged_valid;
   assign drop_clear = write && target == TARGET_DROP_COUNT;
   assign limit_write = write && target == TARGET_RESTART_LIMIT && request_strb[0] && !limit_error;
+  assign contexts_write = write && target == TARGET_CONTEXTS && request_strb[0] && !contexts_error;
   assign state_inject_write = write && target == TARGET_STATE_INJECT && !state_inject_error;
 
   // Commit and drain
@@ -405,6 +422,17 @@ module acf_regs
 
   assign admit.restart_limit = restart_limit;
 
+  // Contexts that new bindings may use
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contexts <= CONTEXTS_RESET;
+    end else if (contexts_write) begin
+      contexts <= request_wdata[CONTEXTS_WIDTH-1:0];
+    end
+  end
+
+  assign admit.contexts = contexts;
+
   // State parity injection, a pulse in the cycle after the access like an abort
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -417,7 +445,7 @@ module acf_regs
   always_ff @(posedge clk) begin
     if (state_inject_write) begin
       inject_at_once     <= !request_wdata[INJECT_MODE_BIT];
-      inject_context     <= request_wdata[INJECT_CONTEXT_BIT+:CONTEXT_WIDTH];
+      inject_context     <= state_context;
       inject_state_store <= state_store;
       inject_index       <= state_index;
     end

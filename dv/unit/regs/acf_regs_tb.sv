@@ -15,6 +15,7 @@ module acf_regs_tb;
   localparam logic [11:0] ADDR_DROP_COUNT = 12'h018;
   localparam logic [11:0] ADDR_RESTART_LIMIT = 12'h01C;
   localparam logic [11:0] ADDR_STATE_INJECT = 12'h020;
+  localparam logic [11:0] ADDR_CONTEXTS = 12'h024;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h400;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h404;
 
@@ -35,6 +36,7 @@ module acf_regs_tb;
   localparam int STATE_BUNDLE = 3;
   localparam int RING_LIMIT = 1023;
   localparam int BUNDLE_LIMIT = 33;
+  localparam int CONTEXT_LIMIT = 3;
 
   // The stand-in for the output unit refuses this part of its range
   localparam logic [11:0] OUT_ERROR_BASE = 12'h600;
@@ -148,15 +150,16 @@ module acf_regs_tb;
   endtask
 
   // Expected state, kept from the register description
-  logic        [31:0] exp_staging    [8] [4];
-  bit                 exp_staging_bad[8] [4];
-  logic        [31:0] exp_bank       [8] [2] [4];
-  bit                 exp_bank_bad   [8] [2] [4];
-  bit                 exp_admission  [8];
-  bit                 exp_pending    [8];
-  int                 exp_live       [8] [2];
+  logic        [31:0] exp_staging      [8] [4];
+  bit                 exp_staging_bad  [8] [4];
+  logic        [31:0] exp_bank         [8] [2] [4];
+  bit                 exp_bank_bad     [8] [2] [4];
+  bit                 exp_admission    [8];
+  bit                 exp_pending      [8];
+  int                 exp_live         [8] [2];
   int unsigned        exp_aborts;
   int                 exp_limit = 1;
+  int                 exp_contexts = 3;
 
   function automatic logic [31:0] reset_word(input int word);
     case (word)
@@ -293,6 +296,7 @@ module acf_regs_tb;
         check(!abort.valid && !stat.req && !profile.rsp_valid && !state_inject.valid,
               "output valid high in reset");
         check(admit.restart_limit == 2'd1, "RESTART_LIMIT not 1 in reset");
+        check(admit.contexts == 2'd3, "CONTEXTS not 3 in reset");
       end
     end
     profile_req_q <= rst_n && profile.req_valid;
@@ -593,6 +597,7 @@ module acf_regs_tb;
     model_reset();
     commit_events.delete();
     exp_limit = 1;
+    exp_contexts = 3;
   endtask
 
   task automatic check_reset_state();
@@ -600,6 +605,8 @@ module acf_regs_tb;
     read_reg(ADDR_DROP_COUNT, 32'h0);
     read_reg(ADDR_RESTART_LIMIT, 32'h1);
     check(admit.restart_limit == 2'd1, "restart limit not reset to 1");
+    read_reg(ADDR_CONTEXTS, 32'h3);
+    check(admit.contexts == 2'd3, "context count not reset to 3");
     check_live();
     check(admit.admission_bank == '0 && admit.slot_hold == '0, "commit state not reset");
     check_all_profiles();
@@ -628,7 +635,7 @@ module acf_regs_tb;
 
   task automatic test_unmapped_and_read_only();
     logic [11:0] unmapped[13] = '{
-        12'h024,
+        12'h028,
         12'h030,
         12'h03C,
         12'h060,
@@ -722,7 +729,7 @@ module acf_regs_tb;
     check_all_profiles();
   endtask
 
-  localparam int RESERVED_INJECT_BITS[7] = '{10, 11, 14, 15, 17, 21, 31};
+  localparam int RESERVED_INJECT_BITS[7] = '{10, 11, 14, 15, 18, 21, 31};
 
   // Random staging writes against the field rules
   localparam int RESERVED_CFG_BITS[5] = '{2, 3, 14, 15, 31};
@@ -1075,6 +1082,69 @@ module acf_regs_tb;
     check(injects.size() == 0 && aborts.size() == exp_aborts, "restart limit writes gave pulses");
   endtask
 
+  // CONTEXTS, with the value on the admission port from the cycle after the access
+  task automatic write_contexts(input logic [31:0] data, input logic [3:0] strb, input bit refused,
+                                input bit changes);
+    logic [31:0] rdata;
+    logic error;
+    int unsigned done_cycle;
+    int old_contexts;
+    old_contexts = exp_contexts;
+    apb_transfer(1'b1, ADDR_CONTEXTS, data, strb, rdata, error, done_cycle);
+    check(error == refused, $sformatf(
+          "CONTEXTS write %08h strobes %h: PSLVERR %0b, expected %0b", data, strb, error, refused));
+    check(admit.contexts == 2'(old_contexts), "context count changed in the access cycle");
+    if (changes) exp_contexts = int'(data[1:0]);
+    @(posedge clk);
+    check(admit.contexts == 2'(exp_contexts), $sformatf(
+          "context count %0d after write %08h strobes %h, expected %0d",
+          admit.contexts,
+          data,
+          strb,
+          exp_contexts
+          ));
+    read_reg(ADDR_CONTEXTS, exp_contexts);
+  endtask
+
+  task automatic test_contexts();
+    read_reg(ADDR_CONTEXTS, 32'h3);
+    write_contexts(32'h2, 4'hF, 1'b0, 1'b1);
+    write_contexts(32'h3, 4'hF, 1'b0, 1'b1);
+    write_contexts(32'h2, 4'h1, 1'b0, 1'b1);
+
+    // Values below two
+    write_contexts(32'h0, 4'hF, 1'b1, 1'b0);
+    write_contexts(32'h1, 4'hF, 1'b1, 1'b0);
+    write_contexts(32'h1, 4'h1, 1'b1, 1'b0);
+    write_contexts(32'hFFFF_FF00, 4'h1, 1'b1, 1'b0);
+
+    // Reserved bits in a written byte
+    write_contexts(32'h0000_0007, 4'hF, 1'b1, 1'b0);
+    write_contexts(32'h0000_0083, 4'h1, 1'b1, 1'b0);
+    write_contexts(32'h0000_0103, 4'h3, 1'b1, 1'b0);
+    write_contexts(32'h8000_0003, 4'hF, 1'b1, 1'b0);
+    write_contexts(32'h0001_0002, 4'h5, 1'b1, 1'b0);
+
+    // Bytes without a strobe are not written, so their bits are ignored
+    write_contexts(32'hFFFF_FF03, 4'h1, 1'b0, 1'b1);
+    write_contexts(32'h0000_0102, 4'h1, 1'b0, 1'b1);
+
+    // No pstrb[0]: nothing changes and nothing is refused, whatever the value
+    write_contexts(32'h0000_0003, 4'hE, 1'b0, 1'b0);
+    write_contexts(32'h0000_0000, 4'hE, 1'b0, 1'b0);
+    write_contexts(32'h0000_0001, 4'h0, 1'b0, 1'b0);
+    write_contexts(32'hFFFF_FFFF, 4'hE, 1'b0, 1'b0);
+    write_contexts(32'h3, 4'hF, 1'b0, 1'b1);
+
+    // The restart limit and the context count are separate fields
+    write_limit(32'h2, 4'hF, 1'b0, 1'b1);
+    write_contexts(32'h2, 4'hF, 1'b0, 1'b1);
+    read_reg(ADDR_RESTART_LIMIT, 32'h2);
+    write_limit(32'h0, 4'hF, 1'b0, 1'b1);
+    read_reg(ADDR_CONTEXTS, 32'h2);
+    check(injects.size() == 0 && aborts.size() == exp_aborts, "context count writes gave pulses");
+  endtask
+
   // STATE_INJECT: fields, refusals and the pulse in the cycle after the access
   function automatic logic [31:0] state_inject_word(input int store, input int index,
                                                     input int context_id, input bit next_write);
@@ -1107,7 +1177,7 @@ module acf_regs_tb;
               ));
         check(
             injects[first].index == int'(data[9:0]) && injects[first].store == int'(data[13:12]) &&
-              injects[first].context_id == int'(data[16]) && injects[first].at_once == !data[20],
+              injects[first].context_id == int'(data[17:16]) && injects[first].at_once == !data[20],
             $sformatf(
             "injection fields index %0d store %0d context %0d at once %0b from %08h",
             injects[first].index,
@@ -1126,14 +1196,20 @@ module acf_regs_tb;
     int unsigned done_cycle;
     int first;
 
-    // Every store, both contexts and both modes, at the ends of each range
+    // Every store, every context and both modes, at the ends of each range. Context 3 is refused
+    // for every store, the shared channel ring included.
     for (int store = 0; store < 4; store++) begin
       int limit;
       limit = store == STATE_BUNDLE ? BUNDLE_LIMIT : RING_LIMIT;
       write_state_inject(state_inject_word(store, 0, 0, 1'b0), 4'hF, 1'b0);
       write_state_inject(state_inject_word(store, limit - 1, 1, 1'b1), 4'hF, 1'b0);
+      write_state_inject(state_inject_word(store, limit - 1, 2, 1'b0), 4'hF, 1'b0);
+      write_state_inject(state_inject_word(store, 0, 2, 1'b1), 4'hF, 1'b0);
       write_state_inject(state_inject_word(store, limit, 0, 1'b0), 4'hF, 1'b1);
+      write_state_inject(state_inject_word(store, limit, 2, 1'b0), 4'hF, 1'b1);
       write_state_inject(state_inject_word(store, 1023, 1, 1'b1), 4'hF, 1'b1);
+      write_state_inject(state_inject_word(store, 0, CONTEXT_LIMIT, 1'b0), 4'hF, 1'b1);
+      write_state_inject(state_inject_word(store, 1, CONTEXT_LIMIT, 1'b1), 4'hF, 1'b1);
     end
     write_state_inject(state_inject_word(STATE_LLR, 517, 1, 1'b0), 4'hF, 1'b0);
     write_state_inject(state_inject_word(STATE_MSG, 64, 0, 1'b1), 4'hF, 1'b0);
@@ -1256,6 +1332,7 @@ module acf_regs_tb;
     test_abort();
     test_drop_count();
     test_restart_limit();
+    test_contexts();
     test_state_inject();
     test_forwarding();
     check(aborts.size() == exp_aborts, "abort pulses without an ABORT write");
@@ -1289,6 +1366,10 @@ module acf_regs_tb;
       check(injects.size() == first, "STATE_INJECT held on the bus during reset gave a pulse");
       apply_reset(2, ADDR_RESTART_LIMIT, 32'h0000_0003);
       read_reg(ADDR_RESTART_LIMIT, 32'h1);
+      write_contexts(32'h2, 4'hF, 1'b0, 1'b1);
+      apply_reset(2, ADDR_CONTEXTS, 32'h0000_0002);
+      read_reg(ADDR_CONTEXTS, 32'h3);
+      check(admit.contexts == 2'd3, "context count not 3 after a reset with a write on the bus");
       write_state_inject(32'h0011_2020, 4'hF, 1'b0);
     end
 
