@@ -183,6 +183,15 @@ module acf_out_chk
     $error("state parity error reported with unknown fields");
   end
 
+  // Only contexts 0 to 2 exist
+  a_state_error_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      error_valid |-> 32'(error_context) < CONTEXT_COUNT)
+  else begin
+    failures++;
+    $error("state parity error reported in context %0d", error_context);
+  end
+
   // Record intake
   a_take_when_drained :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -282,7 +282,7 @@ module acf_out_regs
     error_last = '0;
     error_last[ERROR_LAST_TAG_LSB+:TAG_WIDTH] = last_tag;
     error_last[ERROR_LAST_STORE_LSB+:STORE_WIDTH] = last_store;
-    error_last[ERROR_LAST_CONTEXT_BIT+:CONTEXT_WIDTH] = last_context;
+    error_last[ERROR_LAST_CONTEXT_LSB+:CONTEXT_WIDTH] = last_context;
     error_last[ERROR_LAST_BIT_PHASE_BIT] = last_bit_phase;
     error_last[ERROR_LAST_VALID_BIT] = last_recorded;
   end

@@ -384,7 +384,7 @@ module acf_out_tb;
       error_valid_drive = random_state_errors && $urandom_range(7, 0) == 0;
       error_tag_drive = TAG_WIDTH'($urandom());
       error_slot_drive = SLOT_WIDTH'($urandom());
-      error_context_drive = CONTEXT_WIDTH'($urandom());
+      error_context_drive = CONTEXT_WIDTH'($urandom_range(CONTEXT_COUNT - 1, 0));
       error_store_drive = store_e'($urandom_range(3, 0));
       error_bit_phase_drive = 1'($urandom());
     end
@@ -639,7 +639,7 @@ module acf_out_tb;
         error_next_last = '0;
         error_next_last[7:0] = state_error.tag;
         error_next_last[13:12] = state_error.store;
-        error_next_last[16] = state_error.context_id;
+        error_next_last[17:16] = state_error.context_id;
         error_next_last[20] = state_error.bit_phase;
         error_next_last[31] = 1'b1;
       end
@@ -1014,7 +1014,7 @@ module acf_out_tb;
 
     // First error: the counter read in the two cycles after the report, then the last error
     directed_owns_stat = 1'b1;
-    pulse_state_error(3'd3, 8'h5A, 1'b1, STORE_MSG, 1'b1);
+    pulse_state_error(3'd3, 8'h5A, 2'd1, STORE_MSG, 1'b1);
     directed_owns_error = 1'b1;
     stat_req_drive = 1'b1;
     stat_write_drive = 1'b0;
@@ -1037,8 +1037,8 @@ module acf_out_tb;
     stat_access(1'b0, 12'h408);
 
     // Back to back on two slots, the last one recorded
-    pulse_state_error(3'd3, 8'h01, 1'b0, STORE_CHAN, 1'b0);
-    pulse_state_error(3'd5, 8'hC3, 1'b1, STORE_LLR, 1'b0);
+    pulse_state_error(3'd3, 8'h01, 2'd0, STORE_CHAN, 1'b0);
+    pulse_state_error(3'd5, 8'hC3, 2'd1, STORE_LLR, 1'b0);
     wait_cycles(2);
     stat_access(1'b0, counter_addr);
     stat_access(1'b0, APB_ADDR_WIDTH'('h52C + 5 * 'h40));
@@ -1047,6 +1047,23 @@ module acf_out_tb;
     if (model_error_last !== 32'h8001_10C3 || model_state_errors[3] !== 32'd2 ||
         model_state_errors[5] !== 32'd1) begin
       fail("state error model after two errors");
+    end
+
+    // Context 2 fills both bits of the context field
+    pulse_state_error(3'd2, 8'hA5, 2'd2, STORE_BUNDLE, 1'b1);
+    wait_cycles(2);
+    stat_access(1'b0, 12'h408);
+    checks++;
+    if (model_error_last !== 32'h8012_30A5) begin
+      fail($sformatf("state error model holds %08h after an error in context 2", model_error_last));
+    end
+    pulse_state_error(3'd2, 8'h3C, 2'd2, STORE_CHAN, 1'b0);
+    wait_cycles(2);
+    stat_access(1'b0, 12'h408);
+    checks++;
+    if (model_error_last !== 32'h8002_003C) begin
+      fail($sformatf(
+           "state error model holds %08h after a channel error in context 2", model_error_last));
     end
 
     // STATE_ERROR_LAST is read-only, and a write leaves it alone
@@ -1075,9 +1092,9 @@ module acf_out_tb;
 
     // A 32-bit counter cannot be counted to its limit here, so it is preset close to it
     preset_counter(7, 11, 32'hFFFF_FFFE);
-    pulse_state_error(3'd7, 8'h77, 1'b0, STORE_BUNDLE, 1'b1);
-    pulse_state_error(3'd7, 8'h78, 1'b0, STORE_BUNDLE, 1'b1);
-    pulse_state_error(3'd7, 8'h79, 1'b0, STORE_BUNDLE, 1'b1);
+    pulse_state_error(3'd7, 8'h77, 2'd0, STORE_BUNDLE, 1'b1);
+    pulse_state_error(3'd7, 8'h78, 2'd2, STORE_BUNDLE, 1'b1);
+    pulse_state_error(3'd7, 8'h79, 2'd1, STORE_BUNDLE, 1'b1);
     wait_cycles(2);
     stat_access(1'b0, APB_ADDR_WIDTH'('h52C + 7 * 'h40));
     expect_equal("saturated STATE_ERRORS[7]", model_state_errors[7], 32'hFFFF_FFFF);
