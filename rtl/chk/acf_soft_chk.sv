@@ -243,7 +243,6 @@ module acf_soft_chk
   logic                                                loading;
   logic  [ JOB_INDEX_WIDTH-1:0]                        load_job;
   logic  [   ATTEMPT_WIDTH-1:0]                        load_attempt;
-  logic  [   CONTEXT_WIDTH-1:0]                        load_context;
   code_e                                               load_code;
   logic  [       POS_WIDTH-1:0]                        load_shortening;
   logic                                                load_three;
@@ -296,7 +295,6 @@ module acf_soft_chk
     if (load_take) begin
       load_job        <= load.job;
       load_attempt    <= load.attempt;
-      load_context    <= load.context_id;
       load_code       <= load.code;
       load_shortening <= load.shortening;
       load_three      <= load.three_reads;
@@ -313,8 +311,7 @@ module acf_soft_chk
   a_load_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       load.valid && !load.ready |=> load.valid && $stable(
-      {load.job, load.attempt, load.context_id, load.code, load.shortening, load.three_reads,
-       load.map1, load.map3}
+      {load.job, load.attempt, load.code, load.shortening, load.three_reads, load.map1, load.map3}
   ));
 
   // The next request may be taken in the cycle the last group leaves
@@ -339,7 +336,6 @@ module acf_soft_chk
   a_load_group_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_chan.valid |-> load_chan.group.step == load_step
-      && load_chan.group.context_id == load_context
       && load_chan.group.job == load_job && load_chan.group.attempt == load_attempt
       && load_chan.group.first == (load_step == '0)
       && load_chan.group.last == (STEP_COUNT_WIDTH'(load_step) == code_steps(
@@ -351,6 +347,14 @@ module acf_soft_chk
   ) && load_chan.meta == word_meta_t
 '{job: load_job, attempt: load_attempt, code: load_code, shortening: load_shortening}
   );
+
+  // Loader groups name the job's code and shortening, and no context, channel read or scale factor
+  a_load_group_phase_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_chan.valid |-> load_chan.group.code == load_code
+      && load_chan.group.shortening == load_shortening && load_chan.group.context_id == '0
+      && !load_chan.group.from_channel && load_chan.group.tau8 == '0
+      && load_chan.group.lambda8 == '0);
 
   // Even parity of every channel LLR as it leaves, masked and shortened lanes included
   a_load_parity :

@@ -26,7 +26,6 @@ module acf_soft_load
   logic                                             busy;
   logic  [ JOB_INDEX_WIDTH-1:0]                     job;
   logic  [   ATTEMPT_WIDTH-1:0]                     attempt;
-  logic  [   CONTEXT_WIDTH-1:0]                     context_id;
   code_e                                            code;
   logic  [       POS_WIDTH-1:0]                     shortening;
   logic                                             three_reads;
@@ -53,7 +52,6 @@ module acf_soft_load
     if (start) begin
       job <= load.job;
       attempt <= load.attempt;
-      context_id <= load.context_id;
       code <= load.code;
       shortening <= load.shortening;
       three_reads <= load.three_reads;
@@ -259,12 +257,18 @@ module acf_soft_load
     end
   end
 
+  // Groups fill the shared channel ring, which belongs to no context, and carry no scale factors
   always_ff @(posedge clk) begin
     if (emit) begin
       load_chan.group <= '{
-          context_id: context_id,
+          context_id: '0,
           job: job,
           attempt: attempt,
+          code: code,
+          from_channel: 1'b0,
+          shortening: shortening,
+          tau8: '0,
+          lambda8: '0,
           step: emit_step,
           first: emit_first,
           last: emit_last,

@@ -14,7 +14,6 @@ from acfmodel import bits, codes, minsum  # noqa: E402
 LANES = 16
 CHAN_LLR_MAX = 15
 FLIGHT = 4
-CONTEXTS = 2
 
 
 def random_map(rng, entries):
@@ -88,8 +87,7 @@ def write_case(handle, rng, index, code_id, shortening, three, contention):
     words = (length + 31) // 32
     # Consecutive cases use different job indices, so one can be preloaded while the other loads
     job = index % FLIGHT
-    context = index % CONTEXTS
-    handle.write(f"{code_id} {shortening} {int(three)} {job} {context} {contention} {words} {len(groups)} {count}\n")
+    handle.write(f"{code_id} {shortening} {int(three)} {job} {contention} {words} {len(groups)} {count}\n")
     handle.write(" ".join(str(value) for value in map1 + map3) + "\n")
     for bank in range(3):
         if bank < len(reads):

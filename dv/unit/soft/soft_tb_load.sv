@@ -28,7 +28,6 @@ module soft_tb_load
     int          shortening;
     bit          three;
     int          job;
-    int          context_id;
     int          contention;
     int          words;
     int          steps;
@@ -48,7 +47,6 @@ module soft_tb_load
     int          step;
     int          job;
     int          attempt;
-    int          context_id;
     int          code;
     int          shortening;
     bit          last;
@@ -96,12 +94,11 @@ module soft_tb_load
       int three;
       void'($fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d",
           item.code,
           item.shortening,
           three,
           item.job,
-          item.context_id,
           item.contention,
           item.words,
           item.steps,
@@ -211,7 +208,6 @@ module soft_tb_load
               load_chan.group.step == want.step && load_chan.meta.job == want.job
                 && load_chan.meta.attempt == want.attempt
                 && load_chan.group.job == want.job && load_chan.group.attempt == want.attempt
-                && load_chan.group.context_id == want.context_id
                 && load_chan.meta.code == want.code && load_chan.meta.shortening == want.shortening
                 && load_chan.group.first == (want.step == 0) && load_chan.group.last == want.last
                 && load_words.first == (want.step == 0) && load_words.last == want.last
@@ -224,6 +220,24 @@ module soft_tb_load
               load_chan.meta.attempt,
               load_chan.group.step,
               load_chan.group.last
+              ));
+          // Groups go to the shared channel ring: the job's code and shortening, and no context,
+          // channel read or scale factor
+          check(
+              load_chan.group.code == code_e'(want.code)
+                && load_chan.group.shortening == POS_WIDTH'(want.shortening)
+                && load_chan.group.context_id == '0 && !load_chan.group.from_channel
+                && load_chan.group.tau8 == '0 && load_chan.group.lambda8 == '0,
+              $sformatf(
+              "case %0d step %0d: group code %0d shortening %0d context %0d from channel %0b tau %0d lambda %0d",
+              want.case_index,
+              want.step,
+              load_chan.group.code,
+              load_chan.group.shortening,
+              load_chan.group.context_id,
+              load_chan.group.from_channel,
+              load_chan.group.tau8,
+              load_chan.group.lambda8
               ));
           check(load_chan.group.group_base == step_base(code_e'(want.code), want.step
                 ) && load_chan.group.lane_valid == step_lanes(want.step), $sformatf(
@@ -296,7 +310,6 @@ module soft_tb_load
       group.step = step;
       group.job = item.job;
       group.attempt = attempt;
-      group.context_id = item.context_id;
       group.code = item.code;
       group.shortening = item.shortening;
       group.last = step == item.steps - 1;
@@ -310,7 +323,6 @@ module soft_tb_load
     load.valid = 1'b0;
     load.job = '0;
     load.attempt = '0;
-    load.context_id = '0;
     load.code = CODE_63_45;
     load.shortening = '0;
     load.three_reads = 1'b0;
@@ -326,7 +338,6 @@ module soft_tb_load
     load.valid = 1'b1;
     load.job = item.job;
     load.attempt = attempt;
-    load.context_id = item.context_id;
     load.code = code_e'(item.code);
     load.shortening = item.shortening;
     load.three_reads = item.three;
