@@ -18,7 +18,7 @@ Units
              +----------+  admission, profiles, abort     +----v-----+
    command ->| acf_jobq |<------------------------------->| acf_regs |
              | soft     |                                 +----+-----+
-             | scheduler|-- phase slots ---------+             | register views, events
+             | scheduler|-- line, bit phases ----+             | register views, events
              +----+-----+                        |             v
                   | dispatch, pass events,       |        +---------+
                   | verdicts, load requests      |        | acf_out |--> output stream
@@ -33,7 +33,7 @@ Units
             |     +-- channel LLRs --+                        |
             |                        v                        |
             |         +-----------------------------------------+     +----------+
-            |         | acf_mem: rings of two contexts, ring    |<--->| acf_line |
+            |         | acf_mem: rings of three contexts, ring  |<--->| acf_line |
             +-------->| controller, read buffer, channel LLRs,  |     +----------+
          raw passes   | hard, encoder and soft staging (SRAM)   |<--->| acf_bund |
                       +-----------------------------------------+     | acf_vnu  |
@@ -52,8 +52,8 @@ Units
    * - acf_jobq
      - Admission and its checks, tag liveness, the 16-entry pending queue, dispatch to four job indices with the
        profile latch and parity check, the stage decision, the hard-path completion order, and the soft scheduler:
-       stage start, contexts, load requests, phase slots, verdicts, attempts and restarts after a state parity
-       error, and the soft-path completion order.
+       stage start, load requests, context binding and release, the launchers of the two units, verdicts,
+       attempts and restarts after a state parity error, and the soft-path completion order.
    * - acf_soft
      - The ingress (framing by the first-beat flag, TLAST and the pass length, alignment, routing to the decoder
        or the encoder, and the read buffer writes) and the soft loader, which maps one or three reads to channel
@@ -75,8 +75,9 @@ Units
      - 16 bit updates a cycle, lambda, saturation and shortened positions, with the hard decisions to acf_syn and
        soft staging.
    * - acf_mem
-     - SRAM wrappers over IHP SG13G2 two-port macros with registered outputs, the flop rings of the two contexts
-       with their fixed taps, the ring controller that runs the phase slots, and the two packers that turn the
+     - SRAM wrappers over IHP SG13G2 two-port macros with registered outputs, the flop rings of the three contexts
+       and the shared channel ring with their fixed taps, the ring controller with one issuer per unit, and the two
+       packers that turn the
        loader's and acf_vnu's hard decisions into soft staging words.
    * - acf_out
      - Output arbiter, completion port, per-slot counters (state parity errors included), ``STATE_ERROR_LAST`` and
@@ -131,11 +132,11 @@ status, and acf_out streams either the hard staging region (OK) or read 0 from t
 Iterative path
 ==============
 
-The iterative decoder runs the min-sum two-step algorithm on 16 lanes with two codewords in flight, one per
-context. The soft scheduler in acf_jobq owns the contexts, the soft loader in acf_soft fills them, and each
-iteration is a line phase (acf_line, with acf_bund accumulating) followed by a bit phase (acf_bund and
-acf_vnu) over working state that acf_mem keeps in flop rings. The arithmetic is the one the interface
-specification defines, with the widths of the package.
+The iterative decoder runs the min-sum two-step algorithm on 16 lanes with up to three codewords in flight, one
+per context. The soft loader in acf_soft fills the shared channel ring, the soft scheduler in acf_jobq binds jobs
+to contexts and starts their phases, and each iteration is a line phase (acf_line, with acf_bund accumulating)
+followed by a bit phase (acf_bund and acf_vnu) over working state that acf_mem keeps in flop rings. The
+arithmetic is the one the interface specification defines, with the widths of the package.
 
 Groups and steps
   A phase visits the n positions (or lines) in S = (n + 1) / 16 groups of 16, which is 4, 16 and 64 for the
@@ -151,81 +152,129 @@ Rings
   slots next to it have a code mux.
 Who moves a ring
   A ring moves once for every group it serves and for nothing else. A ring that is read moves with the groups
-  that the ring controller issues. A ring that is written moves with the groups that come back from the unit
-  that writes it, and the returning group is written into the head in the cycle it moves. A result that
-  leaves a pipeline several cycles after its taps were read therefore lands at the head of a ring that has
-  moved exactly as many times as groups have come back, whatever the latency, and each ring is home at the
-  end of every phase. This only works because no ring is read and written in the same phase.
+  that the ring controller issues, and takes its wrap point from the code of the issuing phase. A ring that is
+  written moves with the groups that come back from the unit that writes it, takes the returning group's own
+  code, and the returning group is written into the head in the cycle it moves. A result that leaves a pipeline
+  several cycles after its taps were read therefore lands at the head of a ring that has moved exactly as many
+  times as groups have come back, whatever the latency, and each ring is home at the end of every phase. This
+  only works because no ring is read and written in the same phase. The channel ring moves with the loader's
+  groups when it is written and with the line groups marked ``from_channel`` when it is read.
 
 .. list-table::
    :header-rows: 1
 
-   * - Ring, per context
+   * - Ring
      - Entry
      - Written by
      - Read by
-   * - Channel ring
+   * - Channel ring, one for all contexts
      - 5-bit channel LLR
      - Soft loader, 16 a cycle
      - First line phase of the job, taps at l + b_k, widened to the working LLR format
-   * - Working LLR ring
+   * - Working LLR ring, per context
      - 7-bit working LLR
      - acf_vnu in every bit phase
      - Every later line phase, taps at l + b_k
-   * - Line message ring
+   * - Line message ring, per context
      - ``line_msg_t``: own sign, sign product, tau M1, tau M2, index of the minimum (19 bits)
      - acf_line in every line phase
      - The bit phase, taps at l - b_k
-   * - Bundle ring (in acf_bund)
+   * - Bundle ring (in acf_bund), per context
      - q + 1 bundle totals of 12 bits
      - Accumulated from the line messages in the line phase
      - The bit phase, taps at (l - b_k) mod (q + 1)
 
 Taps
   Lane l of a line group reads its q points at slots (l + b_k) mod n, and lane l of a bit group reads its q
-  lines at slots (l - b_k) mod n. These are fixed wires per code, selected by a code mux and then a context
-  mux. Taps k >= q of the smaller codes carry zero and are masked by the units. Since b_0 = 0, tap 0 of a bit
-  is the line with the bit's own index, and acf_line stores the sign of point u's working LLR in line u's
-  message (``own_sign``). The bit phase then needs no working LLR read at all, which is what lets the working
-  LLR ring be written in the bit phase while nothing reads it.
+  lines at slots (l - b_k) mod n. These are fixed wires per code, selected by a code mux and then a source
+  mux: the line taps choose among the three working LLR rings and the channel ring (the channel ring when the
+  group has ``from_channel``), and the message taps among the three contexts. Taps k >= q of the smaller codes
+  carry zero and are masked by the units. Since b_0 = 0, tap 0 of a bit is the line with the bit's own index,
+  and acf_line stores the sign of point u's working LLR in line u's message (``own_sign``). The bit phase then
+  needs no working LLR read at all, which is what lets the working LLR ring be written in the bit phase while
+  nothing reads it.
 Bundle ring
   Since n is a multiple of q + 1, slot p of the bundle ring holds bundle (p - 15 - 16 i) mod (q + 1) at step
   i, and it moves by 16 (15 after the last step) modulo q + 1 exactly like the position rings. Lane l of a
   returning line group adds its value into slot l mod (q + 1) (for (63,45) two lanes can meet in one slot),
   and lane l of a bit group reads its q totals at slots (l - b_k) mod (q + 1). The totals of 31 lines never
   exceed 31 x 63 = 1953, so the saturation of the specification never acts.
-Phase slots
-  The scheduler starts a slot with a line phase on one context, a bit phase on the other, or either alone. The
-  ring controller in acf_mem issues the S groups of each active phase in S consecutive cycles, reads the
-  channel LLR memory for the bit groups in the same cycles, and counts the groups that come back. The slot is
-  done when every issued group has been written back. The scheduler picks the next slot in the cycle after done
-  and starts it in the cycle after that, so each context has a full barrier between its phases. The first group of
-  a phase is issued in the cycle after the start, from a register, because the issue moves every slot of a ring (up
-  to 19,000 flops), and done follows the last returning group by one cycle, so a slot takes S + latency + 2 cycles
-  from start to done and slots start at least S + latency + 3 cycles apart. The channel LLR word of a bit group
-  arrives at acf_vnu in the cycle its super values do, because acf_bund's latency (``BUND_LATENCY``) equals the
-  memory's.
-Two contexts
-  The line unit and the bit unit run on different contexts and swap at every slot: A line with B bit, then A
-  bit with B line. A lone job alternates the two units with the other idle. After a bit phase the context's
-  next line phase starts in the next slot before the syndrome is known, and when the verdict arrives with a
-  zero syndrome the scheduler completes the job and lets the line phase run out unused. A job whose next
-  iteration would pass Kmax gets no line phase, and its context takes the next job. A short bit phase beside a
-  long line phase gets its verdict before the slot ends, so the scheduler counts the iteration and expects the
-  verdict from the slot start. An aborted job leaves its context at the end of the slot that runs it, and
-  completes once its last verdict is in, so its index and staging region are never handed on while a phase
-  still writes them.
+Phases in the ring controller
+  Each unit has its own phase interface (``line_phase`` and ``bit_phase``) and its own issuer in the ring
+  controller. An issuer takes a start pulse and issues the S groups of the phase in S consecutive cycles, the
+  first in the cycle after the start and straight from a register, because the issue moves every slot of a ring
+  (up to 19,000 flops). It raises ``issuing`` while groups go out and ``issue_last`` with the last one, and it
+  takes the next start while ``issuing`` is low or in the ``issue_last`` cycle, so a start pulse in that cycle
+  puts the next phase's first group right behind the last one. The controller counts the outstanding groups of
+  each context, issued and not yet back (line groups come back as line messages, bit groups as new LLRs). A
+  phase is done when its issue has ended and its context's count is zero, and ``done`` with ``done_context``
+  pulses one cycle after the last group is back. A unit therefore has at most two phases in flight, one
+  issuing and one draining, on different contexts. The bit issuer also reads the channel LLR memory at
+  {``group.job``, step}, and the word reaches acf_vnu in the cycle its super values do, because acf_bund's
+  latency (``BUND_LATENCY``) equals the memory's.
+Groups carry their phase
+  Phases of different contexts, jobs and codes follow each other through one pipeline with no gap, so every
+  group carries the fields of its phase: context, job, attempt, code, ``from_channel``, shortening, ``tau8`` and
+  ``lambda8``. acf_line, acf_bund and acf_vnu take them from each group and have no phase port. acf_bund keeps
+  the totals of three contexts, accumulates a line group into its own context's totals, and applies its
+  read-after-write bypass between consecutive groups only when their contexts match. acf_vnu restarts its
+  hard-decision words and its difference count at each first group, the iterative remainder engine of acf_syn
+  takes a bit phase's first group in the cycle after the previous phase's last one, and the soft staging
+  packer takes each group's job from the group, so back-to-back bit phases of different jobs keep apart.
+Launchers
+  acf_jobq has one launcher per unit. A launcher decides in a cycle in which its unit can take a start
+  (``issuing`` low and no start just sent, or ``issue_last``), from registered state only, and its start pulse
+  is a register. A context is line-ready when its last bit phase is done and its job goes on (below Kmax, not
+  aborted, attempt not corrupt), speculatively while that bit phase's verdict is pending, or when it is free
+  and a job with a nonzero load verdict waits in the channel ring and fewer than ``CONTEXTS`` contexts are bound.
+  It is bit-ready when its line phase is done and is not a speculative phase whose verdict is still pending. The
+  launcher takes a non-speculative candidate before a speculative one and then the oldest job in soft order,
+  which is the job's position in the soft order queue (a restarting job keeps its place). A context's next
+  phase waits until its previous one is done, so no two phases ever touch one context and the two units never
+  work on one context at once. While work exists, each unit spends S + 1 cycles per phase, 65 for (1023,813),
+  and it is never idle for more than two cycles while a context is ready for it.
+Binding
+  A job waiting in the channel ring binds a context when the line launcher picks its first line phase. It takes
+  the lowest-numbered free context, and only while fewer than ``CONTEXTS`` contexts are bound. The context stays
+  bound until its release, and the channel ring is free again once that first line phase is done.
+Iterations and verdicts
+  The scheduler counts an iteration and expects its verdict from the bit phase's start. A line phase that starts
+  before the verdict of the bit phase before it is speculative, and a bit phase never follows it until that
+  verdict is in. A zero verdict completes the job, and its speculative line phase (if one started) runs out
+  unused. After the bit phase of iteration Kmax the job gets no line phase. acf_jobq registers the soft verdict
+  and the load verdict before the scheduler's state update, which takes them off what was the tightest path of
+  the block. The completion itself waits for the job's last verdict, so a job index and its staging region are
+  never handed on while a phase still writes them.
+Release
+  A context is released when its job goes no further and none of its phases is in flight, which the scheduler
+  sees as the context's count of outstanding groups at zero and no phase of it issuing. That is at the done of
+  the bit phase of iteration Kmax, at the done of a speculative line phase that a zero verdict left running, and
+  at once when a zero verdict, an abort or a parity error finds the job parked between phases. The two-context
+  design released an aborted or corrupt job at its next phase boundary. With independent launchers a parked job
+  that will get no further phase never reaches one, and the restart and the soft order behind it would hang.
+Steady state
+  Take three (1023,813) jobs A, B and C that all iterate. The line unit runs A's line phase while the bit unit
+  runs B's, and C waits with its bit phase done. When the line unit issues A's last group it goes on to C, and
+  the bit unit goes on to A once A's line phase is done, a few cycles later. B then waits, and the next round is
+  B line with C bit while A waits. The bit unit trails the line unit by the line unit's drain, so each context's
+  line phase is done by the time the bit unit comes to it, and both units issue 64 groups in every 65 cycles.
+  Each job gets one iteration every three phase times, and the block finishes a codeword every five, about 330
+  cycles. A lone job alternates the two units with the other idle.
 Loading
-  The scheduler gives a soft job a context once its last pass has closed, its bank has passed the stage-start
-  parity check, and the context's channel ring is free. The loader reads one or three passes from the read
-  buffer in wire order, turns them into groups of 16 channel LLRs (+15 at shortened positions) and writes them
-  into the channel ring and the channel LLR memory, S + 6 cycles from request to last group (70 for (1023,813)).
-  It treats a pass as if s + 1 shortened positions came before wire bit 0, so every 32-bit word of that stream is a
-  funnel shift of two read buffer words by an amount fixed per job, and gives two groups. It sends their hard decisions, with the count of positions
-  that differ from read 0, to the load engine of acf_syn, and to soft staging. A zero syndrome ends the job
-  after 0 iterations with the staged data. A channel ring is free again when its job's first line phase ends,
-  or when the job ends or is aborted before it, so the next job of a context loads while the current one
-  iterates. An aborted load still runs all its groups, so the ring comes home.
+  The scheduler hands the loader the next soft job (a restart first, then soft order) once the job's last pass
+  has closed, its bank has passed the stage-start parity check, and the channel ring is free. The loader reads
+  one or three passes from the read buffer in wire order, turns them into groups of 16 channel LLRs (+15 at
+  shortened positions) and writes them into the channel ring and the channel LLR memory, S + 6 cycles from
+  request to last group (70 for (1023,813)). It treats a pass as if s + 1 shortened positions came before wire
+  bit 0, so every 32-bit word of that stream is a funnel shift of two read buffer words by an amount fixed per
+  job, and gives two groups. It sends their hard decisions, with the count of positions that differ from read 0,
+  to the load engine of acf_syn, and to soft staging. A zero syndrome ends the job after 0 iterations with the
+  staged data. Otherwise the job waits in the channel ring until its first line phase binds a context. The
+  channel ring is free again when that line phase is done, or when the job ends or is aborted before it, and a
+  job already waiting there keeps its place ahead of a restart. An aborted load still runs all its groups, so
+  the ring comes home. The channel ring turns round in about 150 cycles (load and first line phase), well
+  inside the 330 cycles from one context freeing up to the next in back-to-back traffic, so a job is always
+  loaded ahead.
 Hard decisions
   acf_vnu sends each group's decisions to the iterative remainder engine with lane 15 in bit 0 (highest degree
   first, the masked lane as a leading zero), and puts the count of positions that differ from read 0 on the
@@ -261,11 +310,11 @@ Fixed point
 State parity
 ============
 
-The rings and bundle totals of the two contexts hold about 63,000 flops of working state for hundreds of cycles, and
-the block flies where single-event upsets happen. We keep one even parity bit with every ring slot and every bundle
-total, check it wherever a value is read to compute something, and decode the job again from its reads when a check
-fails. The interface specification defines what is seen at the ports and registers. This section describes where
-the parity lives and how the scheduler handles an error.
+The rings and bundle totals of the three contexts and the channel ring hold about 86,000 flops of working state for
+hundreds of cycles, and the block flies where single-event upsets happen. We keep one even parity bit with every
+ring slot and every bundle total, check it wherever a value is read to compute something, and decode the job again
+from its reads when a check fails. The interface specification defines what is seen at the ports and registers. This
+section describes where the parity lives and how the scheduler handles an error.
 
 Generation and checks
   A parity bit is made at the output register of the unit that produces the word, so the wires into a ring are
@@ -279,11 +328,11 @@ Generation and checks
 .. list-table::
    :header-rows: 1
 
-   * - Store, per context
+   * - Store
      - Parity made by
      - Checked by
      - Reports on
-   * - Channel ring
+   * - Channel ring, shared
      - Soft loader
      - acf_line, first line phase
      - ``line_parity``
@@ -308,43 +357,47 @@ Attempts
 Flag latency
   acf_line ORs the checks of a lane into a registered lane flag and the 16 lane flags into its report register, so
   a group is reported three cycles after its taps, a cycle before its messages leave. acf_bund's accumulator check
-  reports two cycles after the line group returns, at most one cycle after the slot's done, and its bit-side check
+  reports two cycles after the line group returns, at most one cycle after the phase's done, and its bit-side check
   three cycles after the taps, long before the bit phase's verdict, which still has acf_vnu and the remainder engine
   ahead of it. Job tracking counts on every line-phase report by ``PARITY_DRAIN`` (four) cycles after done, and on
   every bit-phase report by the verdict of its phase, so a phase's verdict and its parity result are decided
   together. An OK completion does not wait for the last line phase's reports to drain. It relies on those reports
   arriving before the verdict of the bit phase that follows, which starts two cycles after done at the earliest and
   needs its groups, acf_bund's two cycles, acf_vnu's five and the remainder engine before its verdict. The formal
-  harness gives its neighbours free timing and finds the case where that order is broken (see the formal notes). The bound checkers of acf_line and acf_bund work out the expected reports from the units' inputs and
-  hold them to these latencies.
+  harness gives its neighbours free timing and finds the case where that order is broken (see the formal notes).
+  The bound checkers of acf_line and acf_bund work out the expected reports from the units' inputs and hold them to
+  these latencies.
 
 Ring parity in acf_mem
-  Each of the six rings gains 1,023 parity flops, which go through the same head merge and move muxes as their
-  words, and the taps read the word and its parity through the existing tap muxes, one bit wider. Nothing is
-  computed on the tap path. acf_bund keeps one parity flop per bundle slot and moves it with its total. To save
-  about 2,500 flops, acf_bund folds the message fields that its tap register does not keep (``own_sign`` and
-  ``min_index``) into each tap's parity bit on the way in.
+  Each of the seven rings (two per context and the channel ring) has 1,023 parity flops, which go through the same
+  head merge and move muxes as their words, and the taps read the word and its parity through the tap muxes, one bit
+  wider. Nothing is computed on the tap path. acf_bund keeps one parity flop per bundle slot and moves it with its
+  total. To save about 2,500 flops, acf_bund folds the message fields that its tap register does not keep
+  (``own_sign`` and ``min_index``) into each tap's parity bit on the way in.
 
 Injection
-  An injection at once goes through one 10-bit slot decoder per context, shared by the three rings and gated by
-  the store. The decoded bit is XORed into both arms of the parity flop's move mux, so a slot that moves in the
-  pulse cycle flips the word moving in. An injection on the next write waits per context and store as a valid bit
-  and a position. Every group base is n - 15 - 16 i, a multiple of 16, so a returning group writes the position
-  when the top six bits of its base match, and the lane is the low four bits. The bundle totals find the slot of
-  bundle b with an offset counter that starts at 15 mod (q + 1) and steps by 16 mod (q + 1) per group, with one
-  conditional subtract. A write in the pulse cycle itself does not take the injection.
+  An injection at once goes through one 10-bit slot decoder, shared by every ring and gated per ring by the store
+  and, except for the channel ring, the context. The decoded bit is XORed into both arms of the parity flop's move
+  mux, so a slot that moves in the pulse cycle flips the word moving in. An injection on the next write waits per
+  ring (and per context for the bundle totals) as a valid bit and a position. Every group base is n - 15 - 16 i, a
+  multiple of 16, so a returning group writes the position when the top six bits of its base match, and the lane is
+  the low four bits. The bundle totals find the slot of bundle b with an offset counter that starts at
+  15 mod (q + 1) and steps by 16 mod (q + 1) per group, with one conditional subtract. A write in the pulse cycle
+  itself does not take the injection.
 
 Restarts in the scheduler
   The attempt number of a job index advances at every dispatch into the index and at every restart, and only reset
   clears it, so a late flag of the job that used the index before can never match its successor. The three report
   streams are registered on arrival and matched against the attempt of their job in the next cycle, the lowest
   store winning. A matching flag makes the attempt corrupt, which from then on is handled like an abort: no phase
-  starts for it, it leaves its context at the next phase boundary, and its verdicts only clear the wait for them.
+  starts for it, its context is released as soon as none of its phases is in flight, and its verdicts only clear
+  the wait for them.
   Once it has left, its last verdict is in and ``PARITY_DRAIN`` cycles have passed since its last line phase ended,
   the job either completes as STATE_ERROR (restarts at least the limit latched at dispatch) or goes to the restart
   station. The station reads the bound bank again through the stage-start port, completes the job as
   PROFILE_ERROR when its parity fails, and otherwise offers the job to the loader ahead of the load station, so the
-  restart goes before every soft job not loaded yet. The soft order's head does not move while the job restarts,
+  restart goes before every soft job not loaded yet, though a job already waiting in the channel ring keeps its
+  place. The soft order's head does not move while the job restarts,
   so younger jobs that finish keep their results in staging.
 
   A line phase that starts while the verdict of its job's previous bit phase is still due is speculative, and its
@@ -410,24 +463,36 @@ Budgets
      - Stages of about 32 cycles each. With four jobs in flight a job may hold its index for 146 cycles, and the
        path needs about 140 (fill 33, step 1 34, step 2 35, verdict 3, output 26 beats, completion 2). Dispatch reads
        the next profile before an index frees.
-   * - At most 400 cycles per (1023,813) codeword with two interleaved, Kmax 5
-     - A slot is the start cycle, the 64 groups, and a drain of 8 cycles: the 7 cycles from issue to the last new LLR
-       (acf_bund 2, acf_vnu 5; the line unit takes 4) and the done cycle. That is 73 cycles in all (13 for (63,45)
-       and 25 for (255,191), measured by ``unit_core``), and the pick of the next slot adds one cycle. The two
-       contexts overlap, so five iterations cost five slots of 74 cycles, about 370 cycles, and loading is hidden
-       behind the per-context channel rings.
+   * - At most 340 cycles per (1023,813) codeword over back-to-back jobs that all run 5 iterations, ``CONTEXTS`` 3
+     - While work exists each unit spends S + 1 = 65 cycles per phase, and a codeword needs five phases of each
+       unit, so the block finishes one about every 325 to 330 cycles. The channel ring turns round in about 150
+       cycles, so the next job is always loaded when a context frees.
+   * - At most 400 cycles per (1023,813) codeword in the same run, ``CONTEXTS`` 2
+     - With two contexts a unit that ends a phase waits for the other context's drain: the 7 cycles from issue to
+       the last new LLR (acf_bund 2, acf_vnu 5, the line unit 4), the done cycle and the launcher's decision and
+       start. A context's iteration takes about 145 cycles, so a phase time is about 72 cycles and five
+       iterations cost about 360 cycles. The channel ring keeps the next job loaded while both contexts iterate.
    * - At most 1,000 cycles from the last input beat of a lone codeword to completion
-     - One soft stage takes the stage start, 70 cycles of loading, ten slots (71 cycles for a line phase and 74
-       for a bit phase, with the pick), the verdict, 26 output beats and the completion, about 835 cycles. HARD
-       then SOFT1 adds the HARD verdict, about 910 in all. No job runs two soft stages.
+     - One soft stage takes the stage start, 70 cycles of loading, ten phases that each wait for the drain of the
+       one before (about 71 cycles for a line phase and 74 for a bit phase), the verdict, 26 output beats and the
+       completion, about 835 cycles. HARD then SOFT1 adds the HARD verdict, about 910 in all. No job runs two soft
+       stages.
    * - 80 MHz at the slow corner
      - SRAM outputs registered, the step-2 count registered, tap wires and division networks kept to one XOR tree per
        cycle, ring taps registered in the units before any logic, the 32-input minimum tree over two stages, the bit
-       update's sum over two stages and its lambda product in a stage of its own, and the dispatch offer and the
-       upcoming job driven from registers.
+       update's sum over two stages and its lambda product in a stage of its own, the dispatch offer and the
+       upcoming job driven from registers, the launchers' start pulses registered and deciding from registered
+       state only, and the soft and load verdicts registered before the scheduler's state update.
 
 Size and layout
 ===============
+
+The third context adds about 23,000 flops to the two-context design: 1,023 slots of 28 bits for its working LLR and
+message rings (a 7-bit LLR and a 19-bit message, each with its parity bit) and 429 for its bundle totals, less the
+6,138 flops of the second channel ring, which the contexts no longer need now that they share one. The line tap mux
+keeps its four sources (three LLR rings and the channel ring), and the message tap mux grows from two contexts to
+three. The rest of this section gives the figures of the two-context design, and the README gives the measured ones
+of the current design.
 
 Synthesis of the whole block gives about 725,000 cells, 112,000 flip-flops and 12.0 mm2 at the slow corner, with
 nine SRAM macros taking 0.87 mm2. The rings of the two contexts hold 63,456 of the flip-flops and their tap
