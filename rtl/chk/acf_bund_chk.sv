@@ -7,7 +7,6 @@ module acf_bund_chk
     input logic rst_n,
 
     // Bound with the unit's own modports, which the checker only reads
-    acf_phase_if.lanes   phase,
     acf_msg_if.sink      msg,
     acf_msg_tap_if.lanes taps,
     acf_svar_if.source   svar,
@@ -117,13 +116,14 @@ module acf_bund_chk
   report_t acc_due[ACC_LATENCY];
   report_t bit_due[BIT_LATENCY];
   logic    tap_bad_q;
+  code_e   bit_code_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned stage = 0; stage < ACC_LATENCY; stage++) acc_due[stage] <= '0;
     end else begin
       acc_due[0].valid <= msg.valid && !msg.group.first && totals_bad(
-          totals[msg.group.context_id], total_parity[msg.group.context_id], phase.line_code
+          totals[msg.group.context_id], total_parity[msg.group.context_id], msg.group.code
       );
       acc_due[0].context_id <= msg.group.context_id;
       acc_due[0].job <= msg.group.job;
@@ -140,15 +140,16 @@ module acf_bund_chk
       tap_bad_q <= 1'b0;
     end else begin
       tap_bad_q <= taps.valid && message_taps_bad(
-          taps.taps, taps.parity, taps.group.lane_valid, phase.bit_code
+          taps.taps, taps.parity, taps.group.lane_valid, taps.group.code
       );
+      bit_code_q <= taps.group.code;
       bit_due[0].valid <= taps.valid;
       bit_due[0].context_id <= taps.group.context_id;
       bit_due[0].job <= taps.group.job;
       bit_due[0].attempt <= taps.group.attempt;
       bit_due[1] <= bit_due[0];
       bit_due[1].valid <= bit_due[0].valid && (tap_bad_q || totals_bad(
-          totals[phase.bit_context], total_parity[phase.bit_context], phase.bit_code
+          totals[bit_due[0].context_id], total_parity[bit_due[0].context_id], bit_code_q
       ));
       bit_due[1].store <= tap_bad_q ? STORE_MSG : STORE_BUNDLE;
       for (int unsigned stage = 2; stage < BIT_LATENCY; stage++) bit_due[stage] <= bit_due[stage-1];
@@ -177,17 +178,15 @@ module acf_bund_chk
       bit_due[BIT_LATENCY-1].job && bit_parity.attempt == bit_due[BIT_LATENCY-1].attempt &&
       bit_parity.store == bit_due[BIT_LATENCY-1].store && bit_parity.bit_phase);
 
-  // No line group returns in the cycle of done, so with the fixed latency above the last report
-  // of a slot is out ACC_LATENCY - 1 cycles after done
-  a_acc_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) phase.done |-> !msg.valid);
-
+  // Done follows a phase's last returning line group by a cycle, so with the fixed latency above
+  // the phase's last report is out ACC_LATENCY - 1 cycles after done
   initial begin
     a_acc_latency : assert (ACC_LATENCY - 1 <= PARITY_DRAIN);
   end
 
   // Injection. A waiting injection per context is modelled here from the pulses alone.
-  logic tap_valid_seen;
+  logic                     tap_valid_seen;
+  logic [CONTEXT_WIDTH-1:0] tap_context_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,6 +194,7 @@ module acf_bund_chk
     end else begin
       tap_valid_seen <= taps.valid;
     end
+    tap_context_seen <= taps.group.context_id;
   end
 
   for (genvar ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin : g_inject
@@ -210,7 +210,7 @@ module acf_bund_chk
     logic [MAX_BUNDLES-1:0] flip_expected;
 
     assign line_here = msg.valid && msg.group.context_id == CONTEXT_ID;
-    assign bit_move = tap_valid_seen && phase.bit_context == CONTEXT_ID;
+    assign bit_move = tap_valid_seen && tap_context_seen == CONTEXT_ID;
     assign pulse_now = inject.valid && inject.store == STORE_BUNDLE &&
         inject.context_id == CONTEXT_ID && inject.at_once;
     assign pulse_later = inject.valid && inject.store == STORE_BUNDLE &&
@@ -221,7 +221,7 @@ module acf_bund_chk
     int landing_raw;
     int landing;
 
-    assign bundles = int'(code_bundles(phase.line_code));
+    assign bundles = int'(code_bundles(msg.group.code));
     assign landing_raw = (int'(waiting_bundle_model) - int'(msg.group.group_base) +
         (msg.group.last ? int'(LAST_MOVE) : int'(FULL_MOVE))) % bundles;
     assign landing = landing_raw < 0 ? landing_raw + bundles : landing_raw;
@@ -247,12 +247,12 @@ module acf_bund_chk
     // that a waiting injection names, and an injection at once off a move flips exactly the named
     // slot. Both are checked from registered copies in the next cycle, so that every simulator
     // compares the totals after the edge with the expectation from before it.
-    logic                   line_check_q;
-    logic                   now_check_q;
-    code_e                  line_code_q;
-    logic [MAX_BUNDLES-1:0] write_expected_q;
-    logic [MAX_BUNDLES-1:0] flip_expected_q;
-    logic [MAX_BUNDLES-1:0] parity_before_q;
+    logic                    line_check_q;
+    logic                    now_check_q;
+    code_e                   line_code_q;
+    logic  [MAX_BUNDLES-1:0] write_expected_q;
+    logic  [MAX_BUNDLES-1:0] flip_expected_q;
+    logic  [MAX_BUNDLES-1:0] parity_before_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -260,8 +260,9 @@ module acf_bund_chk
         now_check_q  <= 1'b0;
       end else begin
         a_line_write_parity :
-        assert (!line_check_q ||
-                slots_bad(totals[ctx], total_parity[ctx], line_code_q) == write_expected_q)
+        assert (!line_check_q || slots_bad(
+            totals[ctx], total_parity[ctx], line_code_q
+        ) == write_expected_q)
         else $error("acf_bund_chk: a_line_write_parity failed");
 
         a_inject_now :
@@ -271,7 +272,7 @@ module acf_bund_chk
         line_check_q <= line_here && !pulse_now;
         now_check_q  <= pulse_now && !line_here && !bit_move;
       end
-      line_code_q      <= phase.line_code;
+      line_code_q      <= msg.group.code;
       write_expected_q <= write_expected;
       flip_expected_q  <= flip_expected;
       parity_before_q  <= total_parity[ctx];
@@ -299,6 +300,89 @@ module acf_bund_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       bit_parity.valid && bit_parity.store == STORE_BUNDLE);
 
+  // Phases. Each stream takes phases back to back, every group of a phase with the same fields.
+  // A context's line and bit phases never overlap here: no line group of a context returns from
+  // its bit phase's first tap group until its last super values have left, and no bit group of a
+  // context arrives from its line phase's first returning group until its last.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic same_phase(group_t group, group_t other);
+    return group.context_id == other.context_id && group.job == other.job &&
+        group.attempt == other.attempt && group.code == other.code &&
+        group.from_channel == other.from_channel && group.shortening == other.shortening &&
+        group.tau8 == other.tau8 && group.lambda8 == other.lambda8;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  group_t                     msg_group_q;
+  group_t                     tap_group_q;
+  logic   [CONTEXT_COUNT-1:0] line_open_q;
+  logic   [CONTEXT_COUNT-1:0] bit_open_q;
+  logic   [CONTEXT_COUNT-1:0] line_busy;
+  logic   [CONTEXT_COUNT-1:0] bit_busy;
+
+  always_ff @(posedge clk) begin
+    if (msg.valid) msg_group_q <= msg.group;
+    if (taps.valid) tap_group_q <= taps.group;
+  end
+
+  for (genvar ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin : g_open
+    localparam logic [CONTEXT_WIDTH-1:0] CONTEXT_ID = CONTEXT_WIDTH'(ctx);
+
+    logic line_here;
+    logic bit_in;
+    logic bit_out;
+
+    assign line_here = msg.valid && msg.group.context_id == CONTEXT_ID;
+    assign bit_in = taps.valid && taps.group.context_id == CONTEXT_ID;
+    assign bit_out = svar.valid && svar.group.context_id == CONTEXT_ID;
+    assign line_busy[ctx] = line_open_q[ctx] || line_here;
+    assign bit_busy[ctx] = bit_open_q[ctx] || bit_in;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        line_open_q[ctx] <= 1'b0;
+        bit_open_q[ctx]  <= 1'b0;
+      end else begin
+        if (line_here) line_open_q[ctx] <= !msg.group.last;
+        if (bit_in && taps.group.first) bit_open_q[ctx] <= 1'b1;
+        else if (bit_out && svar.group.last) bit_open_q[ctx] <= 1'b0;
+      end
+    end
+  end
+
+  a_msg_same_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) msg.valid && !msg.group.first |-> same_phase(
+      msg.group, msg_group_q
+  ));
+
+  a_taps_same_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taps.valid && !taps.group.first |-> same_phase(
+      taps.group, tap_group_q
+  ));
+
+  a_line_not_in_bit_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg.valid |-> !bit_busy[msg.group.context_id]);
+
+  a_bit_not_in_line_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taps.valid |-> !line_busy[taps.group.context_id]);
+
+  c_line_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) msg.valid && msg.group.first && $past(
+      msg.valid && msg.group.last
+  ) && msg.group.context_id != msg_group_q.context_id);
+
+  c_bit_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) taps.valid && taps.group.first && $past(
+      taps.valid && taps.group.last
+  ) && taps.group.context_id != tap_group_q.context_id);
+
+  // A line group and a bit group of different contexts in one cycle
+  c_line_beside_bit :
+  cover property (@(posedge clk) disable iff (!rst_n) msg.valid && taps.valid);
+
   // Line groups
   a_msg_known :
   assert property (@(posedge clk) disable iff (!rst_n) msg.valid |-> !$isunknown(
@@ -309,26 +393,20 @@ module acf_bund_chk
 
   a_msg_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) msg.valid |-> group_in_order(
-      msg.group, msg_step_q, phase.line_code
+      msg.group, msg_step_q, msg.group.code
   ));
-
-  a_contexts_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    msg.valid && phase.bit_active |-> msg.group.context_id != phase.bit_context);
 
   // Totals never reach the saturation of the specification
   a_totals_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) totals_in_range(totals));
 
   // Bit groups
-  a_taps_context :
-  assert property (@(posedge clk) disable iff (!rst_n) taps.valid |-> !$isunknown(
-      taps.group
-  ) && taps.group.context_id == phase.bit_context);
+  a_taps_known :
+  assert property (@(posedge clk) disable iff (!rst_n) taps.valid |-> !$isunknown(taps.group));
 
   a_taps_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) taps.valid |-> group_in_order(
-      taps.group, tap_step_q, phase.bit_code
+      taps.group, tap_step_q, taps.group.code
   ));
 
   a_latency :
@@ -349,7 +427,7 @@ module acf_bund_chk
 
   a_unused_taps_zero :
   assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> unused_taps_zero(
-      svar.svar, phase.bit_code
+      svar.svar, svar.group.code
   ));
 
   a_super_value_range :

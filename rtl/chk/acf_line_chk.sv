@@ -10,33 +10,37 @@ module acf_line_chk
     input logic                                                 tap_valid,
     input group_t                                               tap_group,
     input logic      [LANE_COUNT-1:0][MAX_Q-1:0][LLR_WIDTH-1:0] tap_values,
-    input code_e                                                tap_code,
     input logic      [LANE_COUNT-1:0][MAX_Q-1:0]                tap_parity,
-    input logic                                                 tap_first,
     input logic                                                 msg_valid,
     input group_t                                               msg_group,
     input line_msg_t [LANE_COUNT-1:0]                           msg_values,
     input logic      [LANE_COUNT-1:0]                           msg_parity,
 
-    // Bound with the unit's own modports, which the checker only reads
-    acf_phase_if.lanes   phase,
+    // Bound with the unit's own modport, which the checker only reads
     acf_parity_if.source parity
 );
 
   localparam logic [LLR_WIDTH-1:0] LLR_MOST_NEGATIVE = LLR_WIDTH'(1 << (LLR_WIDTH - 1));
 
   // Failures seen, read by unit testbenches
-  int unsigned                  failures = 0;
+  int unsigned failures = 0;
 
-  logic        [LANE_COUNT-1:0] tap_known;
-  logic        [LANE_COUNT-1:0] tap_in_range;
-  logic        [LANE_COUNT-1:0] tap_spare_zero;
-  logic        [LANE_COUNT-1:0] msg_ordered;
-  logic        [LANE_COUNT-1:0] msg_index_in_range;
-  code_e                        msg_code;
-  logic        [   LATENCY-1:0] valid_seen;
-  group_t                       group_seen         [LATENCY];
-  code_e                        code_seen          [LATENCY];
+  // Fields of the tap group's phase
+  code_e       tap_code;
+  logic        tap_first;
+
+  assign tap_code  = tap_group.code;
+  assign tap_first = tap_group.from_channel;
+
+  logic   [LANE_COUNT-1:0] tap_known;
+  logic   [LANE_COUNT-1:0] tap_in_range;
+  logic   [LANE_COUNT-1:0] tap_spare_zero;
+  logic   [LANE_COUNT-1:0] msg_ordered;
+  logic   [LANE_COUNT-1:0] msg_index_in_range;
+  code_e                   msg_code;
+  logic   [   LATENCY-1:0] valid_seen;
+  group_t                  group_seen         [LATENCY];
+  code_e                   code_seen          [LATENCY];
 
   // Taps of every valid lane: known and within -63..63 up to q, zero above
   always_comb begin
@@ -91,10 +95,9 @@ module acf_line_chk
     store_e                     store;
   } report_t;
 
-  logic    [   LANE_COUNT-1:0] tap_bad;
-  report_t                     report_due      [CHECK_LATENCY];
-  logic    [   LANE_COUNT-1:0] msg_parity_good;
-  logic    [CHECK_LATENCY-1:0] report_pending;
+  logic    [LANE_COUNT-1:0] tap_bad;
+  report_t                  report_due      [CHECK_LATENCY];
+  logic    [LANE_COUNT-1:0] msg_parity_good;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
@@ -103,9 +106,6 @@ module acf_line_chk
         tap_bad[lane] |= tap_group.lane_valid[lane] && ^{tap_values[lane][k], tap_parity[lane][k]};
       end
       msg_parity_good[lane] = ^{msg_values[lane], msg_parity[lane]} == 1'b0;
-    end
-    for (int unsigned stage = 0; stage < CHECK_LATENCY; stage++) begin
-      report_pending[stage] = report_due[stage].valid;
     end
   end
 
@@ -149,12 +149,24 @@ module acf_line_chk
            report_due[CHECK_LATENCY-1]);
   end
 
-  // Every report of a slot is out before its done, well inside PARITY_DRAIN
-  a_reports_before_done :
-  assert property (@(posedge clk) disable iff (!rst_n) phase.done |-> report_pending == '0)
+  // A group's report leaves the cycle before its messages, so every report of a phase is out
+  // before the phase's done, which follows its last message
+  initial begin
+    a_report_ahead : assert (CHECK_LATENCY < LATENCY);
+  end
+
+  a_report_before_msg :
+  assert property (@(posedge clk) disable iff (!rst_n) parity.valid |->
+      ##(LATENCY - CHECK_LATENCY) msg_valid && msg_group.context_id == $past(
+      parity.context_id, LATENCY - CHECK_LATENCY
+  ) && msg_group.job == $past(
+      parity.job, LATENCY - CHECK_LATENCY
+  ) && msg_group.attempt == $past(
+      parity.attempt, LATENCY - CHECK_LATENCY
+  ))
   else begin
     failures++;
-    $error("line parity report still due at done");
+    $error("line parity report not followed by its group's messages");
   end
 
   // Messages leave with even parity
@@ -171,14 +183,78 @@ module acf_line_chk
   c_report_llr :
   cover property (@(posedge clk) disable iff (!rst_n) parity.valid && parity.store == STORE_LLR);
 
-  // Group in
-  a_tap_group_known :
-  assert property (@(posedge clk) disable iff (!rst_n) tap_valid |-> !$isunknown(
-      {tap_group, tap_code}
+  // Phases in. Groups come in step order from a first to a last group, a phase may follow the
+  // last group of another with no gap, and every group of a phase carries the same fields.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic same_phase(group_t group, group_t other);
+    return group.context_id == other.context_id && group.job == other.job &&
+        group.attempt == other.attempt && group.code == other.code &&
+        group.from_channel == other.from_channel && group.shortening == other.shortening &&
+        group.tau8 == other.tau8 && group.lambda8 == other.lambda8;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic   [STEP_INDEX_WIDTH-1:0] tap_step_q;
+  group_t                        tap_group_q;
+  logic                          tap_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_step_q <= '0;
+      tap_last_q <= 1'b0;
+    end else begin
+      tap_last_q <= tap_valid && tap_group.last;
+      if (tap_valid) begin
+        tap_step_q <= tap_group.last ? '0 : tap_group.step + 1'b1;
+      end
+    end
+    if (tap_valid) begin
+      tap_group_q <= tap_group;
+    end
+  end
+
+  a_tap_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid |-> group_in_order(
+      tap_group, tap_step_q, tap_code
   ))
   else begin
     failures++;
-    $error("line taps arrived with an unknown group or code");
+    $error("line group step %0d, expected %0d", tap_group.step, tap_step_q);
+  end
+
+  a_tap_fields_constant :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid && !tap_group.first |-> same_phase(
+      tap_group, tap_group_q
+  ))
+  else begin
+    failures++;
+    $error("line group %p changed its phase's fields, last group %p", tap_group, tap_group_q);
+  end
+
+  a_tap_scale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_valid |-> tap_group.tau8 != '0 && tap_group.tau8 <= SCALE_WIDTH'(SCALE_ONE))
+  else begin
+    failures++;
+    $error("line group with tau8 %0d", tap_group.tau8);
+  end
+
+  // A phase right behind the last group of a phase on another context, with another code and tau
+  c_back_to_back_context :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tap_valid && tap_group.first && tap_last_q && tap_group.context_id != tap_group_q.context_id);
+
+  c_back_to_back_code :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tap_valid && tap_group.first && tap_last_q && tap_group.code != tap_group_q.code &&
+      tap_group.tau8 != tap_group_q.tau8);
+
+  // Group in
+  a_tap_group_known :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid |-> !$isunknown(tap_group))
+  else begin
+    failures++;
+    $error("line taps arrived with an unknown group");
   end
 
   a_tap_known :

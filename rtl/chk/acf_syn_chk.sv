@@ -82,6 +82,14 @@ module acf_syn_chk
       word_count, VERDICT_LATENCY
   ));
 
+  // A pass of another job right behind the last word, whose verdict must still be the old job's
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) word_take && word_first && $past(
+      word_take && word_last
+  ) && {word_job, word_attempt} != $past(
+      {word_job, word_attempt}
+  ));
+
   a_verdict_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> $past(
       word_take && word_last, VERDICT_LATENCY

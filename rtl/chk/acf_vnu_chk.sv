@@ -6,7 +6,6 @@ module acf_vnu_chk
     input logic rst_n,
 
     // Bound with the unit's own modports, which the checker only reads
-    acf_phase_if.lanes phase,
     acf_svar_if.sink   svar,
     acf_chan_if.sink   chan,
     acf_llr_if.source  llr,
@@ -114,6 +113,57 @@ module acf_vnu_chk
     return 1'b1;
   endfunction
 
+  // Phases. Bit phases follow each other with no gap, every group of a phase with the same fields.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic same_phase(group_t group, group_t other);
+    return group.context_id == other.context_id && group.job == other.job &&
+        group.attempt == other.attempt && group.code == other.code &&
+        group.from_channel == other.from_channel && group.shortening == other.shortening &&
+        group.tau8 == other.tau8 && group.lambda8 == other.lambda8;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic scale_valid(logic [SCALE_WIDTH-1:0] factor8);
+    return factor8 != '0 && factor8 <= SCALE_WIDTH'(SCALE_ONE);
+  endfunction
+
+  group_t svar_group_q;
+  logic   svar_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      svar_last_q <= 1'b0;
+    end else begin
+      svar_last_q <= svar.valid && svar.group.last;
+    end
+    if (svar.valid) svar_group_q <= svar.group;
+  end
+
+  a_svar_same_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      svar.valid && !svar.group.first |-> same_phase(
+      svar.group, svar_group_q
+  ));
+
+  a_svar_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> scale_valid(
+      svar.group.tau8
+  ) && scale_valid(
+      svar.group.lambda8
+  ) && 32'(svar.group.shortening) < code_k(
+      svar.group.code
+  ) && !svar.group.from_channel);
+
+  c_back_to_back_job :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      svar.valid && svar.group.first && svar_last_q && svar.group.job != svar_group_q.job &&
+      svar.group.context_id != svar_group_q.context_id);
+
+  c_back_to_back_scale :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      svar.valid && svar.group.first && svar_last_q && svar.group.code != svar_group_q.code &&
+      svar.group.tau8 != svar_group_q.tau8 && svar.group.lambda8 != svar_group_q.lambda8);
+
   // Inputs
   a_chan_with_svar :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,12 +178,12 @@ module acf_vnu_chk
 
   a_svar_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> group_in_order(
-      svar.group, svar_step_q, phase.bit_code
+      svar.group, svar_step_q, svar.group.code
   ));
 
   a_unused_taps_zero :
   assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> unused_taps_zero(
-      svar.svar, phase.bit_code
+      svar.svar, svar.group.code
   ));
 
   // Outputs a fixed time later, in the same order
@@ -150,7 +200,7 @@ module acf_vnu_chk
 
   a_llr_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) llr.valid |-> group_in_order(
-      llr.group, llr_step_q, phase.bit_code
+      llr.group, llr_step_q, llr.group.code
   ));
 
   a_llr_known :
@@ -158,14 +208,11 @@ module acf_vnu_chk
       {llr.group, llr.meta, llr.llr, llr.parity, llr.hard}
   ));
 
+  // Meta for soft staging and the remainder engine, from the group itself
   a_llr_meta :
   assert property (@(posedge clk) disable iff (!rst_n)
-    llr.valid |-> llr.meta.job == phase.bit_job && llr.meta.attempt == phase.bit_attempt &&
-      llr.meta.code == phase.bit_code && llr.meta.shortening == phase.bit_shortening);
-
-  a_llr_group_attempt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    llr.valid |-> llr.group.job == llr.meta.job && llr.group.attempt == llr.meta.attempt);
+    llr.valid |-> llr.meta.job == llr.group.job && llr.meta.attempt == llr.group.attempt &&
+      llr.meta.code == llr.group.code && llr.meta.shortening == llr.group.shortening);
 
   // Even parity of every lane as it leaves, masked lanes included
   a_llr_parity :
