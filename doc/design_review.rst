@@ -7,9 +7,10 @@ the requirements and the plan alone. They worked concrete cases through the plan
 show. A second review of the plan later added three cases, entered below from row 18 on, and the design of the
 iterative path (its rings, phase slots and scheduler) had a review of its own, entered from row 21 on. State parity
 with restart was reviewed the same way before its RTL, by a reviewer who worked cases through its plan where it meets
-the released design, and its findings start at row 25. Each row gives the failing
-case, its severity, the fix now in the design, and the test or run that covers it. Tests named ``top_*`` are
-top-level tests and ``unit_*`` are unit benches, all in the simulation test list (``make test``).
+the released design, and its findings start at row 25. The third codeword context was reviewed in the same way,
+and its findings are in the last section. Each row gives the failing case, its severity, the fix now in the design,
+and the test or run that covers it. Tests named ``top_*`` are top-level tests and ``unit_*`` are unit benches, all in
+the simulation test list (``make test``).
 
 .. list-table::
    :header-rows: 1
@@ -73,7 +74,8 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
      - One shared channel ring: when both contexts finish in consecutive phases the second load waits a whole phase,
        385 to 395 cycles per codeword against 400.
      - minor
-     - One channel ring per context.
+     - One channel ring per context. The third context brought back one shared channel ring, whose turnaround now
+       fits in the time between two contexts freeing up (see row 30).
      - ``top_iterative_throughput`` (``make iterative-throughput``), ``top_soft_two_contexts``
    * - 9
      - The encoder padded to n - s, so an ENCODE pass of k - s bits did not end on a word boundary and the parity was
@@ -162,8 +164,8 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
        job while the old bit phase still writes that index's soft staging region and its verdict, by job index,
        reaches the new job.
      - serious
-     - An aborted job in a context completes only after the context is released at the end of its slot and its
-       last verdict has arrived.
+     - An aborted job in a context completes only after its context is released (see row 29) and its last verdict
+       has arrived.
      - ``top_soft_abort_interleaved``, ``unit_jobq``
    * - 23
      - The last output beat of a job sent from a stored pass (read 0, or soft staging holding parity bits) carries
@@ -215,3 +217,41 @@ top-level tests and ``unit_*`` are unit benches, all in the simulation test list
      - The limit is latched at dispatch and compared with "at least".
      - ``top_parity_limit_lowered``, ``a_restart_limit`` in the job tracking checker and in ``make formal``'s
        bounded run
+
+Third codeword context
+======================
+
+The third context was reviewed before its RTL by a reviewer who had no part in its plan, read the requirements and
+the whole plan, and worked cases through the new scheduling where it meets the released design. The added flops,
+the cycles per codeword with three contexts (about 330 by hand against the target of 340), the channel ring's
+turnaround, the lone latency and the clock held. The two findings below continue the numbering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - Three jobs iterate and a fourth waits loaded. One job's bit phase ends while the line unit serves another
+       context, and its verdict brings a state parity error (or an abort arrives). No further phase starts for the
+       job, so a release at its next phase boundary never comes. The restart never starts, soft completions stall
+       behind it in order and the block hangs. A held speculative error on (63,45), and three such aborts, end the
+       same way.
+     - serious
+     - An aborted job or a corrupt attempt releases its context as soon as none of its phases is in flight, at once
+       when it is parked between phases.
+     - ``top_context_parked_abort`` and ``top_context_parked_parity`` (an abort and a state parity error on a job
+       parked between phases while two contexts run and a fourth job waits loaded, every job completed and
+       checked), and the progress property on context release in ``make formal``
+   * - 30
+     - The requirement's two interleaved codewords, measured on traffic that holds only two soft jobs, leave nothing
+       to load ahead, so every codeword pays its load, ten phases and its output, about 408 cycles against 400.
+     - serious
+     - ``CONTEXTS`` (2 or 3, reset value 3) limits the contexts that new jobs bind, and the 400-cycle figure is
+       measured on the back-to-back run with ``CONTEXTS`` = 2, where about 360 cycles are expected.
+     - ``make iterative-throughput`` (``CONTEXTS`` = 2 and 3, every job running 5 iterations) and
+       ``top_context_switch`` (``CONTEXTS`` changed under traffic)
