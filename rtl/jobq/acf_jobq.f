@@ -5,7 +5,9 @@ acf_jobq_dispatch.sv
 acf_jobq_table.sv
 acf_jobq_order.sv
 acf_jobq_soft_order.sv
-acf_jobq_slots.sv
+acf_jobq_ring.sv
+acf_jobq_contexts.sv
+acf_jobq_launch.sv
 acf_jobq_flags.sv
 acf_jobq_restart.sv
 acf_jobq_soft.sv

@@ -5,7 +5,8 @@
 // hard path hand their completion records to the output unit in admission order, and jobs of
 // the soft path go through the soft scheduler and complete in the order they entered it. Each
 // completion handshake frees the job index, the tag and the bank count. The soft scheduler
-// also takes the state parity flags and restarts a job whose attempt they make corrupt.
+// launches the line and bit phases of three contexts, and also takes the state parity flags and
+// restarts a job whose attempt they make corrupt.
 module acf_jobq
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -20,22 +21,23 @@ module acf_jobq
     input  logic [READS_WIDTH-1:0] cmd_reads,
     input  logic [   OP_WIDTH-1:0] cmd_op,
 
-    acf_admit_if.jobq      admit,
-    acf_profile_if.jobq    profile,
-    acf_abort_if.sink      abort,
-    acf_dispatch_if.jobq   dispatch,
-    acf_pass_if.jobq       pass,
-    acf_verdict_if.sink    hard_verdict,
-    acf_verdict_if.sink    enc_verdict,
-    acf_verdict_if.sink    load_verdict,
-    acf_verdict_if.sink    soft_verdict,
-    acf_load_if.scheduler  load,
-    acf_phase_if.scheduler phase,
-    acf_done_if.jobq       hard_done,
-    acf_done_if.jobq       soft_done,
-    acf_parity_if.sink     line_parity,
-    acf_parity_if.sink     acc_parity,
-    acf_parity_if.sink     bit_parity,
+    acf_admit_if.jobq       admit,
+    acf_profile_if.jobq     profile,
+    acf_abort_if.sink       abort,
+    acf_dispatch_if.jobq    dispatch,
+    acf_pass_if.jobq        pass,
+    acf_verdict_if.sink     hard_verdict,
+    acf_verdict_if.sink     enc_verdict,
+    acf_verdict_if.sink     load_verdict,
+    acf_verdict_if.sink     soft_verdict,
+    acf_load_if.scheduler   load,
+    acf_phase_if.scheduler  line_phase,
+    acf_phase_if.scheduler  bit_phase,
+    acf_done_if.jobq        hard_done,
+    acf_done_if.jobq        soft_done,
+    acf_parity_if.sink      line_parity,
+    acf_parity_if.sink      acc_parity,
+    acf_parity_if.sink      bit_parity,
     acf_state_error_if.jobq state_error
 );
 
@@ -50,6 +52,7 @@ module acf_jobq
   logic [PENDING_INDEX_WIDTH:0] pending_count;
   logic [JOB_INDEX_WIDTH:0] flight_count;
   logic [RESTART_WIDTH-1:0] restart_limit;
+  logic [CONTEXTS_WIDTH-1:0] contexts;
 
   // Abort
   logic abort_valid;
@@ -107,34 +110,42 @@ module acf_jobq
   logic soft_verdict_zero;
   logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected;
 
-  // Loader and phase slots
+  // Loader and launchers
   logic load_valid;
   logic load_ready;
   logic [JOB_INDEX_WIDTH-1:0] load_job;
   logic [ATTEMPT_WIDTH-1:0] load_attempt;
-  logic [CONTEXT_WIDTH-1:0] load_context;
   code_e load_code;
   logic [POS_WIDTH-1:0] load_shortening;
   logic load_three_reads;
   logic [MAP1_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] load_map1;
   logic [MAP3_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] load_map3;
-  logic phase_start;
-  logic phase_line_active;
-  logic [CONTEXT_WIDTH-1:0] phase_line_context;
-  logic [JOB_INDEX_WIDTH-1:0] phase_line_job;
-  logic [ATTEMPT_WIDTH-1:0] phase_line_attempt;
-  logic phase_line_first;
-  code_e phase_line_code;
-  logic [SCALE_WIDTH-1:0] phase_line_tau8;
-  logic phase_bit_active;
-  logic [CONTEXT_WIDTH-1:0] phase_bit_context;
-  logic [JOB_INDEX_WIDTH-1:0] phase_bit_job;
-  logic [ATTEMPT_WIDTH-1:0] phase_bit_attempt;
-  code_e phase_bit_code;
-  logic [POS_WIDTH-1:0] phase_bit_shortening;
-  logic [SCALE_WIDTH-1:0] phase_bit_tau8;
-  logic [SCALE_WIDTH-1:0] phase_bit_lambda8;
-  logic phase_done;
+  logic line_start;
+  logic [CONTEXT_WIDTH-1:0] line_start_context;
+  logic [JOB_INDEX_WIDTH-1:0] line_start_job;
+  logic [ATTEMPT_WIDTH-1:0] line_start_attempt;
+  logic line_start_from_channel;
+  code_e line_start_code;
+  logic [POS_WIDTH-1:0] line_start_shortening;
+  logic [SCALE_WIDTH-1:0] line_start_tau8;
+  logic [SCALE_WIDTH-1:0] line_start_lambda8;
+  logic line_issuing;
+  logic line_issue_last;
+  logic line_done;
+  logic [CONTEXT_WIDTH-1:0] line_done_context;
+  logic bit_start;
+  logic [CONTEXT_WIDTH-1:0] bit_start_context;
+  logic [JOB_INDEX_WIDTH-1:0] bit_start_job;
+  logic [ATTEMPT_WIDTH-1:0] bit_start_attempt;
+  logic bit_start_from_channel;
+  code_e bit_start_code;
+  logic [POS_WIDTH-1:0] bit_start_shortening;
+  logic [SCALE_WIDTH-1:0] bit_start_tau8;
+  logic [SCALE_WIDTH-1:0] bit_start_lambda8;
+  logic bit_issuing;
+  logic bit_issue_last;
+  logic bit_done;
+  logic [CONTEXT_WIDTH-1:0] bit_done_context;
 
   // State parity
   parity_flag_t line_flag;
@@ -194,7 +205,6 @@ module acf_jobq
   soft_state_e [FLIGHT_COUNT-1:0] soft_state;
   logic [FLIGHT_COUNT-1:0] verdict_due;
   logic [FLIGHT_COUNT-1:0][ITER_WIDTH-1:0] iteration;
-  logic [CONTEXT_COUNT-1:0] ring_free;
   logic [SOFT_POINTER_WIDTH-1:0] soft_count;
   logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt;
   logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_restarts;
@@ -202,6 +212,22 @@ module acf_jobq
   logic [FLIGHT_COUNT-1:0] job_corrupt;
   logic [FLIGHT_COUNT-1:0] job_held;
   logic [FLIGHT_COUNT-1:0] job_counted;
+  logic [FLIGHT_COUNT-1:0] job_go;
+  logic [FLIGHT_COUNT-1:0] job_more;
+  logic [FLIGHT_COUNT-1:0][FLIGHT_COUNT-1:0] older;
+  logic [CONTEXT_COUNT-1:0] context_bound;
+  logic [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] context_job;
+  logic [CONTEXT_COUNT-1:0] context_busy;
+  logic [CONTEXT_COUNT-1:0] context_want_line;
+  logic [CONTEXT_COUNT-1:0] context_release;
+  logic [CONTEXT_COUNT-1:0] line_ready;
+  logic [CONTEXT_COUNT-1:0] line_speculative;
+  logic [CONTEXT_COUNT-1:0] bit_ready;
+  logic line_launch;
+  logic bit_launch;
+  ring_state_e ring_state;
+  logic [JOB_INDEX_WIDTH-1:0] ring_job;
+  logic [CONTEXT_WIDTH-1:0] ring_context;
   // verilator lint_on UNUSEDSIGNAL
 
   // Interface unpacking
@@ -215,6 +241,7 @@ module acf_jobq
   assign admit.pending_count = pending_count;
   assign admit.flight_count = flight_count;
   assign restart_limit = admit.restart_limit;
+  assign contexts = admit.contexts;
 
   assign abort_valid = abort.valid;
   assign abort_tag = abort.tag;
@@ -266,30 +293,39 @@ module acf_jobq
   assign load_ready = load.ready;
   assign load.job = load_job;
   assign load.attempt = load_attempt;
-  assign load.context_id = load_context;
   assign load.code = load_code;
   assign load.shortening = load_shortening;
   assign load.three_reads = load_three_reads;
   assign load.map1 = load_map1;
   assign load.map3 = load_map3;
 
-  assign phase.start = phase_start;
-  assign phase.line_active = phase_line_active;
-  assign phase.line_context = phase_line_context;
-  assign phase.line_job = phase_line_job;
-  assign phase.line_attempt = phase_line_attempt;
-  assign phase.line_first = phase_line_first;
-  assign phase.line_code = phase_line_code;
-  assign phase.line_tau8 = phase_line_tau8;
-  assign phase.bit_active = phase_bit_active;
-  assign phase.bit_context = phase_bit_context;
-  assign phase.bit_job = phase_bit_job;
-  assign phase.bit_attempt = phase_bit_attempt;
-  assign phase.bit_code = phase_bit_code;
-  assign phase.bit_shortening = phase_bit_shortening;
-  assign phase.bit_tau8 = phase_bit_tau8;
-  assign phase.bit_lambda8 = phase_bit_lambda8;
-  assign phase_done = phase.done;
+  assign line_phase.start = line_start;
+  assign line_phase.context_id = line_start_context;
+  assign line_phase.job = line_start_job;
+  assign line_phase.attempt = line_start_attempt;
+  assign line_phase.from_channel = line_start_from_channel;
+  assign line_phase.code = line_start_code;
+  assign line_phase.shortening = line_start_shortening;
+  assign line_phase.tau8 = line_start_tau8;
+  assign line_phase.lambda8 = line_start_lambda8;
+  assign line_issuing = line_phase.issuing;
+  assign line_issue_last = line_phase.issue_last;
+  assign line_done = line_phase.done;
+  assign line_done_context = line_phase.done_context;
+
+  assign bit_phase.start = bit_start;
+  assign bit_phase.context_id = bit_start_context;
+  assign bit_phase.job = bit_start_job;
+  assign bit_phase.attempt = bit_start_attempt;
+  assign bit_phase.from_channel = bit_start_from_channel;
+  assign bit_phase.code = bit_start_code;
+  assign bit_phase.shortening = bit_start_shortening;
+  assign bit_phase.tau8 = bit_start_tau8;
+  assign bit_phase.lambda8 = bit_start_lambda8;
+  assign bit_issuing = bit_phase.issuing;
+  assign bit_issue_last = bit_phase.issue_last;
+  assign bit_done = bit_phase.done;
+  assign bit_done_context = bit_phase.done_context;
 
   assign line_flag = '{
           valid: line_parity.valid,
@@ -500,85 +536,109 @@ module acf_jobq
   );
 
   acf_jobq_soft u_soft (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .job_write             (job_write),
-      .job_write_index       (dispatch_job),
-      .dispatch_enter        (dispatch_enter),
-      .verdict_enter         (verdict_enter),
-      .verdict_enter_job     (verdict_enter_job),
-      .job_closed            (job_closed),
-      .job_info              (job_info),
-      .job_result            (job_result),
-      .abort_valid           (abort_valid),
-      .abort_tag             (abort_tag),
-      .restart_limit         (restart_limit),
-      .stage_req_valid       (stage_req_valid),
-      .stage_req_slot        (stage_req_slot),
-      .stage_req_bank        (stage_req_bank),
-      .stage_rsp_valid       (profile_rsp_valid),
-      .stage_rsp_words       (profile_rsp_words),
-      .stage_rsp_parity_ok   (profile_rsp_parity_ok),
-      .load_valid            (load_valid),
-      .load_ready            (load_ready),
-      .load_job              (load_job),
-      .load_attempt          (load_attempt),
-      .load_context          (load_context),
-      .load_code             (load_code),
-      .load_shortening       (load_shortening),
-      .load_three_reads      (load_three_reads),
-      .load_map1             (load_map1),
-      .load_map3             (load_map3),
-      .load_verdict_valid    (load_verdict_valid),
-      .load_verdict_job      (load_verdict_job),
-      .load_verdict_attempt  (load_verdict_attempt),
-      .load_verdict_zero     (load_verdict_zero),
-      .load_verdict_corrected(load_verdict_corrected),
-      .soft_verdict_valid    (soft_verdict_valid),
-      .soft_verdict_job      (soft_verdict_job),
-      .soft_verdict_attempt  (soft_verdict_attempt),
-      .soft_verdict_zero     (soft_verdict_zero),
-      .soft_verdict_corrected(soft_verdict_corrected),
-      .phase_start           (phase_start),
-      .phase_line_active     (phase_line_active),
-      .phase_line_context    (phase_line_context),
-      .phase_line_job        (phase_line_job),
-      .phase_line_attempt    (phase_line_attempt),
-      .phase_line_first      (phase_line_first),
-      .phase_line_code       (phase_line_code),
-      .phase_line_tau8       (phase_line_tau8),
-      .phase_bit_active      (phase_bit_active),
-      .phase_bit_context     (phase_bit_context),
-      .phase_bit_job         (phase_bit_job),
-      .phase_bit_attempt     (phase_bit_attempt),
-      .phase_bit_code        (phase_bit_code),
-      .phase_bit_shortening  (phase_bit_shortening),
-      .phase_bit_tau8        (phase_bit_tau8),
-      .phase_bit_lambda8     (phase_bit_lambda8),
-      .phase_done            (phase_done),
-      .line_flag             (line_flag),
-      .acc_flag              (acc_flag),
-      .bit_flag              (bit_flag),
-      .state_error_valid     (state_error_valid),
-      .state_error_tag       (state_error_tag),
-      .state_error_slot      (state_error_slot),
-      .state_error_context   (state_error_context),
-      .state_error_store     (state_error_store),
-      .state_error_bit_phase (state_error_bit_phase),
-      .done_valid            (soft_done_valid),
-      .done_ready            (soft_done_ready),
-      .done_rec              (soft_done_rec),
-      .soft_state            (soft_state),
-      .verdict_due           (verdict_due),
-      .iteration             (iteration),
-      .ring_free             (ring_free),
-      .soft_count            (soft_count),
-      .job_attempt           (job_attempt),
-      .job_restarts          (job_restarts),
-      .job_limit             (job_limit),
-      .job_corrupt           (job_corrupt),
-      .job_held              (job_held),
-      .job_counted           (job_counted)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .job_write              (job_write),
+      .job_write_index        (dispatch_job),
+      .dispatch_enter         (dispatch_enter),
+      .verdict_enter          (verdict_enter),
+      .verdict_enter_job      (verdict_enter_job),
+      .job_closed             (job_closed),
+      .job_info               (job_info),
+      .job_result             (job_result),
+      .abort_valid            (abort_valid),
+      .abort_tag              (abort_tag),
+      .restart_limit          (restart_limit),
+      .contexts               (contexts),
+      .stage_req_valid        (stage_req_valid),
+      .stage_req_slot         (stage_req_slot),
+      .stage_req_bank         (stage_req_bank),
+      .stage_rsp_valid        (profile_rsp_valid),
+      .stage_rsp_words        (profile_rsp_words),
+      .stage_rsp_parity_ok    (profile_rsp_parity_ok),
+      .load_valid             (load_valid),
+      .load_ready             (load_ready),
+      .load_job               (load_job),
+      .load_attempt           (load_attempt),
+      .load_code              (load_code),
+      .load_shortening        (load_shortening),
+      .load_three_reads       (load_three_reads),
+      .load_map1              (load_map1),
+      .load_map3              (load_map3),
+      .load_verdict_valid     (load_verdict_valid),
+      .load_verdict_job       (load_verdict_job),
+      .load_verdict_attempt   (load_verdict_attempt),
+      .load_verdict_zero      (load_verdict_zero),
+      .load_verdict_corrected (load_verdict_corrected),
+      .soft_verdict_valid     (soft_verdict_valid),
+      .soft_verdict_job       (soft_verdict_job),
+      .soft_verdict_attempt   (soft_verdict_attempt),
+      .soft_verdict_zero      (soft_verdict_zero),
+      .soft_verdict_corrected (soft_verdict_corrected),
+      .line_start             (line_start),
+      .line_start_context     (line_start_context),
+      .line_start_job         (line_start_job),
+      .line_start_attempt     (line_start_attempt),
+      .line_start_from_channel(line_start_from_channel),
+      .line_start_code        (line_start_code),
+      .line_start_shortening  (line_start_shortening),
+      .line_start_tau8        (line_start_tau8),
+      .line_start_lambda8     (line_start_lambda8),
+      .line_issuing           (line_issuing),
+      .line_issue_last        (line_issue_last),
+      .line_done              (line_done),
+      .line_done_context      (line_done_context),
+      .bit_start              (bit_start),
+      .bit_start_context      (bit_start_context),
+      .bit_start_job          (bit_start_job),
+      .bit_start_attempt      (bit_start_attempt),
+      .bit_start_from_channel (bit_start_from_channel),
+      .bit_start_code         (bit_start_code),
+      .bit_start_shortening   (bit_start_shortening),
+      .bit_start_tau8         (bit_start_tau8),
+      .bit_start_lambda8      (bit_start_lambda8),
+      .bit_issuing            (bit_issuing),
+      .bit_issue_last         (bit_issue_last),
+      .bit_done               (bit_done),
+      .bit_done_context       (bit_done_context),
+      .line_flag              (line_flag),
+      .acc_flag               (acc_flag),
+      .bit_flag               (bit_flag),
+      .state_error_valid      (state_error_valid),
+      .state_error_tag        (state_error_tag),
+      .state_error_slot       (state_error_slot),
+      .state_error_context    (state_error_context),
+      .state_error_store      (state_error_store),
+      .state_error_bit_phase  (state_error_bit_phase),
+      .done_valid             (soft_done_valid),
+      .done_ready             (soft_done_ready),
+      .done_rec               (soft_done_rec),
+      .soft_state             (soft_state),
+      .verdict_due            (verdict_due),
+      .iteration              (iteration),
+      .soft_count             (soft_count),
+      .job_attempt            (job_attempt),
+      .job_restarts           (job_restarts),
+      .job_limit              (job_limit),
+      .job_corrupt            (job_corrupt),
+      .job_held               (job_held),
+      .job_counted            (job_counted),
+      .job_go                 (job_go),
+      .job_more               (job_more),
+      .older                  (older),
+      .context_bound          (context_bound),
+      .context_job            (context_job),
+      .context_busy           (context_busy),
+      .context_want_line      (context_want_line),
+      .context_release        (context_release),
+      .line_ready             (line_ready),
+      .line_speculative       (line_speculative),
+      .bit_ready              (bit_ready),
+      .line_launch            (line_launch),
+      .bit_launch             (bit_launch),
+      .ring_state             (ring_state),
+      .ring_job               (ring_job),
+      .ring_context           (ring_context)
   );
 
 endmodule

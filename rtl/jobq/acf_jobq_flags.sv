@@ -61,6 +61,7 @@ module acf_jobq_flags
       info.store = flags[source].store;
       info.bit_phase = flags[source].bit_phase;
       tail_match = flags[source].valid && !flags[source].bit_phase &&
+          flags[source].context_id < CONTEXT_WIDTH'(CONTEXT_COUNT) &&
           tail_armed[flags[source].context_id] &&
           tail_job[flags[source].context_id] == flags[source].job &&
           tail_attempt[flags[source].context_id] == flags[source].attempt;

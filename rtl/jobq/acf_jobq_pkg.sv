@@ -63,15 +63,23 @@ package acf_jobq_pkg;
 
   // Where a job of the soft path stands
   typedef enum logic [2:0] {
-    SOFT_IDLE  = 3'd0,
-    SOFT_START = 3'd1,
-    SOFT_READY = 3'd2,
-    SOFT_LOAD  = 3'd3,
-    SOFT_HELD  = 3'd4,
-    SOFT_FINAL = 3'd5,
+    SOFT_IDLE    = 3'd0,
+    SOFT_START   = 3'd1,
+    SOFT_READY   = 3'd2,
+    SOFT_LOAD    = 3'd3,
+    SOFT_HELD    = 3'd4,
+    SOFT_FINAL   = 3'd5,
     SOFT_DONE    = 3'd6,
     SOFT_RESTART = 3'd7
   } soft_state_e;
+
+  // Shared channel ring
+  typedef enum logic [1:0] {
+    RING_FREE    = 2'd0,
+    RING_LOADING = 2'd1,
+    RING_WAITING = 2'd2,
+    RING_READING = 2'd3
+  } ring_state_e;
 
   // State parity report of one checking unit
   typedef struct packed {

@@ -46,21 +46,20 @@ module acf_jobq_restart
     input logic [  CONTEXT_WIDTH-1:0] line_launch_context,
     input logic                       line_end,
     input logic [JOB_INDEX_WIDTH-1:0] line_end_job,
-    input logic                       line_slot_active,
-    input logic [  CONTEXT_WIDTH-1:0] line_slot_context,
-    input logic                       line_slot_end,
+    input logic [  CONTEXT_COUNT-1:0] line_busy,
+    input logic [  CONTEXT_COUNT-1:0] line_done,
 
     // Restart station
-    input  logic                          stage_rsp_parity_ok,
-    input  logic                          load_busy,
-    input  logic                          restart_load_take,
-    output logic                          restart_read,
-    output logic                          restart_read_pending,
-    output logic                          restart_load_ready,
-    output logic [   JOB_INDEX_WIDTH-1:0] restart_job,
-    output logic                          restart_drop,
-    output logic [      FLIGHT_COUNT-1:0] restart_owned,
-    output logic [      FLIGHT_COUNT-1:0] expire,
+    input  logic                       stage_rsp_parity_ok,
+    input  logic                       load_busy,
+    input  logic                       restart_load_take,
+    output logic                       restart_read,
+    output logic                       restart_read_pending,
+    output logic                       restart_load_ready,
+    output logic [JOB_INDEX_WIDTH-1:0] restart_job,
+    output logic                       restart_drop,
+    output logic [   FLIGHT_COUNT-1:0] restart_owned,
+    output logic [   FLIGHT_COUNT-1:0] expire,
 
     // Per job
     output logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt,
@@ -73,12 +72,12 @@ module acf_jobq_restart
     output logic [FLIGHT_COUNT-1:0]                    event_pending,
 
     // Counted errors
-    output logic                     state_error_valid,
-    output logic [    TAG_WIDTH-1:0] state_error_tag,
-    output logic [   SLOT_WIDTH-1:0] state_error_slot,
-    output logic [CONTEXT_WIDTH-1:0] state_error_context,
-    output store_e                   state_error_store,
-    output logic                     state_error_bit_phase
+    output logic                       state_error_valid,
+    output logic   [    TAG_WIDTH-1:0] state_error_tag,
+    output logic   [   SLOT_WIDTH-1:0] state_error_slot,
+    output logic   [CONTEXT_WIDTH-1:0] state_error_context,
+    output store_e                     state_error_store,
+    output logic                       state_error_bit_phase
 );
 
   typedef enum logic [1:0] {
@@ -89,59 +88,59 @@ module acf_jobq_restart
   } station_e;
 
   // Per job
-  logic        [ FLIGHT_COUNT-1:0]                      spec_line;
-  logic        [ FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] spec_context;
-  logic        [ FLIGHT_COUNT-1:0][    DRAIN_WIDTH-1:0] drain;
-  error_info_t [ FLIGHT_COUNT-1:0]                      held_info;
-  error_info_t [ FLIGHT_COUNT-1:0]                      pending_info;
+  logic        [   FLIGHT_COUNT-1:0]                      spec_line;
+  logic        [   FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] spec_context;
+  logic        [   FLIGHT_COUNT-1:0][    DRAIN_WIDTH-1:0] drain;
+  error_info_t [   FLIGHT_COUNT-1:0]                      held_info;
+  error_info_t [   FLIGHT_COUNT-1:0]                      pending_info;
 
-  logic        [ FLIGHT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] attempt_next;
-  logic        [ FLIGHT_COUNT-1:0][  RESTART_WIDTH-1:0] restarts_next;
-  logic        [ FLIGHT_COUNT-1:0]                      corrupt_next;
-  logic        [ FLIGHT_COUNT-1:0]                      held_next;
-  logic        [ FLIGHT_COUNT-1:0]                      counted_next;
-  logic        [ FLIGHT_COUNT-1:0]                      spec_line_next;
-  logic        [ FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] spec_context_next;
-  logic        [ FLIGHT_COUNT-1:0][    DRAIN_WIDTH-1:0] drain_next;
-  error_info_t [ FLIGHT_COUNT-1:0]                      held_info_next;
-  logic        [ FLIGHT_COUNT-1:0]                      pending_next;
-  error_info_t [ FLIGHT_COUNT-1:0]                      pending_info_next;
+  logic        [   FLIGHT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] attempt_next;
+  logic        [   FLIGHT_COUNT-1:0][  RESTART_WIDTH-1:0] restarts_next;
+  logic        [   FLIGHT_COUNT-1:0]                      corrupt_next;
+  logic        [   FLIGHT_COUNT-1:0]                      held_next;
+  logic        [   FLIGHT_COUNT-1:0]                      counted_next;
+  logic        [   FLIGHT_COUNT-1:0]                      spec_line_next;
+  logic        [   FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] spec_context_next;
+  logic        [   FLIGHT_COUNT-1:0][    DRAIN_WIDTH-1:0] drain_next;
+  error_info_t [   FLIGHT_COUNT-1:0]                      held_info_next;
+  logic        [   FLIGHT_COUNT-1:0]                      pending_next;
+  error_info_t [   FLIGHT_COUNT-1:0]                      pending_info_next;
 
   // Tails of speculative line phases whose job ended on a zero verdict
-  logic        [CONTEXT_COUNT-1:0]                      tail_valid;
-  logic        [CONTEXT_COUNT-1:0][      TAG_WIDTH-1:0] tail_tag;
-  logic        [CONTEXT_COUNT-1:0][     SLOT_WIDTH-1:0] tail_slot;
-  logic        [CONTEXT_COUNT-1:0]                      tail_counted;
-  logic        [CONTEXT_COUNT-1:0][    DRAIN_WIDTH-1:0] tail_prior;
-  logic        [CONTEXT_COUNT-1:0]                      tail_live;
-  logic        [CONTEXT_COUNT-1:0][    DRAIN_WIDTH-1:0] tail_count;
-  logic        [CONTEXT_COUNT-1:0]                      tail_pending;
-  logic        [CONTEXT_COUNT-1:0][      TAG_WIDTH-1:0] tail_pending_tag;
-  logic        [CONTEXT_COUNT-1:0][     SLOT_WIDTH-1:0] tail_pending_slot;
-  store_e      [CONTEXT_COUNT-1:0]                      tail_pending_store;
-  logic        [CONTEXT_COUNT-1:0]                      tail_create;
-  logic        [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_create_job;
-  logic        [CONTEXT_COUNT-1:0]                      tail_create_counted;
-  logic        [CONTEXT_COUNT-1:0]                      tail_create_live;
+  logic        [  CONTEXT_COUNT-1:0]                      tail_valid;
+  logic        [  CONTEXT_COUNT-1:0][      TAG_WIDTH-1:0] tail_tag;
+  logic        [  CONTEXT_COUNT-1:0][     SLOT_WIDTH-1:0] tail_slot;
+  logic        [  CONTEXT_COUNT-1:0]                      tail_counted;
+  logic        [  CONTEXT_COUNT-1:0][    DRAIN_WIDTH-1:0] tail_prior;
+  logic        [  CONTEXT_COUNT-1:0]                      tail_live;
+  logic        [  CONTEXT_COUNT-1:0][    DRAIN_WIDTH-1:0] tail_count;
+  logic        [  CONTEXT_COUNT-1:0]                      tail_pending;
+  logic        [  CONTEXT_COUNT-1:0][      TAG_WIDTH-1:0] tail_pending_tag;
+  logic        [  CONTEXT_COUNT-1:0][     SLOT_WIDTH-1:0] tail_pending_slot;
+  store_e      [  CONTEXT_COUNT-1:0]                      tail_pending_store;
+  logic        [  CONTEXT_COUNT-1:0]                      tail_create;
+  logic        [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_create_job;
+  logic        [  CONTEXT_COUNT-1:0]                      tail_create_counted;
+  logic        [  CONTEXT_COUNT-1:0]                      tail_create_live;
 
   // Errors found this cycle
-  logic        [ FLIGHT_COUNT-1:0]                      verdict_now;
-  logic        [ FLIGHT_COUNT-1:0]                      line_spec;
-  logic        [ FLIGHT_COUNT-1:0]                      held_any;
-  logic        [ FLIGHT_COUNT-1:0]                      error;
-  logic        [ FLIGHT_COUNT-1:0]                      count;
-  error_info_t [ FLIGHT_COUNT-1:0]                      info;
+  logic        [   FLIGHT_COUNT-1:0]                      verdict_now;
+  logic        [   FLIGHT_COUNT-1:0]                      line_spec;
+  logic        [   FLIGHT_COUNT-1:0]                      held_any;
+  logic        [   FLIGHT_COUNT-1:0]                      error;
+  logic        [   FLIGHT_COUNT-1:0]                      count;
+  error_info_t [   FLIGHT_COUNT-1:0]                      info;
 
   // Station and events
-  station_e                                             station;
-  logic        [ FLIGHT_COUNT-1:0]                      ready;
-  logic                                                 restart_pick;
-  logic                                                 pick_found;
-  logic        [JOB_INDEX_WIDTH-1:0]                    pick_job;
-  logic                                                 event_found;
-  logic                                                 event_tail;
-  logic        [JOB_INDEX_WIDTH-1:0]                    event_job;
-  logic        [  CONTEXT_WIDTH-1:0]                    event_context;
+  station_e                                               station;
+  logic        [   FLIGHT_COUNT-1:0]                      ready;
+  logic                                                   restart_pick;
+  logic                                                   pick_found;
+  logic        [JOB_INDEX_WIDTH-1:0]                      pick_job;
+  logic                                                   event_found;
+  logic                                                   event_tail;
+  logic        [JOB_INDEX_WIDTH-1:0]                      event_job;
+  logic        [  CONTEXT_WIDTH-1:0]                      event_context;
 
   for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_tail_out
     assign tail_armed[index] = tail_valid[index] && tail_prior[index] == '0;
@@ -222,7 +221,7 @@ module acf_jobq_restart
           tail_create_job[context_index] = JOB_INDEX_WIDTH'(job);
           tail_create_counted[context_index] = job_counted[job] || count[job];
           tail_create_live[context_index] = launch_now ||
-              (line_slot_active && !line_slot_end && line_slot_context == context_index);
+              (line_busy[context_index] && !line_done[context_index]);
         end
       end
 
@@ -309,9 +308,7 @@ module acf_jobq_restart
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
         if (tail_prior[index] != '0) tail_prior[index] <= tail_prior[index] - 1'b1;
         if (tail_live[index]) begin
-          if (line_slot_end && line_slot_context == CONTEXT_WIDTH'(index)) begin
-            tail_live[index] <= 1'b0;
-          end
+          if (line_done[index]) tail_live[index] <= 1'b0;
         end else if (tail_count[index] != '0) begin
           tail_count[index] <= tail_count[index] - 1'b1;
         end else begin
@@ -353,7 +350,7 @@ module acf_jobq_restart
     for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
       if (!event_found && event_pending[job]) begin
         event_found = 1'b1;
-        event_job = JOB_INDEX_WIDTH'(job);
+        event_job   = JOB_INDEX_WIDTH'(job);
       end
     end
     for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
@@ -392,14 +389,14 @@ module acf_jobq_restart
   // Jobs released after a corrupt attempt, with their verdict and line flags drained
   always_comb begin
     pick_found = 1'b0;
-    pick_job = '0;
+    pick_job   = '0;
     for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
       ready[job] = soft_state[job] == SOFT_RESTART && !verdict_due[job] && drain[job] == '0 &&
           !aborted[job] && !event_pending[job] && !restart_owned[job];
       expire[job] = ready[job] && job_restarts[job] >= job_limit[job];
       if (!pick_found && ready[job] && job_restarts[job] < job_limit[job]) begin
         pick_found = 1'b1;
-        pick_job = JOB_INDEX_WIDTH'(job);
+        pick_job   = JOB_INDEX_WIDTH'(job);
       end
     end
   end

@@ -1,13 +1,12 @@
 // Soft-path scheduler
 //
-// Jobs of the soft path pass three in-order stations: the stage start (profile re-read and
-// parity check once the last pass has closed), the load request (a context with a free channel
-// ring and a ready loader) and the completion register. Between load and completion a job lives
-// in one of the two contexts, as the job that iterates or as the next job whose channel ring is
-// already loaded, and the slot picker runs its line and bit phases. Verdicts of the loader and
-// of the bit phases arrive by job index and finish jobs, in any order between the two contexts.
-// A job whose attempt turns corrupt leaves its context like an aborted one, and the restart
-// station sends it through the stage start and the load request again, ahead of the soft order.
+// Jobs of the soft path pass three in-order stations: the stage start (profile re-read and parity
+// check once the last pass has closed), the load into the shared channel ring, and the completion
+// register. A loaded job waits in the channel ring until its first line phase binds a free context,
+// and the line and bit launchers then run its phases on that context until a zero verdict, Kmax, an
+// abort or a corrupt attempt ends it. Verdicts are registered on arrival and act a cycle later. A
+// corrupt attempt leaves its context like an aborted one, and the restart station sends the job
+// through the stage start and the load again, ahead of the soft order.
 module acf_jobq_soft
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -30,7 +29,8 @@ module acf_jobq_soft
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
 
-    input logic [RESTART_WIDTH-1:0] restart_limit,
+    input logic [ RESTART_WIDTH-1:0] restart_limit,
+    input logic [CONTEXTS_WIDTH-1:0] contexts,
 
     // Stage start profile read
     output logic                                     stage_req_valid,
@@ -45,7 +45,6 @@ module acf_jobq_soft
     input  logic                                            load_ready,
     output logic  [JOB_INDEX_WIDTH-1:0]                     load_job,
     output logic  [  ATTEMPT_WIDTH-1:0]                     load_attempt,
-    output logic  [  CONTEXT_WIDTH-1:0]                     load_context,
     output code_e                                           load_code,
     output logic  [      POS_WIDTH-1:0]                     load_shortening,
     output logic                                            load_three_reads,
@@ -64,24 +63,35 @@ module acf_jobq_soft
     input logic                       soft_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected,
 
-    // Phase slots
-    output logic                        phase_start,
-    output logic                        phase_line_active,
-    output logic  [  CONTEXT_WIDTH-1:0] phase_line_context,
-    output logic  [JOB_INDEX_WIDTH-1:0] phase_line_job,
-    output logic  [  ATTEMPT_WIDTH-1:0] phase_line_attempt,
-    output logic                        phase_line_first,
-    output code_e                       phase_line_code,
-    output logic  [    SCALE_WIDTH-1:0] phase_line_tau8,
-    output logic                        phase_bit_active,
-    output logic  [  CONTEXT_WIDTH-1:0] phase_bit_context,
-    output logic  [JOB_INDEX_WIDTH-1:0] phase_bit_job,
-    output logic  [  ATTEMPT_WIDTH-1:0] phase_bit_attempt,
-    output code_e                       phase_bit_code,
-    output logic  [      POS_WIDTH-1:0] phase_bit_shortening,
-    output logic  [    SCALE_WIDTH-1:0] phase_bit_tau8,
-    output logic  [    SCALE_WIDTH-1:0] phase_bit_lambda8,
-    input  logic                        phase_done,
+    // Line unit
+    output logic                        line_start,
+    output logic  [  CONTEXT_WIDTH-1:0] line_start_context,
+    output logic  [JOB_INDEX_WIDTH-1:0] line_start_job,
+    output logic  [  ATTEMPT_WIDTH-1:0] line_start_attempt,
+    output logic                        line_start_from_channel,
+    output code_e                       line_start_code,
+    output logic  [      POS_WIDTH-1:0] line_start_shortening,
+    output logic  [    SCALE_WIDTH-1:0] line_start_tau8,
+    output logic  [    SCALE_WIDTH-1:0] line_start_lambda8,
+    input  logic                        line_issuing,
+    input  logic                        line_issue_last,
+    input  logic                        line_done,
+    input  logic  [  CONTEXT_WIDTH-1:0] line_done_context,
+
+    // Bit unit
+    output logic                        bit_start,
+    output logic  [  CONTEXT_WIDTH-1:0] bit_start_context,
+    output logic  [JOB_INDEX_WIDTH-1:0] bit_start_job,
+    output logic  [  ATTEMPT_WIDTH-1:0] bit_start_attempt,
+    output logic                        bit_start_from_channel,
+    output code_e                       bit_start_code,
+    output logic  [      POS_WIDTH-1:0] bit_start_shortening,
+    output logic  [    SCALE_WIDTH-1:0] bit_start_tau8,
+    output logic  [    SCALE_WIDTH-1:0] bit_start_lambda8,
+    input  logic                        bit_issuing,
+    input  logic                        bit_issue_last,
+    input  logic                        bit_done,
+    input  logic  [  CONTEXT_WIDTH-1:0] bit_done_context,
 
     // State parity flags and counted errors
     input  parity_flag_t                     line_flag,
@@ -100,48 +110,63 @@ module acf_jobq_soft
     output done_t done_rec,
 
     // Visible state, for the bound checker
-    output soft_state_e [      FLIGHT_COUNT-1:0]                 soft_state,
-    output logic        [      FLIGHT_COUNT-1:0]                 verdict_due,
-    output logic        [      FLIGHT_COUNT-1:0][ITER_WIDTH-1:0] iteration,
-    output logic        [     CONTEXT_COUNT-1:0]                 ring_free,
-    output logic        [SOFT_POINTER_WIDTH-1:0]                 soft_count,
-    output logic        [      FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt,
-    output logic        [      FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_restarts,
-    output logic        [      FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_limit,
-    output logic        [      FLIGHT_COUNT-1:0]                    job_corrupt,
-    output logic        [      FLIGHT_COUNT-1:0]                    job_held,
-    output logic        [      FLIGHT_COUNT-1:0]                    job_counted
+    output soft_state_e [      FLIGHT_COUNT-1:0]                      soft_state,
+    output logic        [      FLIGHT_COUNT-1:0]                      verdict_due,
+    output logic        [      FLIGHT_COUNT-1:0][     ITER_WIDTH-1:0] iteration,
+    output logic        [SOFT_POINTER_WIDTH-1:0]                      soft_count,
+    output logic        [      FLIGHT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] job_attempt,
+    output logic        [      FLIGHT_COUNT-1:0][  RESTART_WIDTH-1:0] job_restarts,
+    output logic        [      FLIGHT_COUNT-1:0][  RESTART_WIDTH-1:0] job_limit,
+    output logic        [      FLIGHT_COUNT-1:0]                      job_corrupt,
+    output logic        [      FLIGHT_COUNT-1:0]                      job_held,
+    output logic        [      FLIGHT_COUNT-1:0]                      job_counted,
+    output logic        [      FLIGHT_COUNT-1:0]                      job_go,
+    output logic        [      FLIGHT_COUNT-1:0]                      job_more,
+    output logic        [      FLIGHT_COUNT-1:0][   FLIGHT_COUNT-1:0] older,
+    output logic        [     CONTEXT_COUNT-1:0]                      context_bound,
+    output logic        [     CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] context_job,
+    output logic        [     CONTEXT_COUNT-1:0]                      context_busy,
+    output logic        [     CONTEXT_COUNT-1:0]                      context_want_line,
+    output logic        [     CONTEXT_COUNT-1:0]                      context_release,
+    output logic        [     CONTEXT_COUNT-1:0]                      line_ready,
+    output logic        [     CONTEXT_COUNT-1:0]                      line_speculative,
+    output logic        [     CONTEXT_COUNT-1:0]                      bit_ready,
+    output logic                                                      line_launch,
+    output logic                                                      bit_launch,
+    output ring_state_e                                               ring_state,
+    output logic        [   JOB_INDEX_WIDTH-1:0]                      ring_job,
+    output logic        [     CONTEXT_WIDTH-1:0]                      ring_context
 );
 
   // Per job
   soft_cfg_t     [   FLIGHT_COUNT-1:0]                      cfg;
   soft_outcome_t [   FLIGHT_COUNT-1:0]                      outcome;
   logic          [   FLIGHT_COUNT-1:0]                      aborted;
-  logic          [   FLIGHT_COUNT-1:0]                      stopped;
+  logic          [   FLIGHT_COUNT-1:0]                      job_stop;
+  logic          [   FLIGHT_COUNT-1:0]                      job_finish;
+  code_e         [   FLIGHT_COUNT-1:0]                      job_code;
+  logic          [   FLIGHT_COUNT-1:0][      POS_WIDTH-1:0] job_shortening;
+  logic          [   FLIGHT_COUNT-1:0][    SCALE_WIDTH-1:0] job_tau8;
+  logic          [   FLIGHT_COUNT-1:0][    SCALE_WIDTH-1:0] job_lambda8;
   soft_state_e   [   FLIGHT_COUNT-1:0]                      state_next;
   logic          [   FLIGHT_COUNT-1:0]                      verdict_due_next;
   logic          [   FLIGHT_COUNT-1:0][     ITER_WIDTH-1:0] iteration_next;
   soft_outcome_t [   FLIGHT_COUNT-1:0]                      outcome_next;
 
-  // Per context: the job that iterates and the job loaded behind it
-  logic          [  CONTEXT_COUNT-1:0]                      current_valid;
-  logic          [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] current_job;
-  logic          [  CONTEXT_COUNT-1:0]                      current_loading;
-  logic          [  CONTEXT_COUNT-1:0]                      current_first;
-  logic          [  CONTEXT_COUNT-1:0]                      current_line;
-  logic          [  CONTEXT_COUNT-1:0]                      current_running;
-  logic          [  CONTEXT_COUNT-1:0]                      queued_valid;
-  logic          [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] queued_job;
-  logic          [  CONTEXT_COUNT-1:0]                      queued_loading;
-  logic          [  CONTEXT_COUNT-1:0]                      current_valid_next;
-  logic          [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] current_job_next;
-  logic          [  CONTEXT_COUNT-1:0]                      current_loading_next;
-  logic          [  CONTEXT_COUNT-1:0]                      current_first_next;
-  logic          [  CONTEXT_COUNT-1:0]                      current_line_next;
-  logic          [  CONTEXT_COUNT-1:0]                      current_running_next;
-  logic          [  CONTEXT_COUNT-1:0]                      queued_valid_next;
-  logic          [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] queued_job_next;
-  logic          [  CONTEXT_COUNT-1:0]                      queued_loading_next;
+  // Registered verdicts
+  logic                                                     load_verdict_q;
+  logic          [JOB_INDEX_WIDTH-1:0]                      load_verdict_job_q;
+  logic          [  ATTEMPT_WIDTH-1:0]                      load_verdict_attempt_q;
+  logic                                                     load_verdict_zero_q;
+  logic          [BIT_COUNT_WIDTH-1:0]                      load_verdict_corrected_q;
+  logic                                                     soft_verdict_q;
+  logic          [JOB_INDEX_WIDTH-1:0]                      soft_verdict_job_q;
+  logic          [  ATTEMPT_WIDTH-1:0]                      soft_verdict_attempt_q;
+  logic                                                     soft_verdict_zero_q;
+  logic          [BIT_COUNT_WIDTH-1:0]                      soft_verdict_corrected_q;
+  logic                                                     load_verdict_take;
+  logic                                                     load_verdict_end;
+  logic                                                     verdict_take;
 
   // Soft order stations
   logic                                                     start_valid;
@@ -161,31 +186,30 @@ module acf_jobq_soft
   logic                                                     start_skip;
   profile_t                                                 rsp_profile;
 
-  // Load request
+  // Channel ring and load request
   logic                                                     load_skip;
   logic                                                     load_drop;
-  logic                                                     load_offer;
-  logic                                                     restart_offer;
-  logic                                                     load_from_restart;
   logic                                                     load_take;
-  logic          [  CONTEXT_WIDTH-1:0]                      offer_context;
+  logic                                                     load_from_restart;
+  logic                                                     ring_waiting;
+  logic                                                     ring_drop;
 
-  // Slots
-  logic          [  CONTEXT_COUNT-1:0]                      line_ready;
-  logic          [  CONTEXT_COUNT-1:0]                      bit_ready;
-  logic          [  CONTEXT_COUNT-1:0]                      bit_wait;
-  code_e         [  CONTEXT_COUNT-1:0]                      context_code;
-  logic          [  CONTEXT_COUNT-1:0][      POS_WIDTH-1:0] context_shortening;
-  logic          [  CONTEXT_COUNT-1:0][    SCALE_WIDTH-1:0] context_tau8;
-  logic          [  CONTEXT_COUNT-1:0][    SCALE_WIDTH-1:0] context_lambda8;
-  logic                                                     launch;
-  logic                                                     launch_line;
-  logic          [  CONTEXT_WIDTH-1:0]                      launch_line_context;
-  logic                                                     launch_bit;
-  logic          [  CONTEXT_WIDTH-1:0]                      launch_bit_context;
-  logic                                                     slot_active;
-  logic                                                     slot_end;
-  logic          [  CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] context_attempt;
+  // Contexts and launchers
+  logic          [  CONTEXT_COUNT-1:0]                      line_from_channel;
+  logic          [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] line_job;
+  logic          [  CONTEXT_COUNT-1:0]                      bit_speculative;
+  logic          [  CONTEXT_COUNT-1:0]                      bit_from_channel;
+  logic          [  CONTEXT_COUNT-1:0]                      line_busy;
+  logic          [  CONTEXT_COUNT-1:0]                      line_end;
+  logic          [  CONTEXT_COUNT-1:0]                      line_done_now;
+  logic          [  CONTEXT_WIDTH-1:0]                      line_launch_context;
+  logic          [JOB_INDEX_WIDTH-1:0]                      line_launch_job;
+  logic                                                     line_launch_from_channel;
+  logic          [  CONTEXT_WIDTH-1:0]                      bit_launch_context;
+  logic          [JOB_INDEX_WIDTH-1:0]                      bit_launch_job;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                                     bit_launch_from_channel;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Flags and restarts
   logic          [   FLIGHT_COUNT-1:0]                      line_hit;
@@ -197,8 +221,6 @@ module acf_jobq_soft
   logic          [  CONTEXT_COUNT-1:0]                      tail_armed;
   logic          [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_job;
   logic          [  CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] tail_attempt;
-  logic                                                     verdict_take;
-  logic                                                     line_end;
   logic                                                     restart_read;
   logic                                                     restart_read_pending;
   logic                                                     restart_load_ready;
@@ -209,10 +231,47 @@ module acf_jobq_soft
   logic          [   FLIGHT_COUNT-1:0]                      job_corrupt_now;
   logic          [   FLIGHT_COUNT-1:0]                      event_pending;
 
-  for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_aborted
+  // Job conditions, from registers and the matched flags
+  for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_job
     assign aborted[job] = job_result[job].aborted;
-    assign stopped[job] = aborted[job] || job_corrupt[job] || job_corrupt_now[job];
+    assign job_stop[job] = aborted[job] || job_corrupt[job];
+    assign job_go[job] = soft_state[job] == SOFT_HELD && !job_stop[job] && !job_corrupt_now[job];
+    assign job_more[job] = iteration[job] < cfg[job].kmax;
+    assign job_finish[job] = verdict_take && soft_verdict_job_q == JOB_INDEX_WIDTH'(job) &&
+        soft_verdict_zero_q && !job_corrupt[job];
+    assign job_code[job] = job_info[job].plan.code;
+    assign job_shortening[job] = job_info[job].plan.shortening;
+    assign job_tau8[job] = cfg[job].tau8;
+    assign job_lambda8[job] = cfg[job].lambda8;
   end
+
+  // Verdict registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_verdict_q <= 1'b0;
+      soft_verdict_q <= 1'b0;
+    end else begin
+      load_verdict_q <= load_verdict_valid;
+      soft_verdict_q <= soft_verdict_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_verdict_job_q <= load_verdict_job;
+    load_verdict_attempt_q <= load_verdict_attempt;
+    load_verdict_zero_q <= load_verdict_zero;
+    load_verdict_corrected_q <= load_verdict_corrected;
+    soft_verdict_job_q <= soft_verdict_job;
+    soft_verdict_attempt_q <= soft_verdict_attempt;
+    soft_verdict_zero_q <= soft_verdict_zero;
+    soft_verdict_corrected_q <= soft_verdict_corrected;
+  end
+
+  assign load_verdict_take = load_verdict_q && soft_state[load_verdict_job_q] == SOFT_LOAD &&
+      load_verdict_attempt_q == job_attempt[load_verdict_job_q];
+  assign load_verdict_end = load_verdict_zero_q || aborted[load_verdict_job_q];
+  assign verdict_take = soft_verdict_q && verdict_due[soft_verdict_job_q] &&
+      soft_verdict_attempt_q == job_attempt[soft_verdict_job_q];
 
   acf_jobq_soft_order u_order (
       .clk               (clk),
@@ -230,7 +289,8 @@ module acf_jobq_soft
       .head_valid        (head_valid),
       .head_job          (head_job),
       .head_advance      (head_advance),
-      .soft_count        (soft_count)
+      .soft_count        (soft_count),
+      .older             (older)
   );
 
   // Stage start: one profile read at a time, answered in the next cycle. A restart reads first.
@@ -264,118 +324,149 @@ module acf_jobq_soft
     end
   end
 
-  // Load request: an idle context first, so that a lone job starts at once
-  always_comb begin
-    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-      ring_free[index] = !(current_valid[index] && current_first[index]) && !queued_valid[index];
-    end
-    if (ring_free[0] && !current_valid[0]) begin
-      offer_context = '0;
-    end else if (ring_free[1] && !current_valid[1]) begin
-      offer_context = 1'b1;
-    end else begin
-      offer_context = !ring_free[0];
-    end
-  end
+  // Channel ring and load request
+  acf_jobq_ring u_ring (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .order_valid      (load_entry),
+      .order_job        (order_job),
+      .order_ready      (soft_state[order_job] == SOFT_READY),
+      .order_done       (soft_state[order_job] == SOFT_DONE),
+      .order_aborted    (aborted[order_job]),
+      .restart_pending  (restart_load_ready),
+      .restart_aborted  (aborted[restart_job]),
+      .restart_job      (restart_job),
+      .load_valid       (load_valid),
+      .load_ready       (load_ready),
+      .load_job         (load_job),
+      .load_take        (load_take),
+      .load_from_restart(load_from_restart),
+      .load_skip        (load_skip),
+      .load_drop        (load_drop),
+      .load_advance     (load_advance),
+      .load_verdict_take(load_verdict_take),
+      .load_verdict_end (load_verdict_end),
+      .bind_valid       (line_launch && line_launch_from_channel),
+      .bind_context     (line_launch_context),
+      .line_done        (line_done),
+      .line_done_context(line_done_context),
+      .aborted          (aborted),
+      .ring_drop        (ring_drop),
+      .ring_state       (ring_state),
+      .ring_job         (ring_job),
+      .ring_context     (ring_context),
+      .ring_waiting     (ring_waiting)
+  );
 
-  // A restart waiting for its load goes ahead of every job of the soft order
-  assign load_skip = load_entry && soft_state[order_job] == SOFT_DONE;
-  assign load_drop = load_entry && soft_state[order_job] == SOFT_READY && aborted[order_job] &&
-      !load_valid;
-  assign restart_offer = restart_load_ready && !aborted[restart_job] && !load_valid &&
-      ring_free != '0;
-  assign load_offer = restart_offer || (load_entry && soft_state[order_job] == SOFT_READY &&
-      !aborted[order_job] && !load_valid && ring_free != '0 && !restart_load_ready);
-  assign load_take = load_valid && load_ready;
-  assign load_advance = load_skip || load_drop || (load_take && !load_from_restart);
-  assign load_job = load_from_restart ? restart_job : order_job;
   assign load_attempt = job_attempt[load_job];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      load_valid <= 1'b0;
-      load_from_restart <= 1'b0;
-    end else if (load_offer) begin
-      load_valid <= 1'b1;
-      load_from_restart <= restart_offer;
-    end else if (load_ready) begin
-      load_valid <= 1'b0;
-      load_from_restart <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_offer) begin
-      load_context <= offer_context;
-    end
-  end
-
   assign load_code = job_info[load_job].plan.code;
   assign load_shortening = job_info[load_job].plan.shortening;
   assign load_three_reads = job_info[load_job].plan.soft3;
   assign load_map1 = cfg[load_job].map1;
   assign load_map3 = cfg[load_job].map3;
 
-  // Slot candidates. An aborted job is never started again.
-  always_comb begin
-    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-      logic runnable;
-      runnable = current_valid[index] && !current_loading[index] && !stopped[current_job[index]];
-      line_ready[index] = runnable && current_line[index];
-      bit_ready[index] = runnable && !current_line[index] && !verdict_due[current_job[index]];
-      bit_wait[index] = runnable && !current_line[index] && verdict_due[current_job[index]];
-      context_code[index] = job_info[current_job[index]].plan.code;
-      context_shortening[index] = job_info[current_job[index]].plan.shortening;
-      context_tau8[index] = cfg[current_job[index]].tau8;
-      context_lambda8[index] = cfg[current_job[index]].lambda8;
-      context_attempt[index] = job_attempt[current_job[index]];
-    end
-  end
+  // Contexts and launchers
+  acf_jobq_contexts u_contexts (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .contexts           (contexts),
+      .job_go             (job_go),
+      .job_more           (job_more),
+      .job_stop           (job_stop),
+      .verdict_due        (verdict_due),
+      .job_finish         (job_finish),
+      .ring_waiting       (ring_waiting),
+      .ring_job           (ring_job),
+      .line_launch        (line_launch),
+      .line_launch_context(line_launch_context),
+      .line_launch_job    (line_launch_job),
+      .bit_launch         (bit_launch),
+      .bit_launch_context (bit_launch_context),
+      .line_done          (line_done),
+      .line_done_context  (line_done_context),
+      .bit_done           (bit_done),
+      .bit_done_context   (bit_done_context),
+      .line_ready         (line_ready),
+      .line_speculative   (line_speculative),
+      .line_from_channel  (line_from_channel),
+      .line_job           (line_job),
+      .bit_ready          (bit_ready),
+      .bound              (context_bound),
+      .context_job        (context_job),
+      .busy               (context_busy),
+      .line_busy          (line_busy),
+      .want_line          (context_want_line),
+      .release_now        (context_release),
+      .line_end           (line_end)
+  );
 
-  acf_jobq_slots u_slots (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .line_ready          (line_ready),
-      .bit_ready           (bit_ready),
-      .bit_wait            (bit_wait),
-      .context_first       (current_first),
-      .context_job         (current_job),
-      .context_attempt     (context_attempt),
-      .context_code        (context_code),
-      .context_shortening  (context_shortening),
-      .context_tau8        (context_tau8),
-      .context_lambda8     (context_lambda8),
-      .launch              (launch),
-      .launch_line         (launch_line),
-      .launch_line_context (launch_line_context),
-      .launch_bit          (launch_bit),
-      .launch_bit_context  (launch_bit_context),
-      .slot_active         (slot_active),
-      .slot_end            (slot_end),
-      .phase_start         (phase_start),
-      .phase_line_active   (phase_line_active),
-      .phase_line_context  (phase_line_context),
-      .phase_line_job      (phase_line_job),
-      .phase_line_attempt  (phase_line_attempt),
-      .phase_line_first    (phase_line_first),
-      .phase_line_code     (phase_line_code),
-      .phase_line_tau8     (phase_line_tau8),
-      .phase_bit_active    (phase_bit_active),
-      .phase_bit_context   (phase_bit_context),
-      .phase_bit_job       (phase_bit_job),
-      .phase_bit_attempt   (phase_bit_attempt),
-      .phase_bit_code      (phase_bit_code),
-      .phase_bit_shortening(phase_bit_shortening),
-      .phase_bit_tau8      (phase_bit_tau8),
-      .phase_bit_lambda8   (phase_bit_lambda8),
-      .phase_done          (phase_done)
+  acf_jobq_launch u_line (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ready              (line_ready),
+      .speculative        (line_speculative),
+      .from_channel       (line_from_channel),
+      .context_job        (line_job),
+      .older              (older),
+      .job_attempt        (job_attempt),
+      .job_code           (job_code),
+      .job_shortening     (job_shortening),
+      .job_tau8           (job_tau8),
+      .job_lambda8        (job_lambda8),
+      .launch             (line_launch),
+      .launch_context     (line_launch_context),
+      .launch_job         (line_launch_job),
+      .launch_from_channel(line_launch_from_channel),
+      .start              (line_start),
+      .start_context      (line_start_context),
+      .start_job          (line_start_job),
+      .start_attempt      (line_start_attempt),
+      .start_from_channel (line_start_from_channel),
+      .start_code         (line_start_code),
+      .start_shortening   (line_start_shortening),
+      .start_tau8         (line_start_tau8),
+      .start_lambda8      (line_start_lambda8),
+      .issuing            (line_issuing),
+      .issue_last         (line_issue_last)
+  );
+
+  assign bit_speculative  = '0;
+  assign bit_from_channel = '0;
+
+  acf_jobq_launch u_bit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ready              (bit_ready),
+      .speculative        (bit_speculative),
+      .from_channel       (bit_from_channel),
+      .context_job        (context_job),
+      .older              (older),
+      .job_attempt        (job_attempt),
+      .job_code           (job_code),
+      .job_shortening     (job_shortening),
+      .job_tau8           (job_tau8),
+      .job_lambda8        (job_lambda8),
+      .launch             (bit_launch),
+      .launch_context     (bit_launch_context),
+      .launch_job         (bit_launch_job),
+      .launch_from_channel(bit_launch_from_channel),
+      .start              (bit_start),
+      .start_context      (bit_start_context),
+      .start_job          (bit_start_job),
+      .start_attempt      (bit_start_attempt),
+      .start_from_channel (bit_start_from_channel),
+      .start_code         (bit_start_code),
+      .start_shortening   (bit_start_shortening),
+      .start_tau8         (bit_start_tau8),
+      .start_lambda8      (bit_start_lambda8),
+      .issuing            (bit_issuing),
+      .issue_last         (bit_issue_last)
   );
 
   // Flag collection and restarts
-  assign verdict_take = soft_verdict_valid && verdict_due[soft_verdict_job] &&
-      soft_verdict_attempt == job_attempt[soft_verdict_job];
-  assign line_end = slot_end && phase_line_active && current_valid[phase_line_context] &&
-      current_running[phase_line_context] && current_job[phase_line_context] == phase_line_job;
+  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_line_done
+    assign line_done_now[index] = line_done && line_done_context == CONTEXT_WIDTH'(index);
+  end
 
   acf_jobq_flags u_flags (
       .clk         (clk),
@@ -415,16 +506,15 @@ module acf_jobq_soft
       .tail_job             (tail_job),
       .tail_attempt         (tail_attempt),
       .verdict_take         (verdict_take),
-      .verdict_job          (soft_verdict_job),
-      .verdict_zero         (soft_verdict_zero),
-      .line_launch          (launch && launch_line),
-      .line_launch_job      (current_job[launch_line_context]),
-      .line_launch_context  (launch_line_context),
-      .line_end             (line_end),
-      .line_end_job         (phase_line_job),
-      .line_slot_active     (slot_active && phase_line_active),
-      .line_slot_context    (phase_line_context),
-      .line_slot_end        (slot_end && phase_line_active),
+      .verdict_job          (soft_verdict_job_q),
+      .verdict_zero         (soft_verdict_zero_q),
+      .line_launch          (line_launch),
+      .line_launch_job      (line_launch_job),
+      .line_launch_context  (line_launch_context),
+      .line_end             (line_end != '0),
+      .line_end_job         (context_job[line_done_context]),
+      .line_busy            (line_busy),
+      .line_done            (line_done_now),
       .stage_rsp_parity_ok  (stage_rsp_parity_ok),
       .load_busy            (load_valid),
       .restart_load_take    (load_take && load_from_restart),
@@ -451,27 +541,16 @@ module acf_jobq_soft
       .state_error_bit_phase(state_error_bit_phase)
   );
 
-  // Job and context updates. The steps below run in this order within a cycle: dispatch and
-  // entry, stage start, slot pick, slot end, verdicts, release, restarts, load request, promotion.
+  // Job updates. The steps below run in this order within a cycle: dispatch and entry, stage
+  // start, bit launch, load verdict, bit phase verdict, context release, restarts, load request.
   always_comb begin
     logic [JOB_INDEX_WIDTH-1:0] job;
-    logic [  CONTEXT_WIDTH-1:0] target;
 
     job = '0;
-    target = '0;
     state_next = soft_state;
     verdict_due_next = verdict_due;
     iteration_next = iteration;
     outcome_next = outcome;
-    current_valid_next = current_valid;
-    current_job_next = current_job;
-    current_loading_next = current_loading;
-    current_first_next = current_first;
-    current_line_next = current_line;
-    current_running_next = current_running;
-    queued_valid_next = queued_valid;
-    queued_job_next = queued_job;
-    queued_loading_next = queued_loading;
 
     // Dispatch and entry
     if (job_write) begin
@@ -498,7 +577,7 @@ module acf_jobq_soft
     end
     if (restart_read_pending) begin
       iteration_next[restart_job] = '0;
-      outcome_next[restart_job] = '0;
+      outcome_next[restart_job]   = '0;
       if (stage_rsp_parity_ok) begin
         state_next[restart_job] = SOFT_READY;
       end else begin
@@ -507,113 +586,62 @@ module acf_jobq_soft
       end
     end
 
-    // Slot pick. A bit phase counts its iteration and expects its verdict from the start,
-    // because a short bit phase beside a long line phase has its verdict before the slot ends.
-    if (launch && launch_line) current_running_next[launch_line_context] = 1'b1;
-    if (launch && launch_bit) begin
-      current_running_next[launch_bit_context] = 1'b1;
-      job = current_job[launch_bit_context];
-      iteration_next[job] = iteration[job] + 1'b1;
-      verdict_due_next[job] = 1'b1;
-    end
-
-    // Slot end: the line phase leaves the message ring for the bit phase, and the bit phase
-    // closes an iteration. A job at Kmax leaves its context to wait for its verdict. A job that
-    // its verdict already finished has left its context.
-    if (slot_end) begin
-      if (phase_line_active) begin
-        target = phase_line_context;
-        if (current_valid[target] && current_running[target]) begin
-          current_first_next[target] = 1'b0;
-          current_line_next[target]  = 1'b0;
-        end
-      end
-      if (phase_bit_active) begin
-        target = phase_bit_context;
-        job = phase_bit_job;
-        if (current_valid[target] && current_job[target] == job) begin
-          if (iteration[job] >= cfg[job].kmax) begin
-            state_next[job] = verdict_due_next[job] ? SOFT_FINAL : SOFT_DONE;
-            current_valid_next[target] = 1'b0;
-          end else begin
-            current_line_next[target] = 1'b1;
-          end
-        end
-      end
-      current_running_next = '0;
+    // A bit phase counts its iteration and expects its verdict from its launch, because its
+    // verdict may come before its done
+    if (bit_launch) begin
+      iteration_next[bit_launch_job]   = iteration[bit_launch_job] + 1'b1;
+      verdict_due_next[bit_launch_job] = 1'b1;
     end
 
     // Load verdict
-    if (load_verdict_valid && soft_state[load_verdict_job] == SOFT_LOAD &&
-        load_verdict_attempt == job_attempt[load_verdict_job]) begin
-      job = load_verdict_job;
-      if (load_verdict_zero) begin
+    if (load_verdict_take) begin
+      job = load_verdict_job_q;
+      if (load_verdict_zero_q) begin
         state_next[job] = SOFT_DONE;
         outcome_next[job].ok = 1'b1;
-        outcome_next[job].corrected = load_verdict_corrected;
+        outcome_next[job].corrected = load_verdict_corrected_q;
       end else if (aborted[job]) begin
         state_next[job] = SOFT_DONE;
       end else begin
         state_next[job] = SOFT_HELD;
       end
-      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        if (current_valid[index] && current_loading[index] && current_job[index] == job) begin
-          current_loading_next[index] = 1'b0;
-          if (state_next[job] == SOFT_DONE) current_valid_next[index] = 1'b0;
-        end
-        if (queued_valid[index] && queued_loading[index] && queued_job[index] == job) begin
-          queued_loading_next[index] = 1'b0;
-          if (state_next[job] == SOFT_DONE) queued_valid_next[index] = 1'b0;
-        end
-      end
     end
 
-    // Bit phase verdict. A zero ends the job even while its speculative line phase runs. The
-    // verdict of a corrupt attempt only clears the wait for it. A corrupt job that waits in
-    // SOFT_FINAL must still leave it here, because the restart step below skips aborted jobs.
+    // Bit phase verdict. A zero ends the job even while a phase of it runs out, and that context
+    // lets the job go at once. The verdict of a corrupt attempt only clears the wait for it.
     if (verdict_take) begin
-      job = soft_verdict_job;
+      job = soft_verdict_job_q;
       verdict_due_next[job] = 1'b0;
       if (job_corrupt[job] && state_next[job] == SOFT_FINAL) state_next[job] = SOFT_DONE;
     end
-    if (verdict_take && !job_corrupt[soft_verdict_job]) begin
-      job = soft_verdict_job;
-      if (soft_verdict_zero) begin
+    if (verdict_take && !job_corrupt[soft_verdict_job_q]) begin
+      job = soft_verdict_job_q;
+      if (soft_verdict_zero_q) begin
         state_next[job] = SOFT_DONE;
         outcome_next[job].ok = 1'b1;
         outcome_next[job].iterations = iteration_next[job];
-        outcome_next[job].corrected = soft_verdict_corrected;
-        for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-          if (current_valid[index] && !current_loading[index] && current_job[index] == job) begin
-            current_valid_next[index] = 1'b0;
-          end
-        end
+        outcome_next[job].corrected = soft_verdict_corrected_q;
       end else if (state_next[job] == SOFT_FINAL) begin
         state_next[job] = SOFT_DONE;
         outcome_next[job].iterations = iteration_next[job];
-      end else if (iteration[job] >= cfg[job].kmax) begin
-        // Verdict of the last bit phase before its slot has ended: the context frees at slot end
+      end else if (!job_more[job]) begin
         outcome_next[job].iterations = iteration_next[job];
       end
     end
 
-    // Release of an aborted or corrupt job at a phase boundary
+    // Context release: an aborted or corrupt job, or a job at Kmax, with no phase in flight
     for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-      job = current_job[index];
-      if (current_valid_next[index] && !current_loading_next[index] && stopped[job] &&
-          !(slot_active && current_running[index])) begin
-        current_valid_next[index] = 1'b0;
-        if (aborted[job]) begin
-          state_next[job] = verdict_due_next[job] ? SOFT_FINAL : SOFT_DONE;
-        end else begin
+      job = context_job[index];
+      if (context_release[index]) begin
+        if (job_corrupt[job] && !aborted[job]) begin
           state_next[job] = SOFT_RESTART;
+        end else if (state_next[job] == SOFT_HELD) begin
+          state_next[job] = verdict_due_next[job] ? SOFT_FINAL : SOFT_DONE;
         end
       end
-      job = queued_job[index];
-      if (queued_valid_next[index] && !queued_loading_next[index] && aborted[job]) begin
-        queued_valid_next[index] = 1'b0;
-        state_next[job] = SOFT_DONE;
-      end
+    end
+    if (ring_drop) begin
+      state_next[ring_job] = SOFT_DONE;
     end
 
     // A corrupt job that already left its context waits to restart, whatever its verdict said
@@ -648,76 +676,35 @@ module acf_jobq_soft
     end
     if (load_take) begin
       state_next[load_job] = SOFT_LOAD;
-      target = load_context;
-      if (!current_valid_next[target]) begin
-        current_valid_next[target] = 1'b1;
-        current_job_next[target] = load_job;
-        current_loading_next[target] = 1'b1;
-        current_first_next[target] = 1'b1;
-        current_line_next[target] = 1'b1;
-        current_running_next[target] = 1'b0;
-      end else begin
-        queued_valid_next[target] = 1'b1;
-        queued_job_next[target] = load_job;
-        queued_loading_next[target] = 1'b1;
-      end
-    end
-
-    // Promotion of the loaded job once its context is free
-    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-      if (!current_valid_next[index]) begin
-        current_running_next[index] = 1'b0;
-        if (queued_valid_next[index]) begin
-          current_valid_next[index] = 1'b1;
-          current_job_next[index] = queued_job_next[index];
-          current_loading_next[index] = queued_loading_next[index];
-          current_first_next[index] = 1'b1;
-          current_line_next[index] = 1'b1;
-          queued_valid_next[index] = 1'b0;
-        end
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      soft_state <= '{default: SOFT_IDLE};
+      soft_state  <= '{default: SOFT_IDLE};
       verdict_due <= '0;
-      current_valid <= '0;
-      current_running <= '0;
-      queued_valid <= '0;
     end else begin
-      soft_state <= state_next;
+      soft_state  <= state_next;
       verdict_due <= verdict_due_next;
-      current_valid <= current_valid_next;
-      current_running <= current_running_next;
-      queued_valid <= queued_valid_next;
     end
   end
 
   always_ff @(posedge clk) begin
     iteration <= iteration_next;
-    outcome <= outcome_next;
-    current_job <= current_job_next;
-    current_loading <= current_loading_next;
-    current_first <= current_first_next;
-    current_line <= current_line_next;
-    queued_job <= queued_job_next;
-    queued_loading <= queued_loading_next;
+    outcome   <= outcome_next;
   end
 
   // Completion register, as in the hard path
   logic  head_abort;
   logic  head_ready;
+  logic  head_block;
   done_t head_rec;
   logic  done_abort;
-
-  assign head_abort = abort_valid && job_info[head_job].tag == abort_tag;
-  logic  head_block;
 
   // A record waits for its job's error count, and for a flag that came with or after the verdict
   // to take effect. We do not wait out the line flags of the job's last line phase, because
   // that would move completions of short codes, so those flags must arrive before the verdict.
+  assign head_abort = abort_valid && job_info[head_job].tag == abort_tag;
   assign head_block = event_pending[head_job] || job_corrupt_now[head_job] ||
       (job_corrupt[head_job] && !aborted[head_job] && !outcome[head_job].state_error &&
        !outcome[head_job].profile_error);

@@ -3,7 +3,8 @@
 // Job indices enter in the order their jobs enter the soft path, at most two in a cycle (a failed
 // HARD verdict and a dispatch of a soft-first job, in that order). Three pointers walk the same
 // FIFO, so each job passes its stage start, its load request and its completion in soft order.
-// A pointer never passes the one ahead of it.
+// A pointer never passes the one ahead of it. An age matrix beside the FIFO tells, for any two job
+// indices, which entered first, so the launchers can take the oldest candidate without a search.
 module acf_jobq_soft_order
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -32,7 +33,10 @@ module acf_jobq_soft_order
     output logic [JOB_INDEX_WIDTH-1:0] head_job,
     input  logic                       head_advance,
 
-    output logic [SOFT_POINTER_WIDTH-1:0] soft_count
+    output logic [SOFT_POINTER_WIDTH-1:0] soft_count,
+
+    // older[a][b]: job a entered the soft path before job b
+    output logic [FLIGHT_COUNT-1:0][FLIGHT_COUNT-1:0] older
 );
 
   logic [   JOB_INDEX_WIDTH-1:0] entries        [FLIGHT_COUNT];
@@ -73,6 +77,38 @@ module acf_jobq_soft_order
     end
     if (dispatch_enter) begin
       entries[second_pointer[JOB_INDEX_WIDTH-1:0]] <= dispatch_enter_job;
+    end
+  end
+
+  // Age matrix. An entry is younger than every other index, and of two entries in one cycle the
+  // verdict entry is the older. A restart keeps its place.
+  logic [FLIGHT_COUNT-1:0][FLIGHT_COUNT-1:0] older_next;
+
+  always_comb begin
+    older_next = older;
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      for (int unsigned other = 0; other < FLIGHT_COUNT; other++) begin
+        if (verdict_enter && verdict_enter_job == JOB_INDEX_WIDTH'(job)) begin
+          older_next[job][other] = 1'b0;
+          older_next[other][job] = other != job;
+        end
+      end
+    end
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      for (int unsigned other = 0; other < FLIGHT_COUNT; other++) begin
+        if (dispatch_enter && dispatch_enter_job == JOB_INDEX_WIDTH'(job)) begin
+          older_next[job][other] = 1'b0;
+          older_next[other][job] = other != job;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older <= '0;
+    end else begin
+      older <= older_next;
     end
   end
 
