@@ -24,6 +24,7 @@ module syn_tb;
   int unsigned jobs[ENGINE_COUNT];
   int unsigned cut[ENGINE_COUNT];
   int unsigned flushed[ENGINE_COUNT];
+  int unsigned back_to_back[ENGINE_COUNT];
 
   acf_syn u_dut (
       .clk         (clk),
@@ -41,32 +42,34 @@ module syn_tb;
       .NAME       ("hard"),
       .ONE_ATTEMPT(1'b1)
   ) u_hard (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .words   (hard_words.source),
-      .verdict (hard_verdict.sink),
-      .finished(finished[0]),
-      .checks  (checks[0]),
-      .errors  (errors[0]),
-      .jobs    (jobs[0]),
-      .cut     (cut[0]),
-      .flushed (flushed[0])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .words       (hard_words.source),
+      .verdict     (hard_verdict.sink),
+      .finished    (finished[0]),
+      .checks      (checks[0]),
+      .errors      (errors[0]),
+      .jobs        (jobs[0]),
+      .cut         (cut[0]),
+      .flushed     (flushed[0]),
+      .back_to_back(back_to_back[0])
   );
 
   syn_tb_engine #(
       .WIDTH(LANE_COUNT),
       .NAME ("soft")
   ) u_soft (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .words   (soft_words.source),
-      .verdict (soft_verdict.sink),
-      .finished(finished[1]),
-      .checks  (checks[1]),
-      .errors  (errors[1]),
-      .jobs    (jobs[1]),
-      .cut     (cut[1]),
-      .flushed (flushed[1])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .words       (soft_words.source),
+      .verdict     (soft_verdict.sink),
+      .finished    (finished[1]),
+      .checks      (checks[1]),
+      .errors      (errors[1]),
+      .jobs        (jobs[1]),
+      .cut         (cut[1]),
+      .flushed     (flushed[1]),
+      .back_to_back(back_to_back[1])
   );
 
   syn_tb_engine #(
@@ -74,16 +77,17 @@ module syn_tb;
       .NAME       ("load"),
       .GAPS_TO_END(1'b1)
   ) u_load (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .words   (load_words.source),
-      .verdict (load_verdict.sink),
-      .finished(finished[2]),
-      .checks  (checks[2]),
-      .errors  (errors[2]),
-      .jobs    (jobs[2]),
-      .cut     (cut[2]),
-      .flushed (flushed[2])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .words       (load_words.source),
+      .verdict     (load_verdict.sink),
+      .finished    (finished[2]),
+      .checks      (checks[2]),
+      .errors      (errors[2]),
+      .jobs        (jobs[2]),
+      .cut         (cut[2]),
+      .flushed     (flushed[2]),
+      .back_to_back(back_to_back[2])
   );
 
   initial begin
@@ -127,9 +131,10 @@ module syn_tb;
     total_checks = 0;
     total_errors = 0;
     for (int unsigned engine = 0; engine < ENGINE_COUNT; engine++) begin
-      $display(
-          "syn_tb: engine %0d checked %0d of %0d jobs, %0d cut, %0d flushed by reset, %0d errors",
-          engine, checks[engine], jobs[engine], cut[engine], flushed[engine], errors[engine]);
+      $display("syn_tb: engine %0d checked %0d of %0d jobs, %0d back to back", engine,
+               checks[engine], jobs[engine], back_to_back[engine]);
+      $display("syn_tb: engine %0d had %0d cut and %0d flushed by reset, %0d errors", engine,
+               cut[engine], flushed[engine], errors[engine]);
       total_checks += checks[engine];
       total_errors += errors[engine];
       if (!finished[engine]) begin
@@ -142,6 +147,11 @@ module syn_tb;
         total_errors++;
         $error("engine %0d: jobs unaccounted for", engine);
       end
+    end
+    // The iterative engine takes a bit phase's first group right after the last of another job
+    if (back_to_back[1] == 0) begin
+      total_errors++;
+      $error("no soft job followed another with no gap");
     end
     if (total_errors == 0 && total_checks > 0) $display("TEST PASSED syn_tb");
     else $display("TEST FAILED syn_tb");

@@ -17,7 +17,8 @@ module syn_tb_engine
     output int unsigned        errors,
     output int unsigned        jobs,
     output int unsigned        cut,
-    output int unsigned        flushed
+    output int unsigned        flushed,
+    output int unsigned        back_to_back
 );
 
   typedef struct {
@@ -154,9 +155,26 @@ module syn_tb_engine
   end
 
   initial begin
-    checks  = 0;
-    errors  = 0;
-    flushed = 0;
+    checks       = 0;
+    errors       = 0;
+    flushed      = 0;
+    back_to_back = 0;
+  end
+
+  // A job whose first word is taken in the cycle after the last word of a job with another index
+  // or attempt
+  logic                       last_taken;
+  logic [JOB_INDEX_WIDTH-1:0] last_region;
+  logic [  ATTEMPT_WIDTH-1:0] last_attempt;
+
+  always @(posedge clk) begin
+    if (rst_n && words.valid && words.ready && words.first && last_taken &&
+        {words.meta.job, words.meta.attempt} != {last_region, last_attempt}) begin
+      back_to_back++;
+    end
+    last_taken   <= rst_n && words.valid && words.ready && words.last;
+    last_region  <= words.meta.job;
+    last_attempt <= words.meta.attempt;
   end
 
   always @(posedge clk) begin
