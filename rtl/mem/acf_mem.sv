@@ -21,7 +21,8 @@ module acf_mem
     acf_sram_rd_if.memory load2_rd,
 
     acf_chan_if.sink    load_chan,
-    acf_phase_if.ring   phase,
+    acf_phase_if.ring   line_phase,
+    acf_phase_if.ring   bit_phase,
     acf_tap_if.ring     line_taps,
     acf_msg_if.sink     line_msg,
     acf_msg_tap_if.ring bit_taps,
@@ -285,7 +286,8 @@ module acf_mem
   acf_mem_rings u_rings (
       .clk          (clk),
       .rst_n        (rst_n),
-      .phase        (phase),
+      .line_phase   (line_phase),
+      .bit_phase    (bit_phase),
       .load_chan    (load_chan),
       .line_taps    (line_taps),
       .line_msg     (line_msg),
@@ -336,10 +338,10 @@ module acf_mem
   assign vnu_chan.valid = chan_read_valid;
   assign vnu_chan.group = chan_group_pipe[SRAM_READ_LATENCY-1];
   assign vnu_chan.meta = '{
-          job: phase.bit_job,
-          attempt: phase.bit_attempt,
-          code: phase.bit_code,
-          shortening: phase.bit_shortening
+          job: chan_group_pipe[SRAM_READ_LATENCY-1].job,
+          attempt: chan_group_pipe[SRAM_READ_LATENCY-1].attempt,
+          code: chan_group_pipe[SRAM_READ_LATENCY-1].code,
+          shortening: chan_group_pipe[SRAM_READ_LATENCY-1].shortening
       };
   assign {vnu_chan.read0, vnu_chan.llr} = chan_read_data;
 

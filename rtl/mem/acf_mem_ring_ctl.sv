@@ -1,21 +1,30 @@
-// Ring controller of the iterative path. On a slot start it issues the groups of the line and bit
-// phases side by side, one per cycle from the cycle after the start, and reads the channel LLR word
-// of every bit group. It counts the groups that come back and pulses done the cycle after the last.
+// Ring controller of the iterative path. The line unit and the bit unit each have their own issuer,
+// which takes a phase start and sends its groups one a cycle, and reads the channel LLR word of
+// every bit group. We count the groups of each context that are out (issued and not yet written
+// back), and a phase is done once its last group has been issued and its context's count is zero.
+// Its unit's done pulses in the cycle after the last group comes back.
 module acf_mem_ring_ctl
   import acf_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    acf_phase_if.ring phase,
+    acf_phase_if.ring line_phase,
+    acf_phase_if.ring bit_phase,
 
-    input logic line_return,
-    input logic bit_return,
+    input logic                     line_return,
+    input logic [CONTEXT_WIDTH-1:0] line_return_context,
+    input logic                     bit_return,
+    input logic [CONTEXT_WIDTH-1:0] bit_return_context,
 
+    output logic   line_accepted,
     output logic   line_issue,
     output group_t line_group,
+    output logic   bit_accepted,
     output logic   bit_issue,
     output group_t bit_group,
+
+    output logic [CONTEXT_COUNT-1:0][STEP_COUNT_WIDTH-1:0] outstanding,
 
     output logic                         chan_rd_en,
     output logic   [CHAN_ADDR_WIDTH-1:0] chan_rd_addr,
@@ -24,71 +33,128 @@ module acf_mem_ring_ctl
 
   // Group issue
   acf_mem_ring_issue u_line_issue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (phase.start),
-      .active    (phase.line_active),
-      .context_id(phase.line_context),
-      .job       (phase.line_job),
-      .attempt   (phase.line_attempt),
-      .code      (phase.line_code),
-      .issue     (line_issue),
-      .group     (line_group)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (line_phase.start),
+      .context_id  (line_phase.context_id),
+      .job         (line_phase.job),
+      .attempt     (line_phase.attempt),
+      .from_channel(line_phase.from_channel),
+      .code        (line_phase.code),
+      .shortening  (line_phase.shortening),
+      .tau8        (line_phase.tau8),
+      .lambda8     (line_phase.lambda8),
+      .accepted    (line_accepted),
+      .issue       (line_issue),
+      .group       (line_group)
   );
 
   acf_mem_ring_issue u_bit_issue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (phase.start),
-      .active    (phase.bit_active),
-      .context_id(phase.bit_context),
-      .job       (phase.bit_job),
-      .attempt   (phase.bit_attempt),
-      .code      (phase.bit_code),
-      .issue     (bit_issue),
-      .group     (bit_group)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (bit_phase.start),
+      .context_id  (bit_phase.context_id),
+      .job         (bit_phase.job),
+      .attempt     (bit_phase.attempt),
+      .from_channel(bit_phase.from_channel),
+      .code        (bit_phase.code),
+      .shortening  (bit_phase.shortening),
+      .tau8        (bit_phase.tau8),
+      .lambda8     (bit_phase.lambda8),
+      .accepted    (bit_accepted),
+      .issue       (bit_issue),
+      .group       (bit_group)
   );
 
+  assign line_phase.issuing    = line_issue;
+  assign line_phase.issue_last = line_issue && line_group.last;
+  assign bit_phase.issuing     = bit_issue;
+  assign bit_phase.issue_last  = bit_issue && bit_group.last;
+
   // Channel LLR read
-  assign chan_rd_en    = bit_issue;
-  assign chan_rd_addr  = {phase.bit_job, bit_group.step};
-  assign chan_rd_group = bit_group;
+  assign chan_rd_en            = bit_issue;
+  assign chan_rd_addr          = {bit_group.job, bit_group.step};
+  assign chan_rd_group         = bit_group;
 
-  // Returning groups
-  logic                        slot_open_q;
-  logic                        done_q;
-  logic [STEP_COUNT_WIDTH-1:0] line_left_q;
-  logic [STEP_COUNT_WIDTH-1:0] bit_left_q;
-  logic                        all_back;
+  // Groups out per context, and the phases whose issue has ended
+  logic [CONTEXT_COUNT-1:0][STEP_COUNT_WIDTH-1:0] count_q;
+  logic [CONTEXT_COUNT-1:0][STEP_COUNT_WIDTH-1:0] count_next;
+  logic [CONTEXT_COUNT-1:0]                       line_ended_q;
+  logic [CONTEXT_COUNT-1:0]                       bit_ended_q;
+  logic [CONTEXT_COUNT-1:0]                       line_ending;
+  logic [CONTEXT_COUNT-1:0]                       bit_ending;
+  logic [CONTEXT_COUNT-1:0]                       line_finish;
+  logic [CONTEXT_COUNT-1:0]                       bit_finish;
 
-  assign all_back = line_left_q == STEP_COUNT_WIDTH'(line_return) &&
-      bit_left_q == STEP_COUNT_WIDTH'(bit_return);
+  for (genvar ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin : g_count
+    localparam logic [CONTEXT_WIDTH-1:0] CONTEXT_ID = CONTEXT_WIDTH'(ctx);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_open_q <= 1'b0;
-      done_q      <= 1'b0;
-      line_left_q <= '0;
-      bit_left_q  <= '0;
-    end else begin
-      done_q <= slot_open_q && all_back;
-      if (phase.start) begin
-        slot_open_q <= 1'b1;
-        line_left_q <= phase.line_active ? code_steps(phase.line_code) : '0;
-        bit_left_q  <= phase.bit_active ? code_steps(phase.bit_code) : '0;
+    logic line_out;
+    logic bit_out;
+    logic line_back;
+    logic bit_back;
+
+    assign line_out = line_issue && line_group.context_id == CONTEXT_ID;
+    assign bit_out = bit_issue && bit_group.context_id == CONTEXT_ID;
+    assign line_back = line_return && line_return_context == CONTEXT_ID;
+    assign bit_back = bit_return && bit_return_context == CONTEXT_ID;
+
+    assign count_next[ctx] = count_q[ctx] + STEP_COUNT_WIDTH'(line_out) +
+        STEP_COUNT_WIDTH'(bit_out) - STEP_COUNT_WIDTH'(line_back) - STEP_COUNT_WIDTH'(bit_back);
+
+    assign line_ending[ctx] = line_out && line_group.last;
+    assign bit_ending[ctx] = bit_out && bit_group.last;
+    assign line_finish[ctx] = (line_ended_q[ctx] || line_ending[ctx]) && count_next[ctx] == '0;
+    assign bit_finish[ctx] = (bit_ended_q[ctx] || bit_ending[ctx]) && count_next[ctx] == '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count_q[ctx]      <= '0;
+        line_ended_q[ctx] <= 1'b0;
+        bit_ended_q[ctx]  <= 1'b0;
       end else begin
-        if (all_back) begin
-          slot_open_q <= 1'b0;
-        end
-        line_left_q <= line_left_q - STEP_COUNT_WIDTH'(line_return);
-        bit_left_q  <= bit_left_q - STEP_COUNT_WIDTH'(bit_return);
+        count_q[ctx]      <= count_next[ctx];
+        line_ended_q[ctx] <= (line_ended_q[ctx] || line_ending[ctx]) && !line_finish[ctx];
+        bit_ended_q[ctx]  <= (bit_ended_q[ctx] || bit_ending[ctx]) && !bit_finish[ctx];
       end
     end
   end
 
-  assign phase.done = done_q;
+  assign outstanding = count_q;
 
-  logic unused_phase;
-  assign unused_phase = ^{phase.line_tau8, phase.bit_shortening, phase.bit_tau8, phase.bit_lambda8};
+  // Done of each unit. Groups of one unit come back in order, so at most one of its phases
+  // finishes in a cycle.
+  function automatic logic [CONTEXT_WIDTH-1:0] finished_context(logic [CONTEXT_COUNT-1:0] finish);
+    logic [CONTEXT_WIDTH-1:0] index;
+    index = '0;
+    for (int unsigned ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin
+      if (finish[ctx]) index = CONTEXT_WIDTH'(ctx);
+    end
+    return index;
+  endfunction
+
+  logic                     line_done_q;
+  logic [CONTEXT_WIDTH-1:0] line_done_context_q;
+  logic                     bit_done_q;
+  logic [CONTEXT_WIDTH-1:0] bit_done_context_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_done_q         <= 1'b0;
+      line_done_context_q <= '0;
+      bit_done_q          <= 1'b0;
+      bit_done_context_q  <= '0;
+    end else begin
+      line_done_q         <= |line_finish;
+      line_done_context_q <= finished_context(line_finish);
+      bit_done_q          <= |bit_finish;
+      bit_done_context_q  <= finished_context(bit_finish);
+    end
+  end
+
+  assign line_phase.done         = line_done_q;
+  assign line_phase.done_context = line_done_context_q;
+  assign bit_phase.done          = bit_done_q;
+  assign bit_phase.done_context  = bit_done_context_q;
 
 endmodule

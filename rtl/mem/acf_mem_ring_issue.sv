@@ -1,6 +1,7 @@
-// Group issue of one phase: steps 0 to S - 1 in consecutive cycles, the first in the cycle after start.
-// Issue comes straight from a register because it moves every slot of a ring, a fan-out of up to
-// 19,000 flops, and the start pulse arrives from job tracking.
+// Group issue of one unit's phases: steps 0 to S - 1 in consecutive cycles, the first in the cycle
+// after start. A start is taken while nothing issues or in the cycle of the last group, so the next
+// phase follows with no gap. Every group field comes straight from a register, because the issue
+// and its last flag move every slot of a ring, a fan-out of up to 19,000 flops.
 module acf_mem_ring_issue
   import acf_pkg::*;
 (
@@ -8,47 +9,67 @@ module acf_mem_ring_issue
     input logic rst_n,
 
     input logic                        start,
-    input logic                        active,
     input logic  [  CONTEXT_WIDTH-1:0] context_id,
     input logic  [JOB_INDEX_WIDTH-1:0] job,
     input logic  [  ATTEMPT_WIDTH-1:0] attempt,
+    input logic                        from_channel,
     input code_e                       code,
+    input logic  [      POS_WIDTH-1:0] shortening,
+    input logic  [    SCALE_WIDTH-1:0] tau8,
+    input logic  [    SCALE_WIDTH-1:0] lambda8,
 
+    output logic   accepted,
     output logic   issue,
     output group_t group
 );
 
-  logic                        issuing_q;
-  logic [STEP_INDEX_WIDTH-1:0] step_q;
-  logic [STEP_INDEX_WIDTH-1:0] final_step;
-  logic                        last;
+  logic                          issuing_q;
+  group_t                        group_q;
+  logic   [STEP_INDEX_WIDTH-1:0] next_step;
+  logic                          next_last;
 
-  assign final_step = STEP_INDEX_WIDTH'(code_steps(code) - 1'b1);
-  assign last = step_q == final_step;
-  assign issue = issuing_q;
+  assign accepted  = start && (!issuing_q || group_q.last);
+  assign next_step = group_q.step + 1'b1;
+  assign next_last = STEP_COUNT_WIDTH'(next_step) + 1'b1 == code_steps(group_q.code);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issuing_q <= 1'b0;
-      step_q    <= '0;
-    end else if (start && active) begin
+    end else if (accepted) begin
       issuing_q <= 1'b1;
-      step_q    <= '0;
-    end else if (issuing_q) begin
-      issuing_q <= !last;
-      step_q    <= last ? '0 : step_q + 1'b1;
+    end else if (issuing_q && group_q.last) begin
+      issuing_q <= 1'b0;
     end
   end
 
-  always_comb begin
-    group.context_id = context_id;
-    group.job        = job;
-    group.attempt    = attempt;
-    group.step       = step_q;
-    group.first      = step_q == '0;
-    group.last       = last;
-    group.group_base = step_base(code, step_q);
-    group.lane_valid = step_lanes(step_q);
+  // Phase fields latched at start, step fields worked out a cycle ahead
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_q <= '0;
+    end else if (accepted) begin
+      group_q.context_id   <= context_id;
+      group_q.job          <= job;
+      group_q.attempt      <= attempt;
+      group_q.code         <= code;
+      group_q.from_channel <= from_channel;
+      group_q.shortening   <= shortening;
+      group_q.tau8         <= tau8;
+      group_q.lambda8      <= lambda8;
+      group_q.step         <= '0;
+      group_q.first        <= 1'b1;
+      group_q.last         <= code_steps(code) == STEP_COUNT_WIDTH'(1);
+      group_q.group_base   <= step_base(code, '0);
+      group_q.lane_valid   <= step_lanes('0);
+    end else if (issuing_q) begin
+      group_q.step       <= next_step;
+      group_q.first      <= 1'b0;
+      group_q.last       <= next_last;
+      group_q.group_base <= group_q.group_base - POS_WIDTH'(LANE_COUNT);
+      group_q.lane_valid <= '1;
+    end
   end
+
+  assign issue = issuing_q;
+  assign group = group_q;
 
 endmodule
