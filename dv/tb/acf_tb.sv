@@ -37,6 +37,7 @@ module acf_tb;
   localparam int STEP_ITERATIVE_THROUGHPUT = 'h1C;
   localparam int STEP_POLL = 'h1D;
   localparam int STEP_STATE_INJECT_AT = 'h1E;
+  localparam int STEP_WRITE_AT = 'h1F;
   localparam int STEP_END = 'hFF;
 
   // Input windows of the commit measurement
@@ -641,9 +642,10 @@ module acf_tb;
   endfunction
 
   // Average completion spacing over the jobs first to last, which all run the same count of
-  // iterations
+  // iterations with CONTEXTS at contexts
   function automatic void iterative_throughput(input int first, input int last,
-                                               input int iterations, input int limit);
+                                               input int iterations, input int limit,
+                                               input int contexts);
     real per_codeword;
     real with_fill;
     if (last <= first) begin
@@ -666,13 +668,17 @@ module acf_tb;
         real'(last - first);
     with_fill = real'(u_sb.s_complete_cycle[last] - u_sb.s_admit_cycle[first] + 1) /
         real'(last - first + 1);
-    $display("ITERATIVE_THROUGHPUT cycles_per_codeword=%0.1f", per_codeword);
+    $display("ITERATIVE_THROUGHPUT contexts=%0d cycles_per_codeword=%0.1f", contexts, per_codeword);
     $display("iterative throughput: %0d jobs, %0d cycles from the first to the last completion",
              last - first + 1, u_sb.s_complete_cycle[last] - u_sb.s_complete_cycle[first]);
     $display("iterative throughput: %0.1f cycles per job from the first command handshake",
              with_fill);
     check(per_codeword <= real'(limit), $sformatf(
-          "iterative path takes %0.1f cycles per codeword, over %0d", per_codeword, limit));
+          "iterative path takes %0.1f cycles per codeword with CONTEXTS %0d, over %0d",
+          per_codeword,
+          contexts,
+          limit
+          ));
   endfunction
 
   // Input cycles lost between the close of the job before first and the close of last
@@ -804,11 +810,9 @@ module acf_tb;
     $display("[%0d] poll of %03h done after %0d cycles", cycle, addr, longint'(cycle) - start);
   endtask
 
-  // A STATE_INJECT write whose setup phase starts offset cycles after an event of the job
-  task automatic do_state_inject_at(input int value, input int job, input int event_kind,
-                                    input int offset);
-    longint origin;
-    logic   error;
+  // Waits until offset cycles after an event of the job, and returns the event's cycle
+  task automatic wait_after_event(input int job, input int event_kind, input int offset,
+                                  output longint origin);
     case (event_kind)
       AFTER_CLOSE: begin
         while (!u_sb.s_closed[job]) wait_for_progress($sformatf("the passes of job %0d", job));
@@ -824,10 +828,30 @@ module acf_tb;
       end
     endcase
     while (longint'(cycle) < origin + longint'(offset)) @(posedge clk);
+  endtask
+
+  // A STATE_INJECT write whose setup phase starts offset cycles after an event of the job
+  task automatic do_state_inject_at(input int value, input int job, input int event_kind,
+                                    input int offset);
+    longint origin;
+    logic   error;
+    wait_after_event(job, event_kind, offset, origin);
     $display("[%0d] STATE_INJECT %08h, %0d cycles after event %0d of job %0d", cycle, value,
              longint'(cycle) - origin, event_kind, job);
     u_apb.write(REG_STATE_INJECT, 32'(value), 4'hF, 0, error);
     check(!error, $sformatf("timed STATE_INJECT %08h was refused", value));
+  endtask
+
+  // A write with no wait states whose setup phase starts offset cycles after an event of the job
+  task automatic do_write_at(input int addr, input int data, input int job, input int event_kind,
+                             input int offset);
+    longint origin;
+    logic   error;
+    wait_after_event(job, event_kind, offset, origin);
+    $display("[%0d] write %08h to %03h, %0d cycles after event %0d of job %0d", cycle, data, addr,
+             longint'(cycle) - origin, event_kind, job);
+    u_apb.write(12'(addr), 32'(data), 4'hF, 0, error);
+    check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
   endtask
 
   task automatic run_step(input int index, output logic done);
@@ -905,9 +929,10 @@ module acf_tb;
         settle();
       end
       STEP_LATENCY: lone_latency(a, b, c, d);
-      STEP_ITERATIVE_THROUGHPUT: iterative_throughput(a, b, c, d);
+      STEP_ITERATIVE_THROUGHPUT: iterative_throughput(a, b, c, d, e);
       STEP_POLL: do_poll(a, b, c, d, e);
       STEP_STATE_INJECT_AT: do_state_inject_at(a, b, c, d);
+      STEP_WRITE_AT: do_write_at(a, b, c, d, e);
       STEP_CHECK_ADMITTED: begin
         settle();
         check(u_sb.job_admitted(a) == (b != 0), $sformatf(

@@ -1304,21 +1304,34 @@ def awgn_1023(sc):
     awgn(sc, 2, {(1, False): (4.0, 4.5), (1, True): (4.0, 4.25), (3, False): (3.5, 4.0), (3, True): (3.5, 3.75)})
 
 
-@test
-def iterative_throughput(sc):
-    """Back-to-back (1023,813) SOFT1 jobs at Kmax 5, each running all five iterations."""
+def iterative_run(sc, contexts, limit, count=200):
+    """Back-to-back (1023,813) SOFT1 jobs at Kmax 5, each running all five iterations, with
+    CONTEXTS at contexts."""
     sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
+    sc.contexts(contexts, expect=0)
     sc.profile(0, 2, 0, SOFT1, kmax=5)
     sc.wait_idle()
     jobs = []
     results = []
-    for tag in range(120):
+    for tag in range(count):
         image, result = sc.pick_awgn(0, 2, 0, 4.0, lambda r: r.soft and r.iterations == 5)
         jobs.append(sc.command(tag, 0, image=image))
         results.append(result)
     sc.wait_idle()
-    sc.iterative_throughput(jobs[0], jobs[-1], 5, 400)
+    sc.iterative_throughput(jobs[0], jobs[-1], 5, limit)
     print_mix(sc.name, "SOFT1", results)
+
+
+@test
+def iterative_throughput(sc):
+    """The design's own figure, with all three contexts."""
+    iterative_run(sc, 3, 340)
+
+
+@test
+def iterative_throughput_two(sc):
+    """The requirement's figure for two interleaved codewords, with CONTEXTS at 2."""
+    iterative_run(sc, 2, 400)
 
 
 @test

@@ -8,6 +8,7 @@ from gen_cases import HARD, SOFT1, Tags
 
 OK = k.OK
 LARGE = 2
+MEDIUM = 1
 SMALL = 0
 POINTS = {0: (4.0, 3.0, 5.0), 1: (4.0, 3.5, 4.5), 2: (4.5, 4.0, 3.5)}
 
@@ -31,13 +32,22 @@ def index_of(sc, store, code):
     return int(sc.rng.integers(0, c.q + 1 if store == parity.BUNDLE else c.n))
 
 
+def in_turn(*jobs, limit=k.CONTEXTS_RESET):
+    """Contexts of soft jobs that each load while the ones before them iterate."""
+    contexts = parity.SoftContexts(limit)
+    placed = {}
+    for job in jobs:
+        context = contexts.load(job.index)
+        if context is None:
+            break
+        placed[context] = job
+        contexts.first_line_phase_done(job.index)
+    return placed
+
+
 def pair_contexts(first, second):
     """Contexts of two soft jobs when the second loads while the first iterates."""
-    contexts = parity.SoftContexts()
-    placed = {contexts.load(first.index): first}
-    contexts.first_line_phase_done(first.index)
-    placed[contexts.load(second.index)] = second
-    return placed
+    return in_turn(first, second)
 
 
 def lone_context(job):
@@ -71,7 +81,8 @@ def timed_sweep(sc, tags, store, offsets):
     sc.read_state(0)
 
 
-# Next-write injections, one store of each context, with the other context's job running on
+# Next-write injections, one store of each context, with the other context's job running on. The
+# channel ring is one store whatever the context field says, so the first job's load takes it.
 def store_case(sc, store):
     tags = setup(sc)
     for slot, code in ((0, LARGE), (1, SMALL)):
@@ -82,7 +93,11 @@ def store_case(sc, store):
             injection = sc.state_inject(store, context, index_of(sc, store, code), parity.NEXT_WRITE)
             first = sc.command(tags(), slot, image=first_image)
             second = sc.command(tags(), slot, image=second_image)
-            sc.state_hit(pair_contexts(first, second)[context], injection)
+            placed = pair_contexts(first, second)
+            if store == parity.CHAN:
+                sc.state_hit(first, injection, context=0)
+            else:
+                sc.state_hit(placed[context], injection)
 
             # The injection is used up, so the next pair runs clean in both contexts
             quiet(sc)
@@ -94,6 +109,26 @@ def store_case(sc, store):
 
 def parity_store_chan(sc):
     store_case(sc, parity.CHAN)
+    channel_second(sc, Tags(0x80))
+
+
+# A channel ring error found by the second job of a pair is reported with context 1. The first job
+# is a (255,191) word, whose load leaves the positions from 255 up alone.
+def channel_second(sc, tags):
+    sc.profile(2, MEDIUM, 0, SOFT1, kmax=8, map1=RESET_MAP1)
+    n = codes.CODES[MEDIUM].n
+    for _ in range(2):
+        quiet(sc)
+        first_image = word(sc, 2, MEDIUM, failing(8), "eight failed iterations")
+        second_image = word(sc, 0, LARGE, iterating(2), "two or more iterations")
+        index = n + int(sc.rng.integers(0, codes.CODES[LARGE].n - n))
+        injection = sc.state_inject(parity.CHAN, 2, index, parity.NEXT_WRITE)
+        first = sc.command(tags(), 2, image=first_image)
+        second = sc.command(tags(), 0, image=second_image)
+        require(pair_contexts(first, second)[1] is second, "the second job decodes in context 1")
+        sc.state_hit(second, injection, context=1)
+    quiet(sc)
+    sc.read_state(0)
 
 
 def parity_store_llr(sc):
@@ -118,7 +153,7 @@ def parity_many_taps(sc):
             injection = sc.state_inject(parity.CHAN, 0, position, parity.NEXT_WRITE)
             job = sc.command(tags(), slot, image=image)
             require(lone_context(job) == 0, "a lone job decodes in context 0")
-            sc.state_hit(job, injection)
+            sc.state_hit(job, injection, context=0)
         quiet(sc)
         sc.read_state(slot)
 
@@ -179,7 +214,7 @@ def parity_limits(sc):
         sc.write(k.state_errors_addr(slot), 0)
         sc.restart_limit(0, expect=0)
         injection = sc.state_inject(parity.CHAN, 0, index_of(sc, parity.CHAN, code), parity.NEXT_WRITE)
-        sc.state_hit(sc.command(tags(), slot, image=image), injection)
+        sc.state_hit(sc.command(tags(), slot, image=image), injection, context=0)
         quiet(sc)
         sc.read_state(slot)
 
@@ -258,7 +293,7 @@ def parity_reset(sc):
     sc.state_inject(parity.LLR, 1, index_of(sc, parity.LLR, LARGE), parity.NEXT_WRITE)
     injection = sc.state_inject(parity.CHAN, 0, index_of(sc, parity.CHAN, LARGE), parity.NEXT_WRITE)
     job = sc.command(tags(), 0, image=long_image)
-    sc.state_hit(job, injection)
+    sc.state_hit(job, injection, context=0)
     sc.poll(k.state_errors_addr(0), 1)
     for _ in range(3):
         sc.command(tags(), 0, image=image)
@@ -312,7 +347,7 @@ def parity_profile_flip(sc):
     quiet(sc)
     injection = sc.state_inject(parity.CHAN, 0, n - 1, parity.NEXT_WRITE)
     job = sc.command(tags(), 0, image=image)
-    sc.state_hit(job, injection)
+    sc.state_hit(job, injection, context=0)
     sc.wait_input()
     sc.poll(k.state_errors_addr(0), 1)
     sc.restart_flip(job, sc.admission[0], 0)
@@ -325,23 +360,21 @@ def parity_profile_flip(sc):
     sc.read(k.bank_addr(0, sc.admission[0], 0))
 
 
-# Flips at once into contexts that hold no job are healed by the next jobs
+# Flips at once into free contexts and the empty channel ring are healed by the next jobs
 def parity_idle_heal(sc):
     tags = setup(sc)
     for slot, code in ((0, LARGE), (1, SMALL)):
         c = codes.CODES[code]
-        first_image = word(sc, slot, code, iterating(4), "four or more iterations")
-        second_image = word(sc, slot, code, iterating(2), "two or more iterations")
+        images = [word(sc, slot, code, iterating(4), "four or more iterations") for _ in range(2)]
+        images.append(word(sc, slot, code, iterating(2), "two or more iterations"))
         for round_index in range(2):
             quiet(sc)
             for store in parity.STORES:
-                for context in (0, 1):
+                for context in range(k.CONTEXT_COUNT):
                     limit = c.q + 1 if store == parity.BUNDLE else c.n
                     index = (0, limit - 1)[round_index] if context else index_of(sc, store, code)
                     sc.state_inject(store, context, index, parity.AT_ONCE)
-            first = sc.command(tags(), slot, image=first_image)
-            second = sc.command(tags(), slot, image=second_image)
-            pair_contexts(first, second)
+            in_turn(*[sc.command(tags(), slot, image=image) for image in images])
         quiet(sc)
         sc.read_state(slot)
 
@@ -384,7 +417,7 @@ def parity_four_in_flight(sc):
         quiet(sc)
         injection = sc.state_inject(store, 0, index_of(sc, store, LARGE), parity.NEXT_WRITE)
         jobs = [sc.command(tags(), 0, image=image) for image in images]
-        sc.state_hit(jobs[0], injection)
+        sc.state_hit(jobs[0], injection, context=0)
         for _ in range(3):
             sc.command(tags(), 1, image=word(sc, 1, SMALL, iterating(1), "one or more iterations"))
         quiet(sc)
@@ -421,7 +454,11 @@ def parity_registers(sc):
         dict(store=parity.BUNDLE, index=33),
         dict(store=parity.BUNDLE, index=1022),
         dict(store=parity.CHAN, index=5, reserved=1 << 10),
-        dict(store=parity.CHAN, index=5, reserved=1 << 17),
+        dict(store=parity.CHAN, index=5, reserved=1 << 18),
+        dict(store=parity.BUNDLE, index=5, reserved=1 << 19),
+        dict(store=parity.CHAN, index=5, context=3),
+        dict(store=parity.LLR, index=5, context=3),
+        dict(store=parity.BUNDLE, index=32, context=3),
         dict(store=parity.MSG, index=5, reserved=1 << 21),
         dict(store=parity.LLR, index=5, reserved=1 << 31),
         dict(store=parity.LLR, index=5, strb=0x7),
@@ -430,13 +467,16 @@ def parity_registers(sc):
     for case in refused:
         reserved = case.get("reserved", 0)
         strb = case.get("strb", 0xF)
-        result = sc.state_inject(case["store"], 1, case["index"], parity.NEXT_WRITE, strb=strb, reserved=reserved)
+        result = sc.state_inject(case["store"], case.get("context", 1), case["index"], parity.NEXT_WRITE, strb=strb,
+                                 reserved=reserved)
         require(result is None, f"STATE_INJECT {case} must be refused")
     sc.read(k.REG_STATE_INJECT)
 
     # Accepted at the range limits, at once into idle contexts
     for store, index in ((parity.CHAN, 1022), (parity.BUNDLE, 32), (parity.MSG, 0)):
-        require(sc.state_inject(store, 1, index, parity.AT_ONCE) is not None, "an index in range is accepted")
+        for context in (1, 2):
+            require(sc.state_inject(store, context, index, parity.AT_ONCE) is not None,
+                    "an index in range is accepted")
 
     # STATE_ERROR_LAST is read-only, STATE_ERRORS is cleared by any write
     sc.write(k.REG_STATE_ERROR_LAST, 0xFFFF_FFFF, expect=1)
@@ -470,7 +510,7 @@ def parity_registers(sc):
     injection = sc.state_inject(parity.CHAN, 0, 7, parity.NEXT_WRITE)
     sc.decode(tags(), 2, SMALL, 0, [1])
     quiet(sc)
-    sc.state_hit(sc.command(tags(), 1, image=image), injection)
+    sc.state_hit(sc.command(tags(), 1, image=image), injection, context=0)
     quiet(sc)
     sc.read_state(1)
 
@@ -493,7 +533,7 @@ def parity_restart_latency(sc):
         job = sc.command(tags(), 0, image=image)
         if injection is not None:
             require(lone_context(job) == 0, "a lone job decodes in context 0")
-            sc.state_hit(job, injection)
+            sc.state_hit(job, injection, context=0)
         sc.wait_idle()
         sc.latency(job, SOFT1, 5)
     quiet(sc)
@@ -507,9 +547,10 @@ def parity_restart_short(sc):
     injection = sc.state_inject(parity.CHAN, 0, index_of(sc, parity.CHAN, SMALL), parity.NEXT_WRITE)
     job = sc.command(tags(), 1, image=image)
     require(lone_context(job) == 0, "a lone job decodes in context 0")
-    sc.state_hit(job, injection)
+    sc.state_hit(job, injection, context=0)
     quiet(sc)
     sc.read_state(1)
+
 
 CASES = {
     "parity_store_chan": parity_store_chan,
@@ -544,14 +585,16 @@ COVER = {
 
 # A second next-write injection replaces the waiting one of its store and context. The second
 # index lies past the (63,45) ring, so the small job runs clean and the large job after it takes it.
+# The channel ring is one store, so there the second write replaces the first whatever their
+# context fields.
 def parity_inject_replaced(sc):
     tags = setup(sc)
     small_image = word(sc, 1, SMALL, iterating(2), "two or more iterations")
     large_image = word(sc, 0, LARGE, iterating(2), "two or more iterations")
     far = codes.CODES[SMALL].n + int(sc.rng.integers(0, codes.CODES[LARGE].n - codes.CODES[SMALL].n))
-    for store in (parity.CHAN, parity.MSG):
+    for store, first_context in ((parity.CHAN, 0), (parity.MSG, 0), (parity.CHAN, 2)):
         quiet(sc)
-        sc.state_inject(store, 0, index_of(sc, store, SMALL), parity.NEXT_WRITE)
+        sc.state_inject(store, first_context, index_of(sc, store, SMALL), parity.NEXT_WRITE)
         injection = sc.state_inject(store, 0, far, parity.NEXT_WRITE)
         job = sc.command(tags(), 1, image=small_image)
         require(lone_context(job) == 0, "a lone job decodes in context 0")
@@ -559,7 +602,7 @@ def parity_inject_replaced(sc):
         sc.read_state(1)
 
         job = sc.command(tags(), 0, image=large_image)
-        sc.state_hit(job, injection)
+        sc.state_hit(job, injection, context=0)
         quiet(sc)
         sc.read_state(0)
 

@@ -71,6 +71,7 @@ TOP_TESTS = [
     "awgn_255",
     "awgn_1023",
     "iterative_throughput",
+    "iterative_throughput_two",
     "lone_latency",
     "soft_parity",
     "soft_mixed_codes",

@@ -29,8 +29,10 @@ AFTER_COMPLETION = 2
 
 RING_SLOTS = 1023
 BUNDLE_SLOTS = 33
-INJECT_FIELDS = 0x3FF | 3 << 12 | 1 << 16 | 1 << 20
+INJECT_FIELDS = 0x3FF | 3 << 12 | 3 << 16 | 1 << 20
+CONTEXT_REFUSED = 3
 RESTART_FIELDS = 0x3
+CONTEXTS_FIELDS = 0x3
 LAST_VALID = 1 << 31
 
 # Cover bits of the timed collisions, beside those of the scenario's own
@@ -39,36 +41,55 @@ COVER_STATE_HEALED = 1 << 9
 
 
 def inject_word(store, context, index, mode):
-    return (index & 0x3FF) | (store & 3) << 12 | (context & 1) << 16 | (mode & 1) << 20
+    return (index & 0x3FF) | (store & 3) << 12 | (context & 3) << 16 | (mode & 1) << 20
 
 
 def inject_refused(value, strb):
     """PSLVERR of a STATE_INJECT write."""
     if strb != 0xF or value & ~INJECT_FIELDS & 0xFFFF_FFFF:
         return True
+    if value >> 16 & 3 == CONTEXT_REFUSED:
+        return True
     store = value >> 12 & 3
     index = value & 0x3FF
     return index >= (BUNDLE_SLOTS if store == BUNDLE else RING_SLOTS)
+
+
+def _byte0_write(old, data, strb, fields):
+    """(reserved bit seen, new field value) of a write to a register that holds its fields in
+    byte 0. Bits of bytes without strobe are ignored."""
+    if not strb & 1:
+        return False, old
+    seen = 0
+    for byte in range(4):
+        if strb >> byte & 1:
+            seen |= 0xFF << (8 * byte)
+    return bool(data & ~fields & seen & 0xFFFF_FFFF), data & fields
 
 
 def restart_write(old, data, strb):
     """(PSLVERR, new value) of a RESTART_LIMIT write."""
     if not strb & 1:
         return False, old
-    unseen = 0
-    for byte in range(1, 4):
-        if not strb >> byte & 1:
-            unseen |= 0xFF << (8 * byte)
-    if data & ~RESTART_FIELDS & ~unseen & 0xFFFF_FFFF:
+    reserved, value = _byte0_write(old, data, strb, RESTART_FIELDS)
+    if reserved:
         return True, old
-    if data & unseen:
-        raise ScenarioError("RESTART_LIMIT: reserved bits in bytes without strobe leave PSLVERR open")
-    return False, data & RESTART_FIELDS
+    return False, value
+
+
+def contexts_write(old, data, strb):
+    """(PSLVERR, new value) of a CONTEXTS write."""
+    if not strb & 1:
+        return False, old
+    reserved, value = _byte0_write(old, data, strb, CONTEXTS_FIELDS)
+    if reserved or value < k.CONTEXTS_MIN:
+        return True, old
+    return False, value
 
 
 def last_word(tag, store, context, phase):
     """STATE_ERROR_LAST of one counted error, without the recorded flag."""
-    return (tag & 0xFF) | (store & 3) << 12 | (context & 1) << 16 | (phase & 1) << 20
+    return (tag & 0xFF) | (store & 3) << 12 | (context & 3) << 16 | (phase & 1) << 20
 
 
 @dataclass
@@ -90,42 +111,68 @@ class Read:
 
 
 class SoftContexts:
-    """Which context a soft job is loaded into. A context holds the job that iterates in it and
-    can hold one more, whose channel ring is loaded while the first one iterates."""
+    """Where soft jobs decode, given the order of the events that decide it.
 
-    def __init__(self):
-        self.jobs = [[], []]
-        self.ring_free = [True, True]
+    The loader puts one job at a time into the channel ring. A loaded job binds a context at its
+    first line phase, the lowest-numbered free one, and only while fewer than limit contexts are
+    bound. The channel ring is free again once that first line phase is done, or when the job
+    leaves it without binding. A job that leaves a context releases it.
+    """
+
+    def __init__(self, limit=k.CONTEXTS_RESET):
+        self.bound = [None] * k.CONTEXT_COUNT
+        self.ring = None
+        self.waiting = None
+        self.limit = limit
 
     def load(self, job):
-        for context in (0, 1):
-            if not self.jobs[context]:
-                return self._place(context, job)
-        for context in (0, 1):
-            if self.ring_free[context] and len(self.jobs[context]) < 2:
-                return self._place(context, job)
-        raise ScenarioError(f"job {job} has no context to load into")
+        """Load job into the channel ring. Returns the context it binds at once, or None while it
+        waits for one."""
+        if self.ring is not None:
+            raise ScenarioError(f"job {job} is loaded while job {self.ring} holds the channel ring")
+        if job in self.bound:
+            raise ScenarioError(f"job {job} is loaded while it is bound")
+        self.ring = job
+        self.waiting = job
+        return self._bind()
 
-    def _place(self, context, job):
-        self.jobs[context].append(job)
-        self.ring_free[context] = False
+    def _bind(self):
+        if self.waiting is None or self.bound_count() >= self.limit:
+            return None
+        context = self.bound.index(None)
+        self.bound[context] = self.waiting
+        self.waiting = None
         return context
 
+    def bound_count(self):
+        return sum(job is not None for job in self.bound)
+
     def first_line_phase_done(self, job):
-        context = self.context_of(job)
-        if self.jobs[context][0] == job:
-            self.ring_free[context] = len(self.jobs[context]) == 1
+        if self.ring != job or self.waiting == job:
+            raise ScenarioError(f"job {job} has no first line phase running")
+        self.ring = None
 
     def end(self, job):
+        """The job leaves: a waiting job frees the channel ring, a bound one its context. Returns
+        the context that a waiting job binds then, or None."""
+        if self.waiting == job:
+            self.waiting = None
+            self.ring = None
+            return None
         context = self.context_of(job)
-        self.jobs[context].remove(job)
-        # The job behind it has its ring loaded and has not started its first line phase
-        self.ring_free[context] = not self.jobs[context]
+        self.bound[context] = None
+        if self.ring == job:
+            self.ring = None
+        return self._bind()
+
+    def set_limit(self, limit):
+        """A CONTEXTS write. Returns the context that a waiting job binds then, or None."""
+        self.limit = limit
+        return self._bind()
 
     def context_of(self, job):
-        for context in (0, 1):
-            if job in self.jobs[context]:
-                return context
+        if job in self.bound:
+            return self.bound.index(job)
         raise ScenarioError(f"job {job} holds no context")
 
 
@@ -215,12 +262,15 @@ def _no_data(result, status):
 
 def maybe_outcomes(result, tag, limit, flips, kmax):
     """Every completion allowed when each flip in flips (store, context) may or may not be found,
-    by any read the spec allows, and the whole job is decoded again after each corrupt attempt."""
+    by any read the spec allows, and the whole job is decoded again after each corrupt attempt.
+    The context may be a tuple of the contexts that the error can be reported with."""
     iterations = result.iterations
     ok = result.status == k.OK
     options = []
     for store, context in flips:
-        options.append([(store, context, read) for read in possible_reads(store, iterations, ok, kmax)])
+        contexts = context if isinstance(context, tuple) else (context,)
+        options.append([(store, each, read) for each in contexts
+                        for read in possible_reads(store, iterations, ok, kmax)])
     outcomes = {}
     for order in itertools.permutations(range(len(flips))):
         for choice in itertools.product(*[[None] + options[i] for i in order]):

@@ -1,5 +1,6 @@
 """Transaction-level model of the whole block, driven by a scenario in script order."""
 
+import dataclasses
 from dataclasses import dataclass, field, replace
 
 import numpy as np
@@ -122,6 +123,7 @@ class Scenario:
         self.irq_enable = 0
         self.restart_value = k.RESTART_LIMIT_RESET
         self.restart_history.append((len(self.jobs), self.restart_value))
+        self.contexts_value = k.CONTEXTS_RESET
         self.events.append(("reset",))
 
     # Images and passes
@@ -428,6 +430,7 @@ class Scenario:
             k.REG_IRQ_ENABLE: "irq_enable",
             k.REG_RESTART_LIMIT: "restart_limit",
             k.REG_STATE_INJECT: "state_inject",
+            k.REG_CONTEXTS: "contexts",
             k.REG_STATE_ERROR_LAST: "state_error_last",
         }
         if addr in fixed:
@@ -506,6 +509,9 @@ class Scenario:
             return op.ERR_NO
         if name in ("restart_limit", "state_inject", "state_errors"):
             return self._state_write(name, slot, data, strb)
+        if name == "contexts":
+            err, self.contexts_value = parity.contexts_write(self.contexts_value, data, strb)
+            return op.ERR_YES if err else op.ERR_NO
         raise AssertionError(name)
 
     def _clear_event(self, name, detail):
@@ -540,6 +546,8 @@ class Scenario:
             self._fixed(step, 0)
         elif name == "restart_limit":
             self._fixed(step, self.restart_value)
+        elif name == "contexts":
+            self._fixed(step, self.contexts_value)
         elif name in ("state_errors", "state_error_last"):
             self._state_read(step, name, slot)
         elif name in ("staging", "bank0", "bank1"):
@@ -851,11 +859,12 @@ class Scenario:
         self.steps.append([op.LATENCY, job.index, policy, kmax, limit, 0])
 
     def iterative_throughput(self, first, last, iterations, limit):
-        """Print the average completion spacing of jobs first to last, check that each ran the
-        given iterations, and fail above limit cycles per codeword."""
+        """Print the average completion spacing of jobs first to last with the CONTEXTS value,
+        check that each ran the given iterations, and fail above limit cycles per codeword."""
         if last.index <= first.index:
             raise ScenarioError("the window needs at least two jobs")
-        self.steps.append([op.ITERATIVE_THROUGHPUT, first.index, last.index, iterations, limit, 0])
+        self.steps.append([op.ITERATIVE_THROUGHPUT, first.index, last.index, iterations, limit,
+                           self.contexts_value])
 
     def reset(self, cycles=3, first_job_args=None, first_read=None, first_beat=False):
         """Reset in mid-traffic; optionally a command (the arguments of command()) and an APB
@@ -894,6 +903,8 @@ class Scenario:
             return k.ID_VALUE
         if name == "restart_limit":
             return k.RESTART_LIMIT_RESET
+        if name == "contexts":
+            return k.CONTEXTS_RESET
         if name in ("staging", "bank0", "bank1"):
             return k.RESET_PROFILE[word]
         return 0
@@ -1170,24 +1181,53 @@ class Scenario:
         self.quiescent = False
         return parity.Injection(store, context, index, mode, value)
 
-    def state_hit(self, job, injection):
-        """The job's next attempt takes a next-write injection armed while its context was idle."""
+    def state_hit(self, job, injection, context=None):
+        """The job's next attempt takes a next-write injection armed while its context was idle.
+        context is the context that the attempt's first line phase binds. An error in the
+        channel ring is reported with it, and for the other stores it must be the injection's."""
         if injection is None or injection.mode != parity.NEXT_WRITE:
             raise ScenarioError("state_hit takes an accepted next-write injection")
         if job.state_flips:
             raise ScenarioError("a job takes either known hits or open flips")
+        if context is not None:
+            if injection.store != parity.CHAN and context != injection.context:
+                raise ScenarioError(f"job {job.index} binds context {context}, but the injection is "
+                                    f"into context {injection.context}")
+            injection = dataclasses.replace(injection, context=context)
         job.state_reads.append(injection)
         self.state_settled = False
 
-    def state_maybe(self, jobs, injection):
-        """The flip may be found by any of these jobs, by any read the spec allows, or by none."""
+    def state_maybe(self, jobs, injection, contexts=None):
+        """The flip may be found by any of these jobs, by any read the spec allows, or by none.
+        A flip into the channel ring is reported with the context the finding job binds, any of
+        contexts (every context unless given)."""
         if injection is None:
             raise ScenarioError("state_maybe takes an accepted injection")
+        if injection.store == parity.CHAN:
+            contexts = tuple(range(k.CONTEXT_COUNT)) if contexts is None else tuple(contexts)
+            injection = dataclasses.replace(injection, context=contexts)
         for job in jobs:
             if job.state_reads:
                 raise ScenarioError("a job takes either known hits or open flips")
             job.state_flips.append(injection)
         self.state_settled = False
+
+    def contexts(self, value, strb=0xF, expect=None):
+        """Write CONTEXTS."""
+        return self.write(k.REG_CONTEXTS, value, strb, expect=expect)
+
+    def contexts_at(self, job, event, offset, value):
+        """Have the testbench write CONTEXTS offset cycles after an event of job (AFTER_CLOSE,
+        AFTER_OUTPUT or AFTER_COMPLETION). No job may depend on whether a binding comes before
+        or after it."""
+        err, written = parity.contexts_write(self.contexts_value, value, 0xF)
+        if err:
+            raise ScenarioError("a timed CONTEXTS write must be accepted")
+        if not 0 <= offset <= 0xFFFF:
+            raise ScenarioError("the offset of a timed write is 0 to 65535 cycles")
+        self.contexts_value = written
+        self.steps.append([op.WRITE_AT, k.REG_CONTEXTS, value, job.index, event, offset])
+        self.quiescent = False
 
     def restart_flip(self, job, store, word):
         """Flip a word of the bank that job is bound to while it waits to restart, so that the

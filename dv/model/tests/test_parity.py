@@ -6,7 +6,7 @@ from acftxn import constants as k
 from acftxn import parity
 from acftxn.framing import ScenarioError
 from acftxn.outcome import Result
-from acftxn.scenario import Scenario
+from acftxn.scenario import Job, Scenario
 
 CLEAN = Result(status=k.OK, stage=k.STAGE_SOFT1, iterations=3, corrected=7, words=[1, 2], path=k.PATH_SOFT)
 
@@ -29,7 +29,12 @@ def failed(kmax):
         (parity.inject_word(parity.BUNDLE, 0, 33, 1), 0xF, True),
         (parity.inject_word(parity.LLR, 0, 3, 0) | 1 << 10, 0xF, True),
         (parity.inject_word(parity.LLR, 0, 3, 0) | 1 << 31, 0xF, True),
+        (parity.inject_word(parity.LLR, 0, 3, 0) | 1 << 18, 0xF, True),
         (parity.inject_word(parity.LLR, 0, 3, 0), 0x7, True),
+        (parity.inject_word(parity.LLR, 2, 3, 0), 0xF, False),
+        (parity.inject_word(parity.BUNDLE, 2, 32, 1), 0xF, False),
+        (parity.inject_word(parity.LLR, 3, 3, 0), 0xF, True),
+        (parity.inject_word(parity.CHAN, 3, 3, 1), 0xF, True),
     ],
 )
 def test_inject_refusal(value, strb, refused):
@@ -38,20 +43,43 @@ def test_inject_refusal(value, strb, refused):
 
 def test_inject_word_fields():
     assert parity.inject_word(parity.BUNDLE, 1, 5, parity.NEXT_WRITE) == 0x0011_3005
+    assert parity.inject_word(parity.MSG, 2, 1022, parity.AT_ONCE) == 0x0002_23FE
+    assert parity.INJECT_FIELDS == 0x0013_33FF
 
 
 @pytest.mark.parametrize(
     "data, strb, expected",
     [(2, 0xF, (False, 2)), (4, 0xF, (True, 1)), (0xFFFF_FFFF, 0xE, (False, 1)), (3, 0x1, (False, 3)),
-     (0x8000_0000, 0xF, (True, 1))],
+     (0x8000_0000, 0xF, (True, 1)), (0x0100_0002, 0x1, (False, 2)), (0x0100_0002, 0x9, (True, 1))],
 )
 def test_restart_limit_write(data, strb, expected):
     assert parity.restart_write(1, data, strb) == expected
 
 
-def test_restart_limit_write_unseen_reserved_bits_are_open():
-    with pytest.raises(ScenarioError):
-        parity.restart_write(1, 0x0100_0002, 0x1)
+@pytest.mark.parametrize(
+    "old, data, strb, expected",
+    [
+        (3, 2, 0xF, (False, 2)),
+        (2, 3, 0xF, (False, 3)),
+        (3, 0, 0xF, (True, 3)),
+        (3, 1, 0xF, (True, 3)),
+        (2, 1, 0x1, (True, 2)),
+        (3, 6, 0xF, (True, 3)),
+        (3, 0x8000_0002, 0xF, (True, 3)),
+        (3, 0x8000_0002, 0x1, (False, 2)),
+        (3, 0x0000_0102, 0x3, (True, 3)),
+        (3, 0xFFFF_FF00, 0xE, (False, 3)),
+        (3, 0x0000_0000, 0xE, (False, 3)),
+        (2, 0x0000_0003, 0x1, (False, 3)),
+    ],
+)
+def test_contexts_write(old, data, strb, expected):
+    assert parity.contexts_write(old, data, strb) == expected
+
+
+def test_last_word_context_takes_two_bits():
+    assert parity.last_word(0x5A, parity.LLR, 2, parity.BIT) == 0x0012_105A
+    assert parity.last_word(0x01, parity.CHAN, 1, parity.LINE) == 0x0001_0001
 
 
 # Contexts
@@ -60,23 +88,73 @@ def test_lone_job_takes_context_0():
     assert contexts.load("a") == 0
 
 
-def test_second_job_while_first_iterates_takes_context_1():
+def test_three_jobs_bind_in_turn_and_a_fourth_waits():
+    contexts = parity.SoftContexts()
+    assert contexts.load("a") == 0
+    contexts.first_line_phase_done("a")
+    assert contexts.load("b") == 1
+    contexts.first_line_phase_done("b")
+    assert contexts.load("c") == 2
+    contexts.first_line_phase_done("c")
+    assert contexts.load("d") is None
+    assert contexts.end("a") == 0
+    assert contexts.context_of("d") == 0
+
+
+def test_channel_ring_holds_one_job():
     contexts = parity.SoftContexts()
     contexts.load("a")
+    with pytest.raises(ScenarioError):
+        contexts.load("b")
     contexts.first_line_phase_done("a")
     assert contexts.load("b") == 1
 
 
-def test_third_job_waits_behind_the_first_free_ring():
-    contexts = parity.SoftContexts()
+def test_two_contexts_leave_context_2_unbound():
+    contexts = parity.SoftContexts(limit=2)
     contexts.load("a")
-    contexts.load("b")
-    with pytest.raises(ScenarioError):
-        contexts.load("c")
-    contexts.first_line_phase_done("b")
-    assert contexts.load("c") == 1
     contexts.first_line_phase_done("a")
-    assert contexts.load("d") == 0
+    contexts.load("b")
+    contexts.first_line_phase_done("b")
+    assert contexts.load("c") is None
+    assert contexts.end("b") == 1
+    contexts.first_line_phase_done("c")
+    contexts.load("d")
+    assert contexts.end("a") == 0
+    assert 2 not in [contexts.context_of(job) for job in ("c", "d")]
+
+
+def test_lowering_keeps_bound_jobs_and_stops_bindings():
+    contexts = parity.SoftContexts()
+    for job in ("a", "b", "c"):
+        contexts.load(job)
+        contexts.first_line_phase_done(job)
+    contexts.load("d")
+    assert contexts.set_limit(2) is None
+    assert contexts.context_of("c") == 2
+    assert contexts.end("a") is None
+    assert contexts.end("c") == 0
+
+
+def test_raising_binds_the_waiting_job():
+    contexts = parity.SoftContexts(limit=2)
+    for job in ("a", "b"):
+        contexts.load(job)
+        contexts.first_line_phase_done(job)
+    assert contexts.load("c") is None
+    assert contexts.set_limit(3) == 2
+
+
+def test_waiting_job_that_ends_frees_the_ring():
+    contexts = parity.SoftContexts(limit=2)
+    for job in ("a", "b"):
+        contexts.load(job)
+        contexts.first_line_phase_done(job)
+    contexts.load("c")
+    assert contexts.end("c") is None
+    assert contexts.load("d") is None
+    with pytest.raises(ScenarioError):
+        contexts.context_of("c")
 
 
 def test_context_freed_by_end_is_taken_first():
@@ -84,8 +162,21 @@ def test_context_freed_by_end_is_taken_first():
     contexts.load("a")
     contexts.first_line_phase_done("a")
     contexts.load("b")
+    contexts.first_line_phase_done("b")
     contexts.end("a")
     assert contexts.load("c") == 0
+
+
+def test_restart_binds_like_any_job():
+    contexts = parity.SoftContexts()
+    for job in ("a", "b", "c"):
+        contexts.load(job)
+        contexts.first_line_phase_done(job)
+    contexts.load("d")
+    assert contexts.end("b") == 1
+    contexts.first_line_phase_done("d")
+    assert contexts.load("b") is None
+    assert contexts.end("a") == 0
 
 
 # Which phase reads a next-write injection
@@ -162,6 +253,12 @@ def test_maybe_outcomes_with_no_restart_left():
                                                                           (k.STATE_ERROR, 0, 1)}
 
 
+def test_maybe_outcomes_of_a_channel_flip_take_each_context():
+    outcomes = parity.maybe_outcomes(CLEAN, 4, 1, [(parity.CHAN, (0, 2))], kmax=5)
+    lasts = {r.state_last for r in outcomes if r.state_errors}
+    assert lasts == {parity.last_word(4, parity.CHAN, 0, parity.LINE), parity.last_word(4, parity.CHAN, 2, parity.LINE)}
+
+
 def test_maybe_outcomes_of_two_flips_allow_two_restarts():
     outcomes = parity.maybe_outcomes(CLEAN, 2, 3, [(parity.MSG, 0), (parity.CHAN, 0)], kmax=5)
     assert max(r.restarts for r in outcomes) == 2
@@ -179,3 +276,38 @@ def test_scenario_registers():
     assert sc.state_inject(parity.BUNDLE, 0, 33, parity.AT_ONCE) is None
     assert sc.state_inject(parity.BUNDLE, 0, 32, parity.AT_ONCE) is not None
     assert sc._reset_value(k.REG_RESTART_LIMIT) == 1
+
+
+def test_scenario_contexts_register():
+    sc = Scenario("t", 1)
+    assert sc.decode_addr(k.REG_CONTEXTS) == ("contexts", 0, 0)
+    assert sc.wait_states(k.REG_CONTEXTS) == 0
+    assert sc.contexts_value == 3 and sc._reset_value(k.REG_CONTEXTS) == 3
+    assert sc.contexts(2) == 0 and sc.contexts_value == 2
+    assert sc.contexts(1) == 1 and sc.contexts_value == 2
+    assert sc.contexts(0x13) == 1 and sc.contexts_value == 2
+    assert sc.contexts(0, strb=0xE) == 0 and sc.contexts_value == 2
+    assert sc.contexts(0xFF03, strb=0x1) == 0 and sc.contexts_value == 3
+    sc.read(k.REG_CONTEXTS)
+    assert sc.steps[-1][2] == 3 and sc.steps[-1][4] & 4
+    sc.contexts(2)
+    sc.reset()
+    assert sc.contexts_value == 3
+
+
+def test_scenario_channel_hit_reports_the_bound_context():
+    sc = Scenario("t", 1)
+    injection = sc.state_inject(parity.CHAN, 1, 7, parity.NEXT_WRITE)
+    assert injection.value >> 16 & 3 == 1
+    assert sc.state_inject(parity.CHAN, 3, 7, parity.NEXT_WRITE) is None
+    sc.state_hit(_job(sc), injection, context=2)
+    assert sc.jobs[-1].state_reads[0].context == 2
+    llr = sc.state_inject(parity.LLR, 2, 7, parity.NEXT_WRITE)
+    with pytest.raises(ScenarioError):
+        sc.state_hit(_job(sc), llr, context=1)
+
+
+def _job(sc):
+    job = Job(len(sc.jobs), sc.epoch, len(sc.jobs), 0, 1, k.OP_DECODE, None)
+    sc.jobs.append(job)
+    return job
