@@ -1,5 +1,6 @@
 // Cross-unit invariants of the codec: each bound job completes once, under the bank it was admitted
-// with, never OK from a failed verdict, and no bank is reused for admissions before it drained.
+// with, never OK from a failed verdict, no bank is reused for admissions before it drained, and no
+// two phases touch one context at once.
 module acf_top_chk
   import acf_pkg::*;
 (
@@ -33,7 +34,8 @@ module acf_top_chk
     acf_verdict_if  hard_verdict,
     acf_verdict_if  load_verdict,
     acf_verdict_if  soft_verdict,
-    acf_phase_if    phase,
+    acf_phase_if    line_phase,
+    acf_phase_if    bit_phase,
     acf_done_if     hard_done,
     acf_done_if     soft_done
 );
@@ -54,8 +56,12 @@ module acf_top_chk
   // Restart limit of each job index, taken at its dispatch
   logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] latched_limit;
 
-  // A phase slot runs from its start to its done pulse
-  logic slot_running;
+  // Phases in flight per unit and context, from start to done, and the last phase of each context
+  logic [CONTEXT_COUNT-1:0] line_running;
+  logic [CONTEXT_COUNT-1:0] bit_running;
+  logic [CONTEXT_COUNT-1:0] last_was_line;
+  logic [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] last_job;
+  logic [CONTEXT_COUNT-1:0][ATTEMPT_WIDTH-1:0] last_attempt;
 
   // Ghost live count per slot and bank
   logic [SLOT_COUNT-1:0][BANK_COUNT-1:0][LIVE_COUNT_WIDTH:0] ghost_live;
@@ -163,39 +169,100 @@ module acf_top_chk
                    hard_done.complete_valid |-> !(hard_done.complete_rec.stage inside {STAGE_SOFT1, STAGE_SOFT3}))
   else failures++;
 
-  // Phase slots never overlap
+  // Phases: each unit takes a start only when it can, runs at most two phases (one issuing, one
+  // draining), and a context has one phase in flight at a time over both units
   always_ff @(posedge clk) begin
-    if (!rst_n) slot_running <= 1'b0;
-    else if (phase.start) slot_running <= 1'b1;
-    else if (phase.done) slot_running <= 1'b0;
+    if (!rst_n) begin
+      line_running  <= '0;
+      bit_running   <= '0;
+      last_was_line <= '0;
+    end else begin
+      for (int unsigned context_index = 0; context_index < CONTEXT_COUNT; context_index++) begin
+        if (line_phase.done && line_phase.done_context == CONTEXT_WIDTH'(context_index)) begin
+          line_running[context_index] <= 1'b0;
+        end
+        if (bit_phase.done && bit_phase.done_context == CONTEXT_WIDTH'(context_index)) begin
+          bit_running[context_index] <= 1'b0;
+        end
+        if (line_phase.start && line_phase.context_id == CONTEXT_WIDTH'(context_index)) begin
+          line_running[context_index]  <= 1'b1;
+          last_was_line[context_index] <= 1'b1;
+          last_job[context_index]      <= line_phase.job;
+          last_attempt[context_index]  <= line_phase.attempt;
+        end
+        if (bit_phase.start && bit_phase.context_id == CONTEXT_WIDTH'(context_index)) begin
+          bit_running[context_index]   <= 1'b1;
+          last_was_line[context_index] <= 1'b0;
+        end
+      end
+    end
   end
 
-  a_slot_single :
-  assert property (@(posedge clk) disable iff (!rst_n) phase.start |-> !slot_running)
-  else failures++;
-
-  a_slot_contexts :
+  a_phase_context_exists :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   phase.start && phase.line_active && phase.bit_active |-> phase.line_context != phase.bit_context)
+                   (!line_phase.start || 32'(line_phase.context_id) < CONTEXT_COUNT) &&
+                   (!bit_phase.start || 32'(bit_phase.context_id) < CONTEXT_COUNT))
   else failures++;
 
-  a_slot_fields_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_running && !phase.done |=> $stable(
-      {
-        phase.line_active,
-        phase.line_context,
-        phase.line_first,
-        phase.line_code,
-        phase.line_tau8,
-        phase.bit_active,
-        phase.bit_context,
-        phase.bit_job,
-        phase.bit_code,
-        phase.bit_shortening,
-        phase.bit_tau8,
-        phase.bit_lambda8
-      }
-  ))
+  a_phase_start_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!line_phase.start || !line_phase.issuing || line_phase.issue_last) &&
+                   (!bit_phase.start || !bit_phase.issuing || bit_phase.issue_last))
+  else failures++;
+
+  a_phase_issue_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!line_phase.issue_last || line_phase.issuing) &&
+                   (!bit_phase.issue_last || bit_phase.issuing))
+  else failures++;
+
+  a_phase_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!line_phase.start || !(line_running[line_phase.context_id] ||
+                                           bit_running[line_phase.context_id])) &&
+                   (!bit_phase.start || !(line_running[bit_phase.context_id] ||
+                                          bit_running[bit_phase.context_id])))
+  else failures++;
+
+  a_phase_units_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_phase.start && bit_phase.start |-> line_phase.context_id != bit_phase.context_id)
+  else failures++;
+
+  a_phase_two_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      line_running
+  ) <= 2 && $countones(
+      bit_running
+  ) <= 2)
+  else failures++;
+
+  a_phase_done_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!line_phase.done || line_running[line_phase.done_context]) &&
+                   (!bit_phase.done || bit_running[bit_phase.done_context]))
+  else failures++;
+
+  // A bit phase follows the line phase of its own job and attempt, and never reads the channel
+  // ring. A line phase that does not read it follows a bit phase of its own job and attempt.
+  a_bit_after_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bit_phase.start |-> !bit_phase.from_channel && last_was_line[bit_phase.context_id] &&
+                   last_job[bit_phase.context_id] == bit_phase.job &&
+                   last_attempt[bit_phase.context_id] == bit_phase.attempt)
+  else failures++;
+
+  a_line_after_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_phase.start && !line_phase.from_channel |->
+                   !last_was_line[line_phase.context_id] &&
+                   last_job[line_phase.context_id] == line_phase.job &&
+                   last_attempt[line_phase.context_id] == line_phase.attempt)
+  else failures++;
+
+  // The context count on the admission port is always a legal value
+  a_contexts_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) admit.contexts inside {2'd2, 2'd3})
   else failures++;
 
   // Records without data carry no decoding figures

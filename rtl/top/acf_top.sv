@@ -87,7 +87,8 @@ module acf_top
   // Iterative path
   acf_load_if load ();
   acf_chan_if load_chan ();
-  acf_phase_if phase ();
+  acf_phase_if line_phase ();
+  acf_phase_if bit_phase ();
   acf_tap_if line_taps ();
   acf_msg_if line_msg ();
   acf_msg_tap_if bit_taps ();
@@ -142,7 +143,8 @@ module acf_top
       .load_verdict(load_verdict.sink),
       .soft_verdict(soft_verdict.sink),
       .load        (load.scheduler),
-      .phase       (phase.scheduler),
+      .line_phase  (line_phase.scheduler),
+      .bit_phase   (bit_phase.scheduler),
       .hard_done   (hard_done.jobq),
       .soft_done   (soft_done.jobq),
       .line_parity (line_parity.sink),
@@ -191,7 +193,6 @@ module acf_top
   acf_line u_line (
       .clk   (clk),
       .rst_n (rst_n),
-      .phase (phase.lanes),
       .taps  (line_taps.lanes),
       .msg   (line_msg.source),
       .parity(line_parity.source)
@@ -200,7 +201,6 @@ module acf_top
   acf_bund u_bund (
       .clk       (clk),
       .rst_n     (rst_n),
-      .phase     (phase.lanes),
       .msg       (line_msg.sink),
       .taps      (bit_taps.lanes),
       .svar      (bit_svar.source),
@@ -212,7 +212,6 @@ module acf_top
   acf_vnu u_vnu (
       .clk      (clk),
       .rst_n    (rst_n),
-      .phase    (phase.lanes),
       .svar     (bit_svar.sink),
       .chan     (vnu_chan.sink),
       .llr      (vnu_llr.source),
@@ -244,7 +243,8 @@ module acf_top
       .load1_rd      (load1_rd.memory),
       .load2_rd      (load2_rd.memory),
       .load_chan     (load_chan.sink),
-      .phase         (phase.ring),
+      .line_phase    (line_phase.ring),
+      .bit_phase     (bit_phase.ring),
       .line_taps     (line_taps.ring),
       .line_msg      (line_msg.sink),
       .bit_taps      (bit_taps.ring),
