@@ -118,26 +118,32 @@ CORNER_TESTS = list(dict_literal(CORNER_FILE, "CASES"))
 PARITY_FILE = Path(__file__).resolve().parent / "parity_cases.py"
 PARITY_TESTS = list(dict_literal(PARITY_FILE, "CASES"))
 
+# Tests of context_cases.py, the three codeword contexts of the iterative path
+CONTEXT_FILE = Path(__file__).resolve().parent / "context_cases.py"
+CONTEXT_TESTS = list(dict_literal(CONTEXT_FILE, "CASES"))
+
 # Tests of coverage_cases.py, which reach design behaviour that the other tests leave out
 COVERAGE_FILE = Path(__file__).resolve().parent / "coverage_cases.py"
 COVERAGE_TESTS = list(dict_literal(COVERAGE_FILE, "CASES"))
 
-# Seeds other than 1, ours and those of corner_cases.py and coverage_cases.py
+# Seeds other than 1, ours and those of the case files
 SEEDS = {}
 SEEDS.update(dict_literal(CORNER_FILE, "SEEDS"))
 SEEDS.update(dict_literal(COVERAGE_FILE, "SEEDS"))
 SEEDS.update(dict_literal(PARITY_FILE, "SEEDS"))
+SEEDS.update(dict_literal(CONTEXT_FILE, "SEEDS"))
 
-# Cover points of the bound checkers that a test must reach, from the same three files
+# Cover points of the bound checkers that a test must reach, from the same four files
 CHECKER_COVER = {}
 CHECKER_COVER.update(dict_literal(CORNER_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(COVERAGE_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(PARITY_FILE, "CHECKER_COVER"))
+CHECKER_COVER.update(dict_literal(CONTEXT_FILE, "CHECKER_COVER"))
 
 # Runs that start the design from a random two-state value in every register
 RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit"]
 
-GENERATED_TESTS = TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS
+GENERATED_TESTS = TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS + CONTEXT_TESTS
 TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS
 ] + [
