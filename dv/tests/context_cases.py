@@ -365,11 +365,15 @@ def context_switch(sc):
     read_counters(sc, (0, 1))
 
 
-# Reset while three contexts iterate and a fourth job waits loaded
+# Reset while three contexts iterate and a fourth job loads into the channel ring or waits there.
+# The third context starts its first bit phase about 450 cycles after the third job's last beat,
+# and the fourth job's beats are held back until then, so its load of about 72 cycles starts a few
+# cycles after its last beat. The resets sweep that load and the wait after it.
 def context_reset(sc):
     sc.knobs(**STALLS)
     tags = Tags()
-    for round_index in range(6):
+    delays = [4 + 11 * count for count in range(6)] + [120, 260]
+    for round_index, delay in enumerate(delays):
         sc.profile(0, LARGE, 0, SOFT1, kmax=8, map1=RESET_MAP1)
         sc.profile(1, MEDIUM, 0, SOFT1, kmax=8, map1=RESET_MAP1)
         sc.wait_idle()
@@ -378,14 +382,18 @@ def context_reset(sc):
             sc.restart_limit(3, expect=0)
         sc.state_inject(parity.MSG, round_index % 3, index_of(sc, parity.MSG, LARGE), parity.NEXT_WRITE)
 
-        jobs = [sc.command(tags(), 0, image=heavy_word(sc, 0, LARGE, 8)) for _ in range(4)]
-        for _ in range(int(sc.rng.integers(2, 8))):
-            sc.command(tags(), 1, image=soft_word(sc, 1, MEDIUM, iterating(1), "one or more iterations"))
-        sc.wait_cmd(jobs[-1])
-        sc.delay(520 + 60 * round_index)
+        jobs = [sc.command(tags(), 0, image=heavy_word(sc, 0, LARGE, 8), send=False) for _ in range(4)]
+        sc.send(jobs[2].items[-1])
+        sc.wait_input()
+        sc.delay(450)
         if round_index % 3 == 1:
             # Lowered while three contexts are bound, which unbinds none of them
             sc.contexts(2, expect=0)
+        sc.send(jobs[3].items[-1])
+        sc.wait_input()
+        for _ in range(int(sc.rng.integers(1, 4))):
+            sc.command(tags(), 1, image=soft_word(sc, 1, MEDIUM, iterating(1), "one or more iterations"))
+        sc.delay(delay)
 
         reads = 1 if round_index % 2 == 0 else 3
         cycles = 1 if round_index % 3 == 0 else int(sc.rng.integers(2, 7))
@@ -470,4 +478,17 @@ CASES = {
     "context_reset": context_reset,
     "context_commit": context_commit,
     "context_short": context_short,
+}
+
+# Cover points of the job tracking checker that a test must reach, handed to its run as
+# +CHECKER_COVER
+CHECKER_COVER = {
+    "context_three_codes": "three_iterating,line_pick_speculative,line_start_draining,bit_start_draining",
+    "context_four_jobs": "bind_freed_context,line_pick_plain,three_iterating",
+    "context_abort": "release_parked,bind_freed_context",
+    "context_parked_abort": "release_parked",
+    "context_parked_parity": "release_parked,restart_taken,state_error_done",
+    "context_switch": "bind_contexts_lowered,bind_contexts_raised",
+    "context_reset": "reset_iterate_load",
+    "context_short": "three_iterating",
 }

@@ -579,8 +579,8 @@ def reset_profile_image(sc, reads):
     raise acftxn.ScenarioError(f"{sc.name}: no word that HARD fails under the reset profile")
 
 
-# Cycles from the second job's last beat to the release of the third job's beats
-RESET_LOAD_HOLD = 180
+# Cycles from the third job's last beat to the release of the fourth job's beats
+RESET_LOAD_HOLD = 440
 
 
 def soft_reset_traffic(sc):
@@ -594,15 +594,14 @@ def soft_reset_traffic(sc):
                        map3=RESET_MAP3)
         sc.write(k.REG_IRQ_ENABLE, k.IRQ_MASK)
 
-        # Three (1023,813) jobs that run all eight iterations. The first two iterate in the two
-        # contexts. The second context starts its first bit phase about 185 cycles after the
-        # second job's last beat, so we hold the third job's beats back long enough that its load
-        # into the first context starts after that. The load takes about 72 cycles from a few
-        # cycles after the third job's last beat, and the resets of the six rounds are spread
-        # over it.
-        for index in range(3):
+        # Four (1023,813) jobs that run all eight iterations. The first three iterate in the three
+        # contexts. The third context starts its first bit phase 350 to 420 cycles after the third
+        # job's last beat, so we hold the fourth job's beats back long enough that its load into
+        # the channel ring starts after that. The load takes about 72 cycles from a few cycles
+        # after the fourth job's last beat, and the resets of the six rounds are spread over it.
+        for index in range(4):
             image, _ = awgn_accept(sc, 0, 2, 0, (3.5, 3.0, 4.0), lambda r: r.soft and r.iterations == 8)
-            sc.command(tags(), 0, image=image, send=index < 2)
+            sc.command(tags(), 0, image=image, send=index < 3)
         sc.wait_input()
         sc.delay(RESET_LOAD_HOLD)
         sc.send()
@@ -632,7 +631,7 @@ def soft_reset_traffic(sc):
     sc.wait_idle()
 
 
-# Transfer order of hard decisions and the per-context channel rings
+# Transfer order of hard decisions, and loads into the shared channel ring
 def soft_transfer_order(sc):
     sc.knobs(in_gap=5, out_stall=10, cpl_stall=10)
     tags = Tags()
