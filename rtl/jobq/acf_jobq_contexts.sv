@@ -30,6 +30,7 @@ module acf_jobq_contexts
     input logic                       line_launch,
     input logic [  CONTEXT_WIDTH-1:0] line_launch_context,
     input logic [JOB_INDEX_WIDTH-1:0] line_launch_job,
+    input logic                       line_launch_bind,
     input logic                       bit_launch,
     input logic [  CONTEXT_WIDTH-1:0] bit_launch_context,
     input logic                       line_done,
@@ -117,9 +118,10 @@ module acf_jobq_contexts
         end
         if (line_done && line_done_context == CONTEXT_WIDTH'(index)) busy[index] <= 1'b0;
         if (bit_done && bit_done_context == CONTEXT_WIDTH'(index)) busy[index] <= 1'b0;
+        // A speculative line phase launched as its job's zero verdict lands runs out as a tail
         if (line_launch && line_launch_context == CONTEXT_WIDTH'(index)) begin
-          bound[index] <= 1'b1;
-          busy[index]  <= 1'b1;
+          if (line_launch_bind) bound[index] <= 1'b1;
+          busy[index] <= 1'b1;
         end
         if (bit_launch && bit_launch_context == CONTEXT_WIDTH'(index)) busy[index] <= 1'b1;
       end

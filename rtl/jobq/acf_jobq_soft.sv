@@ -380,6 +380,7 @@ module acf_jobq_soft
       .line_launch        (line_launch),
       .line_launch_context(line_launch_context),
       .line_launch_job    (line_launch_job),
+      .line_launch_bind   (line_launch_from_channel),
       .bit_launch         (bit_launch),
       .bit_launch_context (bit_launch_context),
       .line_done          (line_done),
@@ -612,7 +613,7 @@ module acf_jobq_soft
     if (verdict_take) begin
       job = soft_verdict_job_q;
       verdict_due_next[job] = 1'b0;
-      if (job_corrupt[job] && state_next[job] == SOFT_FINAL) state_next[job] = SOFT_DONE;
+      if (job_corrupt[job] && soft_state[job] == SOFT_FINAL) state_next[job] = SOFT_DONE;
     end
     if (verdict_take && !job_corrupt[soft_verdict_job_q]) begin
       job = soft_verdict_job_q;
@@ -621,7 +622,7 @@ module acf_jobq_soft
         outcome_next[job].ok = 1'b1;
         outcome_next[job].iterations = iteration_next[job];
         outcome_next[job].corrected = soft_verdict_corrected_q;
-      end else if (state_next[job] == SOFT_FINAL) begin
+      end else if (soft_state[job] == SOFT_FINAL) begin
         state_next[job] = SOFT_DONE;
         outcome_next[job].iterations = iteration_next[job];
       end else if (!job_more[job]) begin
@@ -635,7 +636,7 @@ module acf_jobq_soft
       if (context_release[index]) begin
         if (job_corrupt[job] && !aborted[job]) begin
           state_next[job] = SOFT_RESTART;
-        end else if (state_next[job] == SOFT_HELD) begin
+        end else if (soft_state[job] == SOFT_HELD && !job_finish[job]) begin
           state_next[job] = verdict_due_next[job] ? SOFT_FINAL : SOFT_DONE;
         end
       end
@@ -644,11 +645,12 @@ module acf_jobq_soft
       state_next[ring_job] = SOFT_DONE;
     end
 
-    // A corrupt job that already left its context waits to restart, whatever its verdict said
+    // A corrupt job that already left its context waits to restart, whatever its verdict said.
+    // The registered state is enough here, because no step above ends a corrupt job otherwise.
     for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
-      if (job_corrupt[index] && !aborted[index] && (state_next[index] == SOFT_FINAL ||
-          (state_next[index] == SOFT_DONE && !outcome_next[index].profile_error &&
-           !outcome_next[index].state_error))) begin
+      if (job_corrupt[index] && !aborted[index] && (soft_state[index] == SOFT_FINAL ||
+          (soft_state[index] == SOFT_DONE && !outcome[index].profile_error &&
+           !outcome[index].state_error))) begin
         state_next[index] = SOFT_RESTART;
         outcome_next[index].ok = 1'b0;
       end
