@@ -92,7 +92,6 @@ module acf_jobq_chk
     input logic                       load_valid,
     input logic                       load_ready,
     input logic [JOB_INDEX_WIDTH-1:0] load_job,
-    input logic [  CONTEXT_WIDTH-1:0] load_context,
     input logic                       load_verdict_valid,
     input logic [JOB_INDEX_WIDTH-1:0] load_verdict_job,
     input logic                       load_verdict_zero,
@@ -102,15 +101,39 @@ module acf_jobq_chk
     input logic                       soft_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected,
 
-    // Phase slots
-    input logic                       phase_start,
-    input logic                       phase_line_active,
-    input logic [  CONTEXT_WIDTH-1:0] phase_line_context,
-    input logic                       phase_line_first,
-    input logic                       phase_bit_active,
-    input logic [  CONTEXT_WIDTH-1:0] phase_bit_context,
-    input logic [JOB_INDEX_WIDTH-1:0] phase_bit_job,
-    input logic                       phase_done,
+    // Launchers and the two units
+    input logic                       line_start,
+    input logic [  CONTEXT_WIDTH-1:0] line_start_context,
+    input logic [JOB_INDEX_WIDTH-1:0] line_start_job,
+    input logic [  ATTEMPT_WIDTH-1:0] line_start_attempt,
+    input logic                       line_start_from_channel,
+    input logic                       line_issuing,
+    input logic                       line_issue_last,
+    input logic                       line_done,
+    input logic [  CONTEXT_WIDTH-1:0] line_done_context,
+    input logic                       bit_start,
+    input logic [  CONTEXT_WIDTH-1:0] bit_start_context,
+    input logic [JOB_INDEX_WIDTH-1:0] bit_start_job,
+    input logic                       bit_start_from_channel,
+    input logic                       bit_issuing,
+    input logic                       bit_issue_last,
+    input logic                       bit_done,
+    input logic [  CONTEXT_WIDTH-1:0] bit_done_context,
+
+    // Contexts and the channel ring
+    input logic        [ CONTEXTS_WIDTH-1:0]                      contexts,
+    input job_result_t [   FLIGHT_COUNT-1:0]                      job_result,
+    input logic        [  CONTEXT_COUNT-1:0]                      context_bound,
+    input logic        [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] context_job,
+    input logic        [  CONTEXT_COUNT-1:0]                      context_busy,
+    input logic        [  CONTEXT_COUNT-1:0]                      context_release,
+    input logic        [  CONTEXT_COUNT-1:0]                      line_ready,
+    input logic        [  CONTEXT_COUNT-1:0]                      line_speculative,
+    input logic        [  CONTEXT_COUNT-1:0]                      bit_ready,
+    input logic                                                   line_launch,
+    input logic                                                   bit_launch,
+    input ring_state_e                                            ring_state,
+    input logic        [JOB_INDEX_WIDTH-1:0]                      ring_job,
 
     // Soft records
     input logic  soft_done_valid,
@@ -121,16 +144,14 @@ module acf_jobq_chk
     input parity_flag_t                                        line_flag,
     input parity_flag_t                                        acc_flag,
     input parity_flag_t                                        bit_flag,
-    input logic         [  RESTART_WIDTH-1:0]                  restart_limit,
-    input logic         [JOB_INDEX_WIDTH-1:0]                  phase_line_job,
-    input logic         [  ATTEMPT_WIDTH-1:0]                  phase_line_attempt,
-    input logic         [  ATTEMPT_WIDTH-1:0]                  soft_verdict_attempt,
-    input logic         [   FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt,
-    input logic         [   FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_restarts,
-    input logic         [   FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_limit,
-    input logic         [   FLIGHT_COUNT-1:0]                  job_corrupt,
-    input logic         [   FLIGHT_COUNT-1:0]                  job_held,
-    input logic         [   FLIGHT_COUNT-1:0]                  job_counted
+    input logic         [RESTART_WIDTH-1:0]                    restart_limit,
+    input logic         [ATTEMPT_WIDTH-1:0]                    soft_verdict_attempt,
+    input logic         [ FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt,
+    input logic         [ FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_restarts,
+    input logic         [ FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_limit,
+    input logic         [ FLIGHT_COUNT-1:0]                    job_corrupt,
+    input logic         [ FLIGHT_COUNT-1:0]                    job_held,
+    input logic         [ FLIGHT_COUNT-1:0]                    job_counted
 );
 
   // Failures, counted for the testbench summary
@@ -138,7 +159,7 @@ module acf_jobq_chk
 
   function automatic void failed(string name);
     failures++;
-    $error("acf_jobq_chk: %s failed", name);
+    $error("acf_jobq_chk: %s failed at %0t", name, $time);
   endfunction
 
   // Shadow of owners and jobs in flight
@@ -443,7 +464,7 @@ module acf_jobq_chk
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_due |-> ##[0:4] dispatch_valid)
   else failed("a_dispatch_offer");
 
-  // Soft path shadow: entry order, load, bit phases and verdicts per job index
+  // Soft path shadow: entry order, load, phases and verdicts per job index
   localparam int unsigned COUNT_WIDTH = ITER_WIDTH + 1;
 
   logic        [ FLIGHT_COUNT-1:0]                      soft_entered;
@@ -451,7 +472,8 @@ module acf_jobq_chk
   int unsigned                                          soft_entries;
   int unsigned                                          soft_handed_rank;
   logic        [ FLIGHT_COUNT-1:0]                      loaded;
-  logic        [ FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] loaded_context;
+  logic        [ FLIGHT_COUNT-1:0]                      bound_seen;
+  logic        [ FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] bound_context;
   logic        [ FLIGHT_COUNT-1:0]                      load_seen;
   logic        [ FLIGHT_COUNT-1:0]                      load_zero;
   logic        [ FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] load_corrected;
@@ -459,26 +481,34 @@ module acf_jobq_chk
   logic        [ FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] soft_verdicts;
   logic        [ FLIGHT_COUNT-1:0]                      soft_zero;
   logic        [ FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] soft_corrected;
-  logic        [CONTEXT_COUNT-1:0]                      ring_loading;
-  logic        [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] ring_loading_job;
-  logic                                                 slot_running;
-  logic                                                 slot_on;
   logic                                                 load_take;
   logic                                                 soft_hold;
   logic                                                 soft_hit;
   done_t                                                soft_previous;
+  logic        [ FLIGHT_COUNT-1:0]                      aborted;
+
+  // Phases in flight per context, from the start to the done of each unit, and the kind of the
+  // last phase that ended there
+  logic        [CONTEXT_COUNT-1:0]                      line_flight;
+  logic        [CONTEXT_COUNT-1:0]                      bit_flight;
+  logic        [CONTEXT_COUNT-1:0]                      last_line;
+  logic        [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] flight_job;
+  logic        [CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] flight_attempt;
 
   assign load_take = load_valid && load_ready;
-  assign slot_on   = phase_start || slot_running;
+
+  for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_aborted
+    assign aborted[job] = job_result[job].aborted;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       soft_entered <= '0;
       soft_entries <= 0;
       soft_handed_rank <= 0;
-      ring_loading <= '0;
-      slot_running <= 1'b0;
       soft_hold <= 1'b0;
+      line_flight <= '0;
+      bit_flight <= '0;
     end else begin
       // A verdict entry goes ahead of a dispatch entry in the same cycle
       if (verdict_enter) begin
@@ -493,24 +523,27 @@ module acf_jobq_chk
       if (soft_done_valid && soft_done_ready) begin
         soft_handed_rank <= soft_rank[soft_done_rec.job];
       end
+      soft_hold <= soft_done_valid && !soft_done_ready;
 
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        if (load_verdict_valid && ring_loading_job[index] == load_verdict_job) begin
-          ring_loading[index] <= 1'b0;
+        if (line_done && line_done_context == CONTEXT_WIDTH'(index)) begin
+          line_flight[index] <= 1'b0;
+          last_line[index]   <= 1'b1;
+        end
+        if (bit_done && bit_done_context == CONTEXT_WIDTH'(index)) begin
+          bit_flight[index] <= 1'b0;
+          last_line[index]  <= 1'b0;
+        end
+        if (line_start && line_start_context == CONTEXT_WIDTH'(index)) begin
+          line_flight[index] <= 1'b1;
+          flight_job[index] <= line_start_job;
+          flight_attempt[index] <= line_start_attempt;
+        end
+        if (bit_start && bit_start_context == CONTEXT_WIDTH'(index)) begin
+          bit_flight[index] <= 1'b1;
+          flight_job[index] <= bit_start_job;
         end
       end
-      if (load_take) begin
-        ring_loading[load_context] <= 1'b1;
-        ring_loading_job[load_context] <= load_job;
-      end
-
-      if (phase_start) begin
-        slot_running <= 1'b1;
-      end else if (phase_done) begin
-        slot_running <= 1'b0;
-      end
-
-      soft_hold <= soft_done_valid && !soft_done_ready;
     end
     soft_hit <= abort_valid && soft_done_rec.owner && soft_done_rec.tag == abort_tag;
     soft_previous <= soft_done_rec;
@@ -526,8 +559,12 @@ module acf_jobq_chk
   always_ff @(posedge clk) begin
     if (load_take) begin
       loaded[load_job] <= 1'b1;
-      loaded_context[load_job] <= load_context;
+      bound_seen[load_job] <= 1'b0;
       load_restarts[load_job] <= job_restarts[load_job];
+    end
+    if (line_start && line_start_from_channel) begin
+      bound_seen[line_start_job] <= 1'b1;
+      bound_context[line_start_job] <= line_start_context;
     end
     if (load_again) begin
       load_seen[load_job] <= 1'b0;
@@ -541,8 +578,8 @@ module acf_jobq_chk
       load_zero[load_verdict_job] <= load_verdict_zero;
       load_corrected[load_verdict_job] <= load_verdict_corrected;
     end
-    if (phase_start && phase_bit_active) begin
-      bit_phases[phase_bit_job] <= bit_phases[phase_bit_job] + 1'b1;
+    if (bit_start) begin
+      bit_phases[bit_start_job] <= bit_phases[bit_start_job] + 1'b1;
     end
     if (soft_verdict_valid) begin
       soft_verdicts[soft_verdict_job] <= soft_verdicts[soft_verdict_job] + 1'b1;
@@ -553,53 +590,13 @@ module acf_jobq_chk
     end
     if (dispatch_valid && dispatch_ready) begin
       loaded[dispatch_job] <= 1'b0;
+      bound_seen[dispatch_job] <= 1'b0;
       load_seen[dispatch_job] <= 1'b0;
       load_zero[dispatch_job] <= 1'b0;
       bit_phases[dispatch_job] <= '0;
       soft_verdicts[dispatch_job] <= '0;
       soft_zero[dispatch_job] <= 1'b0;
     end
-  end
-
-  // Jobs that sit in each context, and how many of them iterate
-  logic [CONTEXT_COUNT-1:0][2:0] context_jobs;
-  logic [CONTEXT_COUNT-1:0][2:0] context_iterating;
-
-  always_comb begin
-    context_jobs = '0;
-    context_iterating = '0;
-    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-      if (busy[job] && loaded[job] && soft_state[job] inside {SOFT_LOAD, SOFT_HELD}) begin
-        context_jobs[loaded_context[job]] = context_jobs[loaded_context[job]] + 1'b1;
-        if (bit_phases[job] != '0) begin
-          context_iterating[loaded_context[job]] = context_iterating[loaded_context[job]] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Cover point reset_iterate_load: a reset lands while every context has a job that iterates
-  // and a load runs. At the edge that first samples the reset the registers still hold that
-  // state. A test demands the point with +CHECKER_COVER=reset_iterate_load (a comma-separated
-  // list), and the run then fails at its end when the point was never reached.
-  int unsigned reset_iterate_load_hits;
-  logic        iterate_load;
-  logic        rst_n_before;
-
-  initial reset_iterate_load_hits = 0;
-
-  always_comb begin
-    iterate_load = ring_loading != '0;
-    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-      if (context_iterating[index] == '0) iterate_load = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n && rst_n_before && iterate_load) begin
-      reset_iterate_load_hits <= reset_iterate_load_hits + 1;
-    end
-    rst_n_before <= rst_n;
   end
 
   function automatic bit demanded(string list, string name);
@@ -613,16 +610,6 @@ module acf_jobq_chk
     return 1'b0;
   endfunction
 
-  final begin
-    string demand;
-    $display("CHECKER_COVER reset_iterate_load=%0d", reset_iterate_load_hits);
-    if ($value$plusargs("CHECKER_COVER=%s", demand) && demanded(demand, "reset_iterate_load") &&
-        reset_iterate_load_hits == 0) begin
-      failures++;
-      $error("acf_jobq_chk: cover point reset_iterate_load was demanded and never reached");
-    end
-  end
-
   // Soft entry
   a_soft_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -631,46 +618,161 @@ module acf_jobq_chk
         job_route[verdict_enter_job] == ROUTE_HARD && !soft_entered[verdict_enter_job])
   else failed("a_soft_entry");
 
-  // Load requests: once per job, after its last pass, into a ring that nothing else uses
+  // Load requests: once per attempt, after the job's last pass, into a free channel ring
   a_load_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     load_valid && !load_ready |=> load_valid && $stable(
-      {load_job, load_context}
+      load_job
   ))
   else failed("a_load_stable");
   a_load_request :
   assert property (@(posedge clk) disable iff (!rst_n)
     load_take |-> busy[load_job] && soft_entered[load_job] && (!loaded[load_job] || load_again) &&
-        job_closed[load_job] && soft_state[load_job] == SOFT_READY &&
-        !ring_loading[load_context] &&
-        !(slot_on && phase_line_active && phase_line_first && phase_line_context == load_context))
+        job_closed[load_job] && soft_state[load_job] == SOFT_READY && ring_state == RING_FREE)
   else failed("a_load_request");
-  a_ring_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slot_on && phase_line_active && phase_line_first |-> !ring_loading[phase_line_context])
-  else failed("a_ring_load");
 
-  // Contexts: one iterating job and one loaded job at most, and the two phases of a slot on
-  // different contexts
-  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_context
-    a_context_jobs :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      context_jobs[index] <= 3'd2 && context_iterating[index] <= 3'd1)
-    else failed("a_context_jobs");
+  // One owner of the channel ring: at most one job loading, and the job that waits there is in
+  // no context
+  logic [2:0] loading_jobs;
+
+  always_comb begin
+    loading_jobs = '0;
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      loading_jobs = loading_jobs + 3'(soft_state[job] == SOFT_LOAD);
+    end
   end
-  a_phase_contexts :
+
+  a_ring_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slot_on && phase_line_active && phase_bit_active |-> phase_line_context != phase_bit_context)
-  else failed("a_phase_contexts");
+    loading_jobs <= 3'd1 && (loading_jobs == '0 || ring_state == RING_LOADING))
+  else failed("a_ring_owner");
+  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_ring_apart
+    a_ring_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ring_state == RING_WAITING |-> !(context_bound[index] && context_job[index] == ring_job))
+    else failed("a_ring_apart");
+  end
+  a_bind_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_start && line_start_from_channel |-> ring_state == RING_READING &&
+        ring_job == line_start_job && loaded[line_start_job] && load_seen[line_start_job] &&
+        !load_zero[line_start_job] && !bound_seen[line_start_job])
+  else failed("a_bind_ring");
+  a_bit_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) bit_start |-> !bit_start_from_channel)
+  else failed("a_bit_channel");
+
+  // Contexts: one job each, one phase at a time, never both units, and a full barrier
+  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_context
+    for (genvar other = index + 1; other < CONTEXT_COUNT; other++) begin : g_other
+      a_context_job :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        context_bound[index] && context_bound[other] |->
+            context_job[index] != context_job[other])
+      else failed("a_context_job");
+    end
+    a_context_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(line_flight[index] && bit_flight[index]) && context_busy[index] ==
+          (line_flight[index] || bit_flight[index] || line_start && line_start_context == index ||
+           bit_start && bit_start_context == index))
+    else failed("a_context_phase");
+    a_context_barrier :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (line_start && line_start_context == index || bit_start && bit_start_context == index) |->
+          !line_flight[index] && !bit_flight[index] &&
+          !(line_start && bit_start && line_start_context == bit_start_context))
+    else failed("a_context_barrier");
+    a_context_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (line_start && line_start_context == index && !line_start_from_channel) |->
+          !last_line[index] && flight_job[index] == line_start_job)
+    else failed("a_context_order");
+    a_bit_after_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (bit_start && bit_start_context == index) |->
+          last_line[index] && flight_job[index] == bit_start_job)
+    else failed("a_bit_after_line");
+    a_context_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      context_bound[index] |-> soft_state[context_job[index]] == SOFT_HELD &&
+          (bound_seen[context_job[index]] && bound_context[context_job[index]] == index ||
+           line_start && line_start_from_channel && line_start_context == index &&
+           line_start_job == context_job[index]))
+    else failed("a_context_held");
+
+    // Release of an aborted or corrupt job: the cycle after it has no phase in flight
+    a_release_stopped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      context_bound[index] && !context_busy[index] &&
+          (aborted[context_job[index]] || job_corrupt[context_job[index]]) |=>
+          !context_bound[index])
+    else failed("a_release_stopped");
+  end
+
+  // Phase starts only when the unit can take them, from a decision in the cycle before
+  a_line_take :
+  assert property (@(posedge clk) disable iff (!rst_n) line_start |-> !line_issuing)
+  else failed("a_line_take");
+  a_bit_take :
+  assert property (@(posedge clk) disable iff (!rst_n) bit_start |-> !bit_issuing)
+  else failed("a_bit_take");
+
+  // No unit idles while a ready context exists: the decision comes in the first cycle in which
+  // the unit can take a start, so at most one cycle passes between its phases
+  a_line_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_ready != '0 && !line_start && (!line_issuing || line_issue_last) |-> line_launch ##1
+        line_start)
+  else failed("a_line_busy");
+  a_bit_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bit_ready != '0 && !bit_start && (!bit_issuing || bit_issue_last) |-> bit_launch ##1
+        bit_start)
+  else failed("a_bit_busy");
+
+  // Bindings: the lowest free context, only while fewer than CONTEXTS are taken
+  logic [ CONTEXT_COUNT-1:0] taken_before;
+  logic [               2:0] taken_count;
+  logic [CONTEXTS_WIDTH-1:0] contexts_before;
+
+  always_ff @(posedge clk) begin
+    taken_before <= context_bound | context_busy;
+    contexts_before <= contexts;
+  end
+
+  always_comb begin
+    taken_count = '0;
+    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+      taken_count = taken_count + 3'(taken_before[index]);
+    end
+  end
+
+  a_bind_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_start && line_start_from_channel |-> !taken_before[line_start_context] &&
+        taken_count < {1'b0, contexts_before} &&
+        (line_start_context == '0 || taken_before[0]) &&
+        (line_start_context != CONTEXT_WIDTH'(2) || taken_before[1]))
+  else failed("a_bind_lowest");
+
+  // A bit phase follows the job's line phase on the job's own context
   a_bit_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phase_start && phase_bit_active |-> busy[phase_bit_job] && soft_entered[phase_bit_job] &&
-        loaded[phase_bit_job] && loaded_context[phase_bit_job] == phase_bit_context &&
-        load_seen[phase_bit_job] && !load_zero[phase_bit_job] &&
-        soft_state[phase_bit_job] == SOFT_HELD && !soft_zero[phase_bit_job] &&
-        soft_verdicts[phase_bit_job] == bit_phases[phase_bit_job] &&
-        COUNT_WIDTH'(iteration[phase_bit_job]) == bit_phases[phase_bit_job] + 1'b1)
+    bit_start |-> busy[bit_start_job] && soft_entered[bit_start_job] && loaded[bit_start_job] &&
+        bound_seen[bit_start_job] && bound_context[bit_start_job] == bit_start_context &&
+        load_seen[bit_start_job] && !load_zero[bit_start_job] &&
+        soft_state[bit_start_job] == SOFT_HELD && !soft_zero[bit_start_job] &&
+        soft_verdicts[bit_start_job] == bit_phases[bit_start_job] &&
+        COUNT_WIDTH'(iteration[bit_start_job]) == bit_phases[bit_start_job] + 1'b1)
   else failed("a_bit_phase");
+  a_line_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_start && !line_start_from_channel |-> busy[line_start_job] &&
+        bound_seen[line_start_job] && bound_context[line_start_job] == line_start_context &&
+        (soft_state[line_start_job] == SOFT_HELD || soft_zero[line_start_job]) &&
+        COUNT_WIDTH'(iteration[line_start_job]) == bit_phases[line_start_job])
+  else failed("a_line_phase");
 
   // Verdicts reach the job that expects them
   a_load_verdict :
@@ -729,16 +831,16 @@ module acf_jobq_chk
   else failed("a_soft_stable");
 
   // State parity: flags that name a job's current attempt
-  parity_flag_t [FLAG_SOURCES-1:0] flags;
-  logic         [FLIGHT_COUNT-1:0] flag_match;
-  logic         [FLIGHT_COUNT-1:0] flagged;
-  logic         [FLIGHT_COUNT-1:0] bit_quiet;
-  logic         [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] quiet_attempt;
-  logic         [CONTEXT_COUNT-1:0] line_ended;
-  int unsigned                      line_age [CONTEXT_COUNT];
+  parity_flag_t [ FLAG_SOURCES-1:0]                      flags;
+  logic         [ FLIGHT_COUNT-1:0]                      flag_match;
+  logic         [ FLIGHT_COUNT-1:0]                      flagged;
+  logic         [ FLIGHT_COUNT-1:0]                      bit_quiet;
+  logic         [ FLIGHT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] quiet_attempt;
+  logic         [CONTEXT_COUNT-1:0]                      line_ended;
+  int unsigned                                           line_age           [CONTEXT_COUNT];
   logic         [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] line_ended_job;
-  logic         [CONTEXT_COUNT-1:0][ATTEMPT_WIDTH-1:0] line_ended_attempt;
-  logic                             stale_flag;
+  logic         [CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] line_ended_attempt;
+  logic                                                  stale_flag;
 
   assign flags = {bit_flag, acc_flag, line_flag};
 
@@ -777,16 +879,15 @@ module acf_jobq_chk
         bit_quiet[soft_verdict_job] <= 1'b1;
         quiet_attempt[soft_verdict_job] <= soft_verdict_attempt;
       end
-      if (phase_start && phase_bit_active) bit_quiet[phase_bit_job] <= 1'b0;
+      if (bit_start) bit_quiet[bit_start_job] <= 1'b0;
 
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
         line_age[index] <= line_age[index] + 1;
-        if (phase_done && slot_running && phase_line_active &&
-            phase_line_context == CONTEXT_WIDTH'(index)) begin
+        if (line_done && line_done_context == CONTEXT_WIDTH'(index) && line_flight[index]) begin
           line_ended[index] <= 1'b1;
           line_age[index] <= 0;
-          line_ended_job[index] <= phase_line_job;
-          line_ended_attempt[index] <= phase_line_attempt;
+          line_ended_job[index] <= flight_job[index];
+          line_ended_attempt[index] <= flight_attempt[index];
         end
       end
     end
@@ -809,8 +910,7 @@ module acf_jobq_chk
     a_line_flag_drain :
     assert property (@(posedge clk) disable iff (!rst_n)
       (line_flag.valid && line_flag.context_id == index || acc_flag.valid &&
-           acc_flag.context_id == index) && line_ended[index] &&
-          !(slot_on && phase_line_active && phase_line_context == index) &&
+           acc_flag.context_id == index) && line_ended[index] && !line_flight[index] &&
           (line_flag.valid ? line_flag.job : acc_flag.job) == line_ended_job[index] &&
           (line_flag.valid ? line_flag.attempt : acc_flag.attempt) == line_ended_attempt[index] |->
           line_age[index] < PARITY_DRAIN)
@@ -821,12 +921,20 @@ module acf_jobq_chk
   // that named it, or at the verdict of a held error
   for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_flag_effect
     a_corrupt_cause :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(job_corrupt[job]) |-> $past(flag_match[job], 2) || $past(job_held[job]))
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        job_corrupt[job]
+    ) |-> $past(
+        flag_match[job], 2
+    ) || $past(
+        job_held[job]
+    ))
     else failed("a_corrupt_cause");
     a_held_cause :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(job_held[job]) |-> $past(flag_match[job], 2))
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        job_held[job]
+    ) |-> $past(
+        flag_match[job], 2
+    ))
     else failed("a_held_cause");
   end
 
@@ -934,7 +1042,9 @@ module acf_jobq_chk
   else failed("a_state_error_record");
 
   // Open windows per job index. A line phase is open while it runs and until PARITY_DRAIN
-  // cycles after its done, a bit phase until its verdict and a load until its verdict.
+  // cycles after its done, a bit phase until its verdict and a load until its verdict. A line
+  // window whose job has completed since it opened is the tail of a speculative line phase after a
+  // zero verdict, and is not held against the index's next attempt.
   localparam int unsigned AttemptCount = 2 ** ATTEMPT_WIDTH;
 
   logic [ FLIGHT_COUNT-1:0][AttemptCount-1:0] line_open;
@@ -942,65 +1052,8 @@ module acf_jobq_chk
   logic [ FLIGHT_COUNT-1:0]                   load_open;
   logic [ FLIGHT_COUNT-1:0][AttemptCount-1:0] line_open_before;
   logic [ FLIGHT_COUNT-1:0]                   verdict_open_before;
-
-  // A speculative line phase whose job then meets a zero verdict becomes the tail record of its
-  // context, and its flags go to that record ahead of the index. Such a window is not held
-  // against a new attempt of the index, but no line phase of the same job and attempt may start
-  // on that context while it is open.
-  logic                                       running_spec;
-  logic                                       running_tail;
-  logic [CONTEXT_COUNT-1:0]                   ended_spec;
-  logic [CONTEXT_COUNT-1:0]                   ended_tail;
-  logic                                       zero_take;
-  logic                                       running_spec_now;
-  logic                                       running_tail_now;
-
-  assign zero_take = soft_verdict_valid && soft_verdict_zero && bit_open[soft_verdict_job] &&
-      soft_verdict_attempt == job_attempt[soft_verdict_job];
-  assign running_spec_now = phase_start ? bit_open[phase_line_job] : running_spec;
-  assign running_tail_now = slot_on && phase_line_active &&
-      (!phase_start && running_tail || zero_take && running_spec_now &&
-       soft_verdict_job == phase_line_job && soft_verdict_attempt == phase_line_attempt);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running_spec <= 1'b0;
-      running_tail <= 1'b0;
-      ended_spec   <= '0;
-      ended_tail   <= '0;
-    end else begin
-      if (slot_on && phase_line_active) begin
-        running_spec <= running_spec_now &&
-            !(soft_verdict_valid && soft_verdict_job == phase_line_job);
-        running_tail <= running_tail_now;
-      end
-
-      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        if (soft_verdict_valid && ended_spec[index] && line_ended_job[index] == soft_verdict_job) begin
-          ended_spec[index] <= 1'b0;
-          if (zero_take && line_ended_attempt[index] == soft_verdict_attempt) begin
-            ended_tail[index] <= 1'b1;
-          end
-        end
-        if (phase_done && slot_running && phase_line_active &&
-            phase_line_context == CONTEXT_WIDTH'(index)) begin
-          ended_spec[index] <= running_spec_now &&
-              !(soft_verdict_valid && soft_verdict_job == phase_line_job);
-          ended_tail[index] <= running_tail_now;
-        end
-      end
-    end
-  end
-
-  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_tail_reuse
-    a_tail_reuse :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      phase_start && phase_line_active && phase_line_context == index && line_ended[index] &&
-          ended_tail[index] && line_age[index] < PARITY_DRAIN |->
-          phase_line_job != line_ended_job[index] ||
-          phase_line_attempt != line_ended_attempt[index])
-    else failed("a_tail_reuse");
-  end
+  logic [CONTEXT_COUNT-1:0]                   window_tail;
+  logic [CONTEXT_COUNT-1:0]                   flight_tail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -1008,23 +1061,40 @@ module acf_jobq_chk
       load_open <= '0;
       line_open_before <= '0;
       verdict_open_before <= '0;
+      window_tail <= '0;
+      flight_tail <= '0;
     end else begin
       if (soft_verdict_valid) bit_open[soft_verdict_job] <= 1'b0;
-      if (phase_start && phase_bit_active) bit_open[phase_bit_job] <= 1'b1;
+      if (bit_start) bit_open[bit_start_job] <= 1'b1;
       if (load_verdict_valid) load_open[load_verdict_job] <= 1'b0;
       if (load_take) load_open[load_job] <= 1'b1;
       line_open_before <= line_open;
       verdict_open_before <= bit_open | load_open;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (soft_done_valid && soft_done_ready && soft_done_rec.job == flight_job[index]) begin
+          flight_tail[index] <= 1'b1;
+        end
+        if (soft_done_valid && soft_done_ready && soft_done_rec.job == line_ended_job[index]) begin
+          window_tail[index] <= 1'b1;
+        end
+        if (line_done && line_done_context == CONTEXT_WIDTH'(index) && line_flight[index]) begin
+          window_tail[index] <= flight_tail[index];
+        end
+        if (line_start && line_start_context == CONTEXT_WIDTH'(index)) begin
+          flight_tail[index] <= 1'b0;
+        end
+      end
     end
   end
 
   always_comb begin
     line_open = '0;
-    if (slot_on && phase_line_active && !running_tail_now) begin
-      line_open[phase_line_job][phase_line_attempt] = 1'b1;
-    end
     for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-      if (line_ended[index] && !ended_tail[index] && line_age[index] < PARITY_DRAIN) begin
+      if (line_flight[index] && !flight_tail[index]) begin
+        line_open[flight_job[index]][flight_attempt[index]] = 1'b1;
+      end
+      if (line_ended[index] && !line_flight[index] && !window_tail[index] &&
+          line_age[index] < PARITY_DRAIN) begin
         line_open[line_ended_job[index]][line_ended_attempt[index]] = 1'b1;
       end
     end
@@ -1040,61 +1110,127 @@ module acf_jobq_chk
     else failed("a_attempt_fresh");
   end
 
-  // Cover points of state parity, reported and demanded like reset_iterate_load
-  localparam int unsigned ParityCovers = 7;
-  int unsigned parity_hits[ParityCovers];
-  logic [ParityCovers-1:0] parity_event;
-  logic soft_handshake;
+  // Cover points, reported at the end of the run. A test demands points with
+  // +CHECKER_COVER=name,name and then fails at its end if one of them was never reached.
+  localparam int unsigned CoverCount = 17;
 
-  initial parity_hits = '{default: 0};
+  int unsigned                     cover_hits         [CoverCount];
+  logic        [   CoverCount-1:0] cover_event;
+  logic                            soft_handshake;
+  logic                            rst_n_before;
+  logic                            iterate_load;
+  logic                            bind_blocked;
+  logic                            contexts_lowered;
+  logic                            contexts_raised;
+  logic        [CONTEXT_COUNT-1:0] parked_before;
+  logic        [CONTEXT_COUNT-1:0] speculative_before;
 
-  function automatic string parity_cover_name(int unsigned index);
+  initial cover_hits = '{default: 0};
+
+  function automatic string cover_name(int unsigned index);
     case (index)
-      0: return "restart_taken";
-      1: return "state_error_done";
-      2: return "spec_error_dropped";
-      3: return "stale_flag_dropped";
-      4: return "abort_meets_error";
-      5: return "restart_profile_error";
-      default: return "restart_limit_lowered";
+      0: return "reset_iterate_load";
+      1: return "restart_taken";
+      2: return "state_error_done";
+      3: return "spec_error_dropped";
+      4: return "stale_flag_dropped";
+      5: return "abort_meets_error";
+      6: return "restart_profile_error";
+      7: return "restart_limit_lowered";
+      8: return "line_pick_plain";
+      9: return "line_pick_speculative";
+      10: return "bind_freed_context";
+      11: return "three_iterating";
+      12: return "line_start_draining";
+      13: return "bit_start_draining";
+      14: return "release_parked";
+      15: return "bind_contexts_lowered";
+      default: return "bind_contexts_raised";
     endcase
   endfunction
 
   assign soft_handshake = soft_done_valid && soft_done_ready;
 
-  always_comb begin
-    parity_event[0] = load_again;
-    parity_event[1] = soft_handshake && soft_done_rec.status == STATUS_STATE_ERROR;
-    parity_event[2] = soft_handshake && soft_done_rec.status == STATUS_OK &&
-        job_counted[soft_done_rec.job];
-    parity_event[3] = stale_flag;
-    parity_event[4] = soft_handshake && soft_done_rec.status == STATUS_ABORTED &&
-        job_counted[soft_done_rec.job];
-    parity_event[5] = soft_handshake && soft_done_rec.status == STATUS_PROFILE_ERROR &&
-        soft_done_rec.restarts != '0;
-    parity_event[6] = 1'b0;
-    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-      if (soft_state[job] == SOFT_RESTART && job_limit[job] > restart_limit) parity_event[6] = 1'b1;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bind_blocked <= 1'b0;
+      contexts_lowered <= 1'b0;
+      contexts_raised <= 1'b0;
+      parked_before <= '0;
+    end else begin
+      if (ring_state == RING_WAITING && (line_ready & ~context_bound) == '0) bind_blocked <= 1'b1;
+      if (line_start && line_start_from_channel) begin
+        bind_blocked <= 1'b0;
+        contexts_lowered <= 1'b0;
+        contexts_raised <= 1'b0;
+      end
+      if (contexts < contexts_before && context_bound != '0) contexts_lowered <= 1'b1;
+      if (contexts > contexts_before && context_bound != '0) contexts_raised <= 1'b1;
+      parked_before <= context_bound & ~context_busy;
+      speculative_before <= line_speculative;
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int unsigned index = 0; index < ParityCovers; index++) begin
-        if (parity_event[index]) parity_hits[index] <= parity_hits[index] + 1;
+  always_comb begin
+    iterate_load = ring_state == RING_LOADING;
+    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+      if (!context_bound[index] || bit_phases[context_job[index]] == '0) iterate_load = 1'b0;
+    end
+
+    cover_event = '0;
+    cover_event[0] = !rst_n && rst_n_before && iterate_load;
+    cover_event[1] = load_again;
+    cover_event[2] = soft_handshake && soft_done_rec.status == STATUS_STATE_ERROR;
+    cover_event[3] = soft_handshake && soft_done_rec.status == STATUS_OK &&
+        job_counted[soft_done_rec.job];
+    cover_event[4] = stale_flag;
+    cover_event[5] = soft_handshake && soft_done_rec.status == STATUS_ABORTED &&
+        job_counted[soft_done_rec.job];
+    cover_event[6] = soft_handshake && soft_done_rec.status == STATUS_PROFILE_ERROR &&
+        soft_done_rec.restarts != '0;
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      if (soft_state[job] == SOFT_RESTART && job_limit[job] > restart_limit) cover_event[7] = 1'b1;
+    end
+    cover_event[8] = line_start && !line_start_from_channel &&
+        !speculative_before[line_start_context];
+    cover_event[9] = line_start && speculative_before[line_start_context];
+    cover_event[10] = line_start && line_start_from_channel && bind_blocked;
+    cover_event[11] = context_bound == '1;
+    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+      if (context_bound[index] && bit_phases[context_job[index]] == '0) cover_event[11] = 1'b0;
+      if (line_start && line_flight[index] && line_start_context != CONTEXT_WIDTH'(index)) begin
+        cover_event[12] = 1'b1;
       end
+      if (bit_start && bit_flight[index] && bit_start_context != CONTEXT_WIDTH'(index)) begin
+        cover_event[13] = 1'b1;
+      end
+      if (context_release[index] && parked_before[index] &&
+          (aborted[context_job[index]] || job_corrupt[context_job[index]])) begin
+        cover_event[14] = 1'b1;
+      end
+    end
+    cover_event[15] = line_start && line_start_from_channel && contexts_lowered;
+    cover_event[16] = line_start && line_start_from_channel && contexts_raised;
+  end
+
+  always @(posedge clk) begin
+    rst_n_before <= rst_n;
+    for (int unsigned index = 0; index < CoverCount; index++) begin
+      if (cover_event[index] && (rst_n || index == 0)) cover_hits[index] <= cover_hits[index] + 1;
     end
   end
 
   final begin
     string demand;
-    for (int unsigned index = 0; index < ParityCovers; index++) begin
-      $display("CHECKER_COVER %s=%0d", parity_cover_name(index), parity_hits[index]);
-      if ($value$plusargs("CHECKER_COVER=%s", demand) &&
-          demanded(demand, parity_cover_name(index)) && parity_hits[index] == 0) begin
+    for (int unsigned index = 0; index < CoverCount; index++) begin
+      $display("CHECKER_COVER %s=%0d", cover_name(index), cover_hits[index]);
+      if ($value$plusargs(
+              "CHECKER_COVER=%s", demand
+          ) && demanded(
+              demand, cover_name(index)
+          ) && cover_hits[index] == 0) begin
         failures++;
-        $error("acf_jobq_chk: cover point %s was demanded and never reached",
-               parity_cover_name(index));
+        $error("acf_jobq_chk: cover point %s was demanded and never reached", cover_name(index));
       end
     end
   end

@@ -50,7 +50,9 @@ module jobq_tb;
     int                   soft_rank;
     bit                   parity_at_close;
     bit                   handed_soft;
-    int                   load_context;
+    int                   context_id;
+    int                   lines_done;
+    int                   limit;
     int                   load_cycle;
     bit                   loaded;
     int                   leave_cycle;
@@ -94,7 +96,8 @@ module jobq_tb;
   acf_verdict_if load_verdict ();
   acf_verdict_if soft_verdict ();
   acf_load_if load ();
-  acf_phase_if phase ();
+  acf_phase_if line_phase ();
+  acf_phase_if bit_phase ();
   acf_done_if hard_done ();
   acf_done_if soft_done ();
   acf_parity_if line_parity ();
@@ -121,7 +124,8 @@ module jobq_tb;
       .load_verdict(load_verdict.sink),
       .soft_verdict(soft_verdict.sink),
       .load        (load.scheduler),
-      .phase       (phase.scheduler),
+      .line_phase  (line_phase.scheduler),
+      .bit_phase   (bit_phase.scheduler),
       .hard_done   (hard_done.jobq),
       .soft_done   (soft_done.jobq),
       .line_parity (line_parity.sink),
@@ -130,33 +134,39 @@ module jobq_tb;
       .state_error (state_error.jobq)
   );
 
-  // Parity flags, driven by the directed case only
+  // Parity flags, from the directed cases or from the stand-ins in random traffic
   logic [RESTART_WIDTH-1:0] seq_restart_limit;
+  logic [CONTEXTS_WIDTH-1:0] seq_contexts;
   logic                     seq_flag_valid;
   bit   [              1:0] seq_flag_source;
   logic [CONTEXT_WIDTH-1:0] seq_flag_context;
   logic [JOB_INDEX_WIDTH-1:0] seq_flag_job;
   logic [ATTEMPT_WIDTH-1:0] seq_flag_attempt;
   store_e                   seq_flag_store;
+  logic                     env_flag_valid;
+  logic [CONTEXT_WIDTH-1:0] env_flag_context;
+  logic [JOB_INDEX_WIDTH-1:0] env_flag_job;
+  logic [ATTEMPT_WIDTH-1:0] env_flag_attempt;
   int                       state_error_count;
   bit   [    TAG_WIDTH-1:0] state_error_last_tag;
 
   assign admit.restart_limit = seq_restart_limit;
+  assign admit.contexts = seq_contexts;
   assign line_parity.valid = seq_flag_valid && seq_flag_source == 2'd0;
   assign acc_parity.valid = seq_flag_valid && seq_flag_source == 2'd1;
-  assign bit_parity.valid = seq_flag_valid && seq_flag_source == 2'd2;
+  assign bit_parity.valid = (seq_flag_valid && seq_flag_source == 2'd2) || env_flag_valid;
   assign line_parity.context_id = seq_flag_context;
   assign acc_parity.context_id = seq_flag_context;
-  assign bit_parity.context_id = seq_flag_context;
+  assign bit_parity.context_id = env_flag_valid ? env_flag_context : seq_flag_context;
   assign line_parity.job = seq_flag_job;
   assign acc_parity.job = seq_flag_job;
-  assign bit_parity.job = seq_flag_job;
+  assign bit_parity.job = env_flag_valid ? env_flag_job : seq_flag_job;
   assign line_parity.attempt = seq_flag_attempt;
   assign acc_parity.attempt = seq_flag_attempt;
-  assign bit_parity.attempt = seq_flag_attempt;
+  assign bit_parity.attempt = env_flag_valid ? env_flag_attempt : seq_flag_attempt;
   assign line_parity.store = seq_flag_store;
   assign acc_parity.store = STORE_BUNDLE;
-  assign bit_parity.store = seq_flag_store;
+  assign bit_parity.store = env_flag_valid ? STORE_MSG : seq_flag_store;
   assign line_parity.bit_phase = 1'b0;
   assign acc_parity.bit_phase = 1'b0;
   assign bit_parity.bit_phase = 1'b1;
@@ -176,8 +186,13 @@ module jobq_tb;
   int                       load_ready_pct;
   int                       load_latency_min;
   int                       load_latency_max;
-  int                       soft_verdict_delay;
-  int                       slot_lengths        [           $];
+  int                       verdict_after_min;
+  int                       verdict_after_max;
+  int                       drain_min;
+  int                       drain_max;
+  int                       step_scale;
+  int                       random_flag_pct;
+  int                       random_contexts_pct;
   int                       random_kmax;
   int                       random_abort_pct;
   int                       random_bank_pct;
@@ -252,6 +267,53 @@ module jobq_tb;
   int                        status_seen         [           8];
   int                        errors;
   int                        checks;
+
+  // Stand-in state of the soft path
+  typedef struct {
+    int     id;
+    int     due;
+    bit     zero;
+    bit [1:0] attempt;
+  } verdict_t;
+
+  typedef struct {
+    int       id;
+    int       due;
+    int       context_id;
+    bit       line;
+    bit [1:0] attempt;
+  } drain_t;
+
+  typedef struct {
+    int       due;
+    int       id;
+    bit [1:0] attempt;
+    int       context_id;
+    bit       stale;
+  } flag_t;
+
+  int       load_verdict_ids                                           [$];
+  int       load_verdict_due                                           [$];
+  verdict_t soft_verdicts                                              [$];
+  flag_t    env_flags                                                  [$];
+  drain_t   drains                                                     [2] [$];
+  int       issue_first                                                [2];
+  int       issue_end                                                  [2];
+  int       last_done                                                  [2];
+  int       context_phase                                              [CONTEXT_COUNT];
+  int       context_owner                                              [CONTEXT_COUNT];
+  int       ring_owner;
+  int       phases_started                                             [2];
+  int       back_to_back                                               [2];
+  int       speculative_lines;
+  int       dropped_lines;
+  int       soft_completions;
+  int       random_flags;
+  int       contexts_seen;
+  int       bound_now;
+  int       bound_most;
+
+  int       dispatch_soft_id;
 
   // Expected behaviour, from the interface specification
   function automatic bit [POLICY_WIDTH-1:0] cfg_policy(bit [WORD_WIDTH-1:0] cfg);
@@ -434,10 +496,19 @@ module jobq_tb;
     expect_soft.delete();
     load_verdict_ids.delete();
     load_verdict_due.delete();
-    soft_verdict_ids.delete();
-    soft_verdict_due.delete();
-    for (int index = 0; index < CONTEXT_COUNT; index++) context_jobs[index].delete();
-    slot_busy = 1'b0;
+    soft_verdicts.delete();
+    env_flags.delete();
+    for (int unit = 0; unit < 2; unit++) begin
+      drains[unit].delete();
+      issue_first[unit] = 0;
+      issue_end[unit] = 0;
+      last_done[unit] = 0;
+    end
+    for (int index = 0; index < CONTEXT_COUNT; index++) begin
+      context_phase[index] = -1;
+      context_owner[index] = -1;
+    end
+    ring_owner = -1;
     last_load_rank = -1;
     dispatch_soft_id = -1;
     ingress_queue.delete();
@@ -489,6 +560,14 @@ module jobq_tb;
     id = via_soft ? expect_soft.pop_front() : expect_done.pop_front();
     expected = expected_record(id);
     if (!expected.bound) expected.job = actual.job;
+
+    // An abort that meets a corrupt attempt with a restart left may land after the restart pick,
+    // which counts the restart, and before its load, the only part of it the bench sees
+    if (via_soft && expected.status == STATUS_ABORTED && commands[id].corrupt &&
+        commands[id].restarts < commands[id].limit &&
+        int'(actual.restarts) == commands[id].restarts + 1) begin
+      expected.restarts = actual.restarts;
+    end
     check(actual === expected, $sformatf(
           "record of command %0d\n  got      %s\n  expected %s", id, show(actual), show(expected)));
     if (!commands[id].invalid) begin
@@ -523,8 +602,6 @@ module jobq_tb;
 
   // Soft path entry, in the order the specification gives: a failed HARD verdict with a soft
   // stage to follow, then a dispatch whose first stage is soft
-  int dispatch_soft_id;
-
   function automatic void enter_soft(int id);
     int position[$];
     commands[id].soft_path = 1'b1;
@@ -535,43 +612,7 @@ module jobq_tb;
     expect_soft.push_back(id);
   endfunction
 
-  // Stand-ins of the loader, the ring controller and the remainder unit
-  int   load_verdict_ids                                                 [$];
-  int   load_verdict_due                                                 [$];
-  int   soft_verdict_ids                                                 [$];
-  int   soft_verdict_due                                                 [$];
-  int   context_jobs                                                     [CONTEXT_COUNT] [$];
-  bit   slot_busy;
-  int   slot_start_cycle;
-  int   slot_done_cycle;
-  logic [$bits(phase.line_active)+$bits(phase.line_context)+$bits(phase.line_first)+
-         $bits(phase.line_code)+$bits(phase.line_tau8)+$bits(phase.bit_active)+
-         $bits(phase.bit_context)+$bits(phase.bit_job)+$bits(phase.bit_code)+
-         $bits(phase.bit_shortening)+$bits(phase.bit_tau8)+$bits(phase.bit_lambda8)-1:0] slot_fields;
-  int   slots_started;
-  int   slots_paired;
-  int   speculative_lines;
-  int   dropped_lines;
-  int   soft_completions;
-  int   last_soft_handed_cycle;
-
-  function automatic logic [$bits(slot_fields)-1:0] phase_fields();
-    return {
-      phase.line_active,
-      phase.line_context,
-      phase.line_first,
-      phase.line_code,
-      phase.line_tau8,
-      phase.bit_active,
-      phase.bit_context,
-      phase.bit_job,
-      phase.bit_code,
-      phase.bit_shortening,
-      phase.bit_tau8,
-      phase.bit_lambda8
-    };
-  endfunction
-
+  // Stand-ins of the loader, the two ring controller issuers and the remainder unit
   function automatic int cfg_tau8(bit [WORD_WIDTH-1:0] cfg);
     return int'(cfg[CFG_TAU_LSB+:SCALE_WIDTH]);
   endfunction
@@ -580,18 +621,16 @@ module jobq_tb;
     return int'(cfg[CFG_LAMBDA_LSB+:SCALE_WIDTH]);
   endfunction
 
-  // The job a line phase on a context runs: the oldest job loaded there that was still in the
-  // context, and not aborted, when the slot was picked in the cycle before its start
-  function automatic int line_owner(int context_index, int start_cycle);
-    int id;
-    for (int index = 0; index < context_jobs[context_index].size(); index++) begin
-      id = context_jobs[context_index][index];
-      if (commands[id].leave_cycle != 0 && commands[id].leave_cycle < start_cycle - 1) continue;
-      if (commands[id].aborted && commands[id].abort_cycle <= start_cycle - 2) continue;
-      if (commands[id].corrupt && commands[id].corrupt_cycle <= start_cycle - 2) continue;
-      return id;
-    end
-    return -1;
+  // A job that can no longer hold its context for a new phase
+  function automatic bit soft_ended(int id);
+    return commands[id].soft_over || commands[id].handed || commands[id].aborted ||
+        commands[id].corrupt || commands[id].bit_phases >= cfg_kmax(commands[id].cfg);
+  endfunction
+
+  // No phase may start for a job aborted or flagged two cycles before the start or earlier
+  function automatic bit stopped_before(int id, int start_cycle);
+    return (commands[id].aborted && commands[id].abort_cycle <= start_cycle - 2) ||
+        (commands[id].corrupt && commands[id].corrupt_cycle <= start_cycle - 2);
   endfunction
 
   function automatic void check_soft_phases(int id, done_t rec);
@@ -630,21 +669,172 @@ module jobq_tb;
     endcase
   endfunction
 
+  // Groups of a phase: the code's steps, shortened by step_scale to keep the runs short
+  function automatic int phase_steps(code_e code);
+    int steps = int'(code_steps(code));
+    return steps > step_scale ? steps / step_scale : 2;
+  endfunction
+
+  // A flag that makes the attempt corrupt: restart if one is left, STATE_ERROR otherwise
+  function automatic void mark_corrupt(int id, int flag_cycle);
+    if (commands[id].corrupt) return;
+    commands[id].corrupt = 1'b1;
+    commands[id].corrupt_cycle = flag_cycle;
+    commands[id].state_error = commands[id].restarts >= commands[id].limit;
+  endfunction
+
+  function automatic void on_start(bit line);
+    int       id;
+    int       context_index;
+    int       steps;
+    int       done_cycle;
+    int       unit = line ? 0 : 1;
+    code_e    code;
+    bit       from_channel;
+    verdict_t verdict;
+    flag_t    flag;
+
+    if (line ? !line_phase.start : !bit_phase.start) return;
+    context_index = int'(line ? line_phase.context_id : bit_phase.context_id);
+    id = job_owner[line ? line_phase.job : bit_phase.job];
+    code = line ? line_phase.code : bit_phase.code;
+    from_channel = line ? line_phase.from_channel : bit_phase.from_channel;
+    phases_started[unit]++;
+    if (issue_end[unit] == cycle - 1) back_to_back[unit]++;
+
+    // The ring controller takes a start only while its unit issues nothing
+    check(!(line ? line_phase.issuing : bit_phase.issuing), $sformatf(
+          "%s phase started while the unit issues", line ? "line" : "bit"));
+    check(context_index < CONTEXT_COUNT && context_phase[context_index] < 0, $sformatf(
+          "%s phase on context %0d, which has a phase in flight", line ? "line" : "bit",
+          context_index));
+
+    steps = phase_steps(code);
+    issue_first[unit] = cycle + 1;
+    issue_end[unit] = cycle + steps;
+    done_cycle = cycle + steps + $urandom_range(drain_max, drain_min);
+    if (done_cycle <= last_done[unit]) done_cycle = last_done[unit] + 1;
+    last_done[unit] = done_cycle;
+    drains[unit].push_back('{id: id, due: done_cycle, context_id: context_index, line: line,
+                             attempt: line ? line_phase.attempt : bit_phase.attempt});
+    if (context_index < CONTEXT_COUNT) context_phase[context_index] = unit;
+
+    if (id < 0 || !commands[id].soft_path || !commands[id].loaded) begin
+      fail($sformatf("%s phase for a job that is not loaded", line ? "line" : "bit"));
+      return;
+    end
+    check(!stopped_before(id, cycle) &&
+              !(commands[id].soft_over && commands[id].leave_cycle <= cycle - 3), $sformatf(
+          "%s phase of command %0d after it ended", line ? "line" : "bit", id));
+    check((line ? line_phase.attempt : bit_phase.attempt) == commands[id].load_attempt,
+          $sformatf("phase of command %0d names an old attempt", id));
+    check(
+        code == cfg_code(commands[id].cfg) &&
+            int'(line ? line_phase.shortening : bit_phase.shortening) ==
+            cfg_shortening(commands[id].cfg) &&
+            int'(line ? line_phase.tau8 : bit_phase.tau8) == cfg_tau8(commands[id].cfg) &&
+            int'(line ? line_phase.lambda8 : bit_phase.lambda8) == cfg_lambda8(commands[id].cfg),
+        $sformatf("phase fields of command %0d", id));
+
+    if (line) begin
+      check(
+          from_channel == (commands[id].line_phases == 0) &&
+              commands[id].line_phases == commands[id].bit_phases &&
+              commands[id].bit_phases < cfg_kmax(commands[id].cfg),
+          $sformatf(
+          "line phase of command %0d after %0d line and %0d bit phases, from channel %0b",
+          id,
+          commands[id].line_phases,
+          commands[id].bit_phases,
+          from_channel
+          ));
+      if (from_channel) begin
+        check(ring_owner == id, $sformatf("command %0d binds without the channel ring", id));
+        if (context_index < CONTEXT_COUNT) begin
+          check(context_owner[context_index] < 0 || soft_ended(context_owner[context_index]),
+                $sformatf("command %0d binds context %0d of a live job", id, context_index));
+          context_owner[context_index] = id;
+        end
+        commands[id].context_id = context_index;
+      end else begin
+        check(commands[id].context_id == context_index, $sformatf(
+              "line phase of command %0d on context %0d, bound to %0d", id, context_index,
+              commands[id].context_id));
+      end
+      if (commands[id].verdict_wait) speculative_lines++;
+      commands[id].line_phases++;
+    end else begin
+      check(!from_channel, "bit phase from the channel ring");
+      check(
+          commands[id].context_id == context_index && !commands[id].verdict_wait &&
+              commands[id].line_phases == commands[id].bit_phases + 1 &&
+              commands[id].lines_done == commands[id].line_phases &&
+              commands[id].bit_phases < cfg_kmax(commands[id].cfg),
+          $sformatf(
+          "bit phase of command %0d on context %0d after %0d line and %0d bit phases",
+          id,
+          context_index,
+          commands[id].line_phases,
+          commands[id].bit_phases
+          ));
+      commands[id].bit_phases++;
+      commands[id].bit_attempt = bit_phase.attempt;
+      commands[id].verdict_wait = 1'b1;
+      verdict.id = id;
+      verdict.due = done_cycle + $urandom_range(verdict_after_max - verdict_after_min) +
+          verdict_after_min;
+      if (verdict.due <= cycle) verdict.due = cycle + 1;
+      verdict.zero = commands[id].bit_phases == commands[id].script.soft_zero_at;
+      verdict.attempt = bit_phase.attempt;
+      soft_verdicts.push_back(verdict);
+
+      // Random flags: a bit phase flag by its verdict, or a flag naming an earlier attempt
+      if (random_flag_pct > 0 && percent(random_flag_pct)) begin
+        flag.due = $urandom_range(verdict.due, cycle + 1);
+        flag.id = id;
+        flag.attempt = bit_phase.attempt;
+        flag.context_id = context_index;
+        flag.stale = percent(30);
+        env_flags.push_back(flag);
+      end
+    end
+  endfunction
+
+  function automatic void on_phase_done(bit line);
+    int     unit = line ? 0 : 1;
+    drain_t entry;
+    if (line ? !line_phase.done : !bit_phase.done) return;
+    if (drains[unit].size() == 0) begin
+      fail($sformatf("%s done with no phase in flight", line ? "line" : "bit"));
+      return;
+    end
+    entry = drains[unit].pop_front();
+    check(entry.due == cycle && int'(line ? line_phase.done_context : bit_phase.done_context) ==
+          entry.context_id, "done out of its stand-in's schedule");
+    if (entry.context_id < CONTEXT_COUNT) context_phase[entry.context_id] = -1;
+    // The tail of an attempt that has since restarted counts for nothing
+    if (line && entry.id >= 0 && entry.attempt == commands[entry.id].load_attempt) begin
+      commands[entry.id].lines_done++;
+      if (ring_owner == entry.id && commands[entry.id].lines_done == 1) ring_owner = -1;
+    end
+  endfunction
+
   function automatic void on_soft();
     int id;
-    int context_index;
     profile_t expected_profile;
 
-    // Load requests, in soft order, into a context whose channel ring is free
+    // Load requests, in soft order, into the channel ring once it is free
     if (load.valid && load.ready) begin
       id = job_owner[load.job];
-      context_index = int'(load.context_id);
       expected_profile = profile_unpack(
           {PROFILE_RESET_MAP3_HI, PROFILE_RESET_MAP3_LO, PROFILE_RESET_MAP1, WORD_WIDTH'(0)}
       );
       if (id < 0 || !commands[id].soft_path) begin
         fail($sformatf("load request for job %0d outside the soft path", load.job));
       end else begin
+        check(ring_owner < 0, $sformatf(
+              "command %0d loaded while command %0d holds the channel ring", id, ring_owner));
+        ring_owner = id;
         if (commands[id].load_cycle != 0) begin
           // A restart goes ahead of the soft order and starts a fresh attempt
           check(commands[id].corrupt && load.attempt == commands[id].load_attempt + 2'd1,
@@ -656,7 +846,12 @@ module jobq_tb;
           commands[id].verdict_wait = 1'b0;
           commands[id].line_phases = 0;
           commands[id].bit_phases = 0;
+          commands[id].lines_done = 0;
+          commands[id].context_id = -1;
           commands[id].leave_cycle = 0;
+          for (int index = 0; index < CONTEXT_COUNT; index++) begin
+            if (context_owner[index] == id) context_owner[index] = -1;
+          end
         end else begin
           check(commands[id].soft_rank > last_load_rank, $sformatf(
                 "command %0d loaded out of soft order", id));
@@ -669,18 +864,7 @@ module jobq_tb;
                 load.three_reads == stage_soft3(id) && load.map1 == expected_profile.map1 &&
                 load.map3 == expected_profile.map3,
             $sformatf("load request fields of command %0d", id));
-        for (int index = 0; index < context_jobs[context_index].size(); index++) begin
-          int other = context_jobs[context_index][index];
-          if (other == id) continue;
-          check(!(commands[other].leave_cycle == 0 && commands[other].line_phases == 0 &&
-                  !commands[other].handed &&
-                  !(commands[other].aborted && commands[other].abort_cycle < cycle - 1)),
-                $sformatf("command %0d loaded into context %0d while its ring holds command %0d",
-                          id, context_index, other));
-        end
-        commands[id].load_context = context_index;
         commands[id].load_cycle = cycle;
-        context_jobs[context_index].push_back(id);
         load_verdict_ids.push_back(id);
         load_verdict_due.push_back(cycle + $urandom_range(load_latency_max, load_latency_min));
       end
@@ -692,105 +876,44 @@ module jobq_tb;
       if (commands[id].script.load_zero) begin
         commands[id].soft_over = 1'b1;
         commands[id].leave_cycle = cycle;
-      end else if (commands[id].aborted && commands[id].abort_cycle <= cycle - 1) begin
+        if (ring_owner == id) ring_owner = -1;
+      end else if (commands[id].aborted) begin
         commands[id].leave_cycle = cycle;
+        if (ring_owner == id) ring_owner = -1;
       end else begin
         commands[id].loaded = 1'b1;
       end
     end
     if (soft_verdict.valid) begin
       id = job_owner[soft_verdict.job];
-      commands[id].verdict_wait = 1'b0;
-      if (soft_verdict.zero) begin
-        commands[id].soft_over = 1'b1;
-        if (commands[id].leave_cycle == 0) commands[id].leave_cycle = cycle;
+      if (soft_verdict.attempt == commands[id].load_attempt) begin
+        commands[id].verdict_wait = 1'b0;
+        if (soft_verdict.zero) begin
+          commands[id].soft_over = 1'b1;
+          if (commands[id].leave_cycle == 0) commands[id].leave_cycle = cycle;
+        end
       end
     end
 
-    // Slot start
-    if (phase.start) begin
-      check(!slot_busy, "slot started while another one runs");
-      check(phase.line_active || phase.bit_active, "slot started with no phase");
-      slot_busy = 1'b1;
-      slot_start_cycle = cycle;
-      slot_done_cycle = cycle + slot_lengths[$urandom_range(slot_lengths.size() - 1)];
-      slot_fields = phase_fields();
-      slots_started++;
-      if (phase.line_active && phase.bit_active) begin
-        check(phase.line_context != phase.bit_context, "line and bit phase on one context");
-        slots_paired++;
-      end
-      if (phase.line_active) begin
-        id = line_owner(int'(phase.line_context), cycle);
-        if (id < 0 || !commands[id].loaded) begin
-          fail($sformatf("line phase on context %0d with no loaded job", phase.line_context));
-        end else begin
-          check(
-              phase.line_first == (commands[id].line_phases == 0) &&
-                  commands[id].line_phases == commands[id].bit_phases &&
-                  commands[id].bit_phases < cfg_kmax(commands[id].cfg),
-              $sformatf(
-              "line phase of command %0d after %0d line and %0d bit phases, first %0b",
-              id,
-              commands[id].line_phases,
-              commands[id].bit_phases,
-              phase.line_first
-              ));
-          check(
-              phase.line_code == cfg_code(commands[id].cfg) &&
-                  int'(phase.line_tau8) == cfg_tau8(commands[id].cfg),
-              $sformatf("line phase fields of command %0d", id));
-          if (commands[id].verdict_wait) speculative_lines++;
-          commands[id].line_phases++;
-        end
-      end
-      if (phase.bit_active) begin
-        id = job_owner[phase.bit_job];
-        if (id < 0 || !commands[id].loaded) begin
-          fail($sformatf("bit phase of job %0d, which is not loaded", phase.bit_job));
-        end else begin
-          commands[id].bit_attempt = phase.bit_attempt;
-          check(phase.bit_attempt == commands[id].load_attempt && !commands[id].corrupt,
-                $sformatf("bit phase of command %0d with attempt %0d", id, phase.bit_attempt));
-          check(
-              commands[id].load_context == int'(phase.bit_context) &&
-                  !commands[id].verdict_wait && !commands[id].soft_over &&
-                  commands[id].line_phases == commands[id].bit_phases + 1 &&
-                  commands[id].bit_phases < cfg_kmax(commands[id].cfg),
-              $sformatf(
-              "bit phase of command %0d after %0d line and %0d bit phases",
-              id,
-              commands[id].line_phases,
-              commands[id].bit_phases
-              ));
-          check(
-              phase.bit_code == cfg_code(commands[id].cfg) &&
-                  int'(phase.bit_shortening) == cfg_shortening(commands[id].cfg) &&
-                  int'(phase.bit_tau8) == cfg_tau8(commands[id].cfg) &&
-                  int'(phase.bit_lambda8) == cfg_lambda8(commands[id].cfg),
-              $sformatf("bit phase fields of command %0d", id));
-        end
-      end
-    end else if (slot_busy) begin
-      check(phase_fields() == slot_fields, "phase fields changed during a slot");
+    on_start(1'b1);
+    on_start(1'b0);
+    on_phase_done(1'b1);
+    on_phase_done(1'b0);
+
+    // A job aborted while it waits gives the channel ring back
+    if (ring_owner >= 0 && commands[ring_owner].loaded && commands[ring_owner].line_phases == 0 &&
+        commands[ring_owner].aborted && commands[ring_owner].abort_cycle <= cycle - 2) begin
+      ring_owner = -1;
     end
 
-    // Slot end: the bit phase closes an iteration, and its verdict follows a few cycles later
-    if (phase.done) begin
-      if (phase.bit_active) begin
-        id = job_owner[phase.bit_job];
-        if (id >= 0) begin
-          commands[id].bit_phases++;
-          commands[id].verdict_wait = 1'b1;
-          soft_verdict_ids.push_back(id);
-          soft_verdict_due.push_back(cycle + soft_verdict_delay);
-          if (commands[id].bit_phases >= cfg_kmax(commands[id].cfg)) begin
-            commands[id].leave_cycle = cycle;
-          end
-        end
+    bound_now = 0;
+    for (int index = 0; index < CONTEXT_COUNT; index++) begin
+      if (context_owner[index] >= 0 && (!soft_ended(context_owner[index]) ||
+                                        context_phase[index] >= 0)) begin
+        bound_now++;
       end
-      slot_busy = 1'b0;
     end
+    if (bound_now > bound_most) bound_most = bound_now;
   endfunction
 
   function automatic void on_command();
@@ -888,6 +1011,7 @@ module jobq_tb;
     commands[id].route = expected_route(id);
     commands[id].dispatched = 1'b1;
     commands[id].dispatch_cycle = cycle;
+    commands[id].limit = int'(seq_restart_limit);
     commands[id].job = job;
     commands[id].next_close_cycle = cycle + commands[id].script.pass_gap;
     last_dispatch_cycle = cycle;
@@ -981,10 +1105,16 @@ module jobq_tb;
       load.ready <= 1'b0;
       load_verdict.valid <= 1'b0;
       soft_verdict.valid <= 1'b0;
-      phase.done <= 1'b0;
+      line_phase.done <= 1'b0;
+      line_phase.issuing <= 1'b0;
+      line_phase.issue_last <= 1'b0;
+      bit_phase.done <= 1'b0;
+      bit_phase.issuing <= 1'b0;
+      bit_phase.issue_last <= 1'b0;
+      env_flag_valid <= 1'b0;
       if (cycle > 2) begin
-        check(load.valid !== 1'b1 && phase.start !== 1'b1 && soft_done.valid !== 1'b1,
-              "soft path active in reset");
+        check(load.valid !== 1'b1 && line_phase.start !== 1'b1 && bit_phase.start !== 1'b1 &&
+                  soft_done.valid !== 1'b1, "soft path active in reset");
       end
     end else begin
       check_state();
@@ -1003,9 +1133,40 @@ module jobq_tb;
 
       // Loader, ring controller and remainder unit of the soft path
       load.ready <= percent(load_ready_pct);
-      phase.done <= slot_busy && slot_done_cycle == cycle + 1;
+      line_phase.issuing <= issue_first[0] <= cycle + 1 && cycle + 1 <= issue_end[0];
+      line_phase.issue_last <= issue_end[0] == cycle + 1;
+      bit_phase.issuing <= issue_first[1] <= cycle + 1 && cycle + 1 <= issue_end[1];
+      bit_phase.issue_last <= issue_end[1] == cycle + 1;
+      line_phase.done <= drains[0].size() > 0 && drains[0][0].due == cycle + 1;
+      if (drains[0].size() > 0) line_phase.done_context <= CONTEXT_WIDTH'(drains[0][0].context_id);
+      bit_phase.done <= drains[1].size() > 0 && drains[1][0].due == cycle + 1;
+      if (drains[1].size() > 0) bit_phase.done_context <= CONTEXT_WIDTH'(drains[1][0].context_id);
       load_verdict.valid <= 1'b0;
       soft_verdict.valid <= 1'b0;
+      if (random_contexts_pct > 0 && percent(random_contexts_pct)) begin
+        seq_contexts <= CONTEXTS_WIDTH'($urandom_range(3, 2));
+      end
+
+      // Random flags, one a cycle. A flag that names the current attempt makes it corrupt.
+      env_flag_valid <= 1'b0;
+      for (int index = 0; index < env_flags.size(); index++) begin
+        if (env_flags[index].due == cycle + 1) begin
+          automatic flag_t flag = env_flags[index];
+          env_flags.delete(index);
+          env_flag_valid <= 1'b1;
+          env_flag_job <= JOB_INDEX_WIDTH'(commands[flag.id].job);
+          env_flag_context <= CONTEXT_WIDTH'(flag.context_id);
+          env_flag_attempt <= flag.stale ? flag.attempt - 2'd1 : flag.attempt;
+          random_flags++;
+          if (!flag.stale && flag.attempt == commands[flag.id].load_attempt) begin
+            mark_corrupt(flag.id, cycle + 1);
+          end
+          break;
+        end
+      end
+      for (int index = env_flags.size() - 1; index >= 0; index--) begin
+        if (env_flags[index].due <= cycle + 1) env_flags.delete(index);
+      end
       id = take_verdict(load_verdict_ids, load_verdict_due);
       if (id >= 0) begin
         load_verdict.valid <= 1'b1;
@@ -1014,13 +1175,17 @@ module jobq_tb;
         load_verdict.zero <= commands[id].script.load_zero;
         load_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.corrected);
       end
-      id = take_verdict(soft_verdict_ids, soft_verdict_due);
-      if (id >= 0) begin
-        soft_verdict.valid <= 1'b1;
-        soft_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
-        soft_verdict.attempt <= commands[id].bit_attempt;
-        soft_verdict.zero <= commands[id].bit_phases == commands[id].script.soft_zero_at;
-        soft_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.soft_corrected);
+      for (int index = 0; index < soft_verdicts.size(); index++) begin
+        if (soft_verdicts[index].due <= cycle + 1) begin
+          automatic verdict_t verdict = soft_verdicts[index];
+          soft_verdicts.delete(index);
+          soft_verdict.valid <= 1'b1;
+          soft_verdict.job <= JOB_INDEX_WIDTH'(commands[verdict.id].job);
+          soft_verdict.attempt <= verdict.attempt;
+          soft_verdict.zero <= verdict.zero;
+          soft_verdict.corrected <= BIT_COUNT_WIDTH'(commands[verdict.id].script.soft_corrected);
+          break;
+        end
       end
 
       // Register file: profile read, admission banks and holds
@@ -1252,8 +1417,14 @@ module jobq_tb;
     load_ready_pct = 100;
     load_latency_min = 8;
     load_latency_max = 8;
-    soft_verdict_delay = 3;
-    slot_lengths = '{12, 30};
+    verdict_after_min = -2;
+    verdict_after_max = 6;
+    drain_min = 2;
+    drain_max = 10;
+    step_scale = 4;
+    random_flag_pct = 0;
+    random_contexts_pct = 0;
+    seq_contexts = CONTEXTS_RESET;
     random_kmax = 0;
     random_abort_pct = 0;
     random_bank_pct = 0;
@@ -1906,8 +2077,11 @@ module jobq_tb;
     default_knobs();
     default_profiles();
     set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
-    slot_lengths = '{20};
-    soft_verdict_delay = 12;
+    step_scale = 1;
+    drain_min = 8;
+    drain_max = 8;
+    verdict_after_min = 12;
+    verdict_after_max = 12;
     speculative_before = speculative_lines;
     dropped_before = dropped_lines;
     soft_script(1'b0, 3, 4);
@@ -1924,7 +2098,8 @@ module jobq_tb;
   // State parity flags from the bench: one flag for one cycle on the job's current line phase
   task automatic wait_line_phase(int id);
     int waited = 0;
-    while (commands[id].line_phases == 0 || !slot_busy) begin
+    while (commands[id].line_phases == 0 || commands[id].context_id < 0 ||
+           context_phase[commands[id].context_id] != 0) begin
       @(negedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
@@ -1937,14 +2112,11 @@ module jobq_tb;
   task automatic send_flag(int id, bit [1:0] source, store_e store, bit stale);
     seq_flag_valid = 1'b1;
     seq_flag_source = source;
-    seq_flag_context = CONTEXT_WIDTH'(commands[id].load_context);
+    seq_flag_context = CONTEXT_WIDTH'(commands[id].context_id);
     seq_flag_job = JOB_INDEX_WIDTH'(commands[id].job);
     seq_flag_attempt = stale ? commands[id].load_attempt - 2'd1 : commands[id].load_attempt;
     seq_flag_store = store;
-    if (!stale) begin
-      commands[id].corrupt = 1'b1;
-      commands[id].corrupt_cycle = cycle + 1;
-    end
+    if (!stale) mark_corrupt(id, cycle + 1);
     @(negedge clk);
     seq_flag_valid = 1'b0;
   endtask
@@ -1975,7 +2147,6 @@ module jobq_tb;
     seq_restart_limit = 2'd0;
     events_before = state_error_count;
     decode(8'h61, 1, 2'd1, ids[1]);
-    commands[ids[1]].state_error = 1'b1;
     wait_line_phase(ids[1]);
     send_flag(ids[1], 2'd1, STORE_BUNDLE, 1'b0);
     wait_idle();
@@ -1999,7 +2170,7 @@ module jobq_tb;
 
   task automatic wait_bit_phase(int id);
     int waited = 0;
-    while (!(slot_busy && phase.bit_active && job_owner[phase.bit_job] == id)) begin
+    while (!(commands[id].context_id >= 0 && context_phase[commands[id].context_id] == 1)) begin
       @(negedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
@@ -2018,8 +2189,11 @@ module jobq_tb;
     default_profiles();
     set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
     set_soft_fields(1, 0, 8, 4, 4);
-    slot_lengths = '{20};
-    soft_verdict_delay = 12;
+    step_scale = 1;
+    drain_min = 8;
+    drain_max = 8;
+    verdict_after_min = 12;
+    verdict_after_max = 12;
     soft_script(1'b0, 0, 0);
     seq_restart_limit = 2'd1;
 
@@ -2060,7 +2234,7 @@ module jobq_tb;
   task automatic send_held_flag(int id, store_e store);
     seq_flag_valid = 1'b1;
     seq_flag_source = 2'd0;
-    seq_flag_context = CONTEXT_WIDTH'(commands[id].load_context);
+    seq_flag_context = CONTEXT_WIDTH'(commands[id].context_id);
     seq_flag_job = JOB_INDEX_WIDTH'(commands[id].job);
     seq_flag_attempt = commands[id].load_attempt;
     seq_flag_store = store;
@@ -2071,8 +2245,9 @@ module jobq_tb;
   // Waits for the line phase that starts before the verdict of bit phase bits
   task automatic wait_speculative_line(int id, int bits);
     int waited = 0;
-    while (!(slot_busy && commands[id].verdict_wait && commands[id].bit_phases == bits &&
-             commands[id].line_phases == bits + 1)) begin
+    while (!(commands[id].verdict_wait && commands[id].bit_phases == bits &&
+             commands[id].line_phases == bits + 1 && context_phase[commands[id].context_id] == 0))
+    begin
       @(negedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
@@ -2091,8 +2266,11 @@ module jobq_tb;
     default_knobs();
     default_profiles();
     set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
-    slot_lengths = '{24};
-    soft_verdict_delay = 12;
+    step_scale = 1;
+    drain_min = 8;
+    drain_max = 8;
+    verdict_after_min = 12;
+    verdict_after_max = 12;
     soft_script(1'b0, 3, 4);
     seq_restart_limit = 2'd1;
     events_before = state_error_count;
@@ -2105,7 +2283,8 @@ module jobq_tb;
 
     while (commands[id].verdict_wait) @(negedge clk);
     idle(2);
-    check(slot_busy, "speculative line phase ended before its tail flag");
+    check(context_phase[commands[id].context_id] == 0,
+          "speculative line phase ended before its tail flag");
     send_held_flag(id, STORE_MSG);
 
     wait_idle();
@@ -2117,61 +2296,121 @@ module jobq_tb;
     seq_restart_limit = RESTART_LIMIT_RESET;
   endtask
 
-  task automatic test_soft_interleave();
-    int ids[10];
-    int paired_before;
-    int first_cycle;
-    int lone_cycles;
+  // Back-to-back (1023,813) codewords at Kmax 5 with the ring controller's timing: 64 groups, the
+  // done 8 cycles after the last one, the verdict 4 cycles after the done and loads of 70 cycles
+  task automatic soft_timing();
+    step_scale = 1;
+    drain_min = 8;
+    drain_max = 8;
+    verdict_after_min = 4;
+    verdict_after_max = 4;
+    load_latency_min = 70;
+    load_latency_max = 70;
+  endtask
+
+  task automatic run_back_to_back(int contexts, int count, real budget);
+    int  ids[24];
+    int  first_cycle;
+    int  started_before[2];
+    int  back_before[2];
     real per_word;
-    $display("[%0d] two contexts interleaved, (1023,813) at Kmax 5", cycle);
+    seq_contexts = CONTEXTS_WIDTH'(contexts);
+    bound_most = 0;
+    for (int unit = 0; unit < 2; unit++) begin
+      started_before[unit] = phases_started[unit];
+      back_before[unit] = back_to_back[unit];
+    end
+    for (int index = 0; index < count; index++) decode(8'h40 + 8'(index), 1, 2'd1, ids[index]);
+    wait_idle();
+    first_cycle = commands[ids[1]].handed_cycle;
+    per_word = real'(commands[ids[count-1]].handed_cycle - first_cycle) / real'(count - 2);
+    $display("back-to-back (1023,813) codewords at Kmax 5, CONTEXTS %0d: %0.1f cycles a codeword",
+             contexts, per_word);
+    $display("  %0d line and %0d bit phases, %0d and %0d of them right after the previous one",
+             phases_started[0] - started_before[0], phases_started[1] - started_before[1],
+             back_to_back[0] - back_before[0], back_to_back[1] - back_before[1]);
+    check(per_word <= budget, $sformatf(
+          "%0.1f cycles a codeword at CONTEXTS %0d, budget %0.0f", per_word, contexts, budget));
+    check(bound_most == contexts, $sformatf(
+          "at most %0d contexts held jobs at CONTEXTS %0d", bound_most, contexts));
+    for (int index = 0; index < count; index++) begin
+      expect_outcome(ids[index], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+      check(soft_iterations(ids[index]) == 5, "codeword did not run five iterations");
+    end
+  endtask
+
+  task automatic test_soft_contexts();
+    int id;
+    int lone_cycles;
+    $display("[%0d] three contexts and the shared channel ring, (1023,813) at Kmax 5", cycle);
     default_knobs();
     default_profiles();
     set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
     set_soft_fields(1, 0, 5, 4, 4);
-    slot_lengths = '{73};
-    load_latency_min = 70;
-    load_latency_max = 70;
-    soft_verdict_delay = 4;
-
-    // Lone codeword, from its last pass to its record
+    soft_timing();
     soft_script(1'b0, 0, 0);
-    decode(8'h31, 1, 2'd1, ids[0]);
+
+    // Lone codeword, from its last pass to its record, decodes in context 0
+    decode(8'h31, 1, 2'd1, id);
     wait_idle();
-    lone_cycles = commands[ids[0]].handed_cycle - commands[ids[0]].last_close_cycle;
+    lone_cycles = commands[id].handed_cycle - commands[id].last_close_cycle;
     $display("lone (1023,813) codeword at Kmax 5: %0d cycles from its last pass to its record",
              lone_cycles);
     check(lone_cycles + 30 <= 1000, "lone codeword over its latency budget");
+    check(commands[id].context_id == 0, "lone codeword not in context 0");
 
-    // Back-to-back codewords, every one running all five iterations
-    paired_before = slots_paired;
-    for (int index = 0; index < 8; index++) decode(8'h40 + 8'(index), 1, 2'd1, ids[index]);
-    wait_idle();
-    first_cycle = commands[ids[0]].handed_cycle;
-    per_word = real'(commands[ids[7]].handed_cycle - first_cycle) / 7.0;
-    $display("interleaved (1023,813) codewords at Kmax 5: %0.1f cycles a codeword", per_word);
-    check(per_word <= 400.0, "interleaved codewords over 400 cycles each");
-    check(slots_paired - paired_before >= 30, $sformatf(
-          "only %0d slots paired a line and a bit phase", slots_paired - paired_before));
-    for (int index = 0; index < 8; index++) begin
-      expect_outcome(ids[index], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    // The plan's figure with three contexts and the requirement with two
+    run_back_to_back(3, 16, 340.0);
+    run_back_to_back(2, 16, 400.0);
+    seq_contexts = CONTEXTS_RESET;
+  endtask
+
+  // Waits until three jobs hold contexts and a fourth waits in the channel ring
+  task automatic wait_three_and_one(int ids[4]);
+    int waited = 0;
+    while (!(commands[ids[0]].context_id >= 0 && commands[ids[1]].context_id >= 0 &&
+             commands[ids[2]].context_id >= 0 && ring_owner == ids[3] && commands[ids[3]].loaded))
+    begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail("three iterating jobs and a loaded fourth never seen");
+        $finish;
+      end
+    end
+  endtask
+
+  // Waits until the job's context has no phase in flight and the job goes on: parked
+  task automatic wait_parked(int id);
+    int waited = 0;
+    while (!(commands[id].context_id >= 0 && context_phase[commands[id].context_id] < 0 &&
+             commands[id].line_phases >= 1 && !commands[id].soft_over &&
+             commands[id].bit_phases < cfg_kmax(commands[id].cfg))) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("command %0d never parked between phases", id));
+        $finish;
+      end
     end
   endtask
 
   task automatic test_soft_abort();
     int ids[8];
+    int four[4];
     $display("[%0d] aborts in the soft path", cycle);
     default_knobs();
     default_profiles();
     set_profile(1, 0, CODE_255_191, 0, 3'b010, 1'b1);
     set_soft_fields(1, 0, 8, 4, 4);
-    slot_lengths = '{25};
+    step_scale = 1;
     soft_script(1'b0, 0, 0);
 
-    // One context's job aborted mid-iteration while the other runs on
+    // One job aborted mid-iteration while the others run on
     decode(8'h51, 1, 2'd1, ids[0]);
     decode(8'h52, 1, 2'd1, ids[1]);
     while (!(commands[ids[0]].bit_phases >= 2 && commands[ids[1]].bit_phases >= 1)) @(negedge clk);
-    check(commands[ids[0]].load_context != commands[ids[1]].load_context,
+    check(commands[ids[0]].context_id != commands[ids[1]].context_id,
           "two jobs not in two contexts");
     abort_now(8'h51);
     wait_idle();
@@ -2180,7 +2419,7 @@ module jobq_tb;
     check(commands[ids[0]].bit_phases < 8 && commands[ids[1]].bit_phases == 8,
           "aborted job released while the other ran to Kmax");
 
-    // Waiting for its last pass, and waiting for a context
+    // Waiting for its last pass, and waiting for the channel ring
     ingress_pause = 1'b1;
     decode(8'h53, 1, 2'd1, ids[2]);
     idle(6);
@@ -2209,6 +2448,74 @@ module jobq_tb;
     wait_idle();
     expect_outcome(ids[5], STATUS_ABORTED, STAGE_NONE, 1'b0);
     check(commands[ids[5]].line_phases == 0, "job aborted while loading ran a phase");
+
+    // Three jobs iterate and a fourth waits loaded: abort the waiting one, then a parked one and
+    // an iterating one. The bit phases are short beside long line phases, so a context parks.
+    default_knobs();
+    set_profile(2, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    set_soft_fields(2, 0, 8, 4, 4);
+    step_scale = 1;
+    drain_min = 2;
+    drain_max = 30;
+    load_latency_min = 10;
+    load_latency_max = 10;
+    soft_script(1'b0, 0, 0);
+    for (int index = 0; index < 4; index++) decode(8'h58 + 8'(index), 2, 2'd1, four[index]);
+    wait_three_and_one(four);
+    abort_now(8'h5B);
+    wait_parked(four[1]);
+    abort_now(8'h59);
+    while (!(commands[four[2]].context_id >= 0 &&
+             context_phase[commands[four[2]].context_id] >= 0)) begin
+      @(negedge clk);
+    end
+    abort_now(8'h5A);
+    wait_idle();
+    expect_outcome(four[0], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    expect_outcome(four[1], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    expect_outcome(four[2], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    expect_outcome(four[3], STATUS_ABORTED, STAGE_NONE, 1'b0);
+    check(commands[four[3]].line_phases == 0, "aborted waiting job ran a phase");
+  endtask
+
+  // A flag on a job parked between phases while two others iterate and a fourth waits: its
+  // context must be released at once and the job restarts behind the waiting one
+  task automatic test_parity_parked();
+    int four[4];
+    int events_before;
+    $display("[%0d] state parity error on a parked job beside three others", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(2, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    set_soft_fields(2, 0, 6, 4, 4);
+    step_scale = 1;
+    drain_min = 2;
+    drain_max = 30;
+    load_latency_min = 10;
+    load_latency_max = 10;
+    seq_restart_limit = 2'd1;
+    soft_script(1'b0, 0, 0);
+    events_before = state_error_count;
+    for (int index = 0; index < 4; index++) decode(8'h5C + 8'(index), 2, 2'd1, four[index]);
+    verdict_after_min = 8;
+    verdict_after_max = 12;
+    wait_three_and_one(four);
+    wait_parked(four[1]);
+    while (!(commands[four[1]].verdict_wait && context_phase[commands[four[1]].context_id] < 0 &&
+             commands[four[1]].line_phases == commands[four[1]].bit_phases)) begin
+      @(negedge clk);
+    end
+    send_flag(four[1], 2'd2, STORE_MSG, 1'b0);
+    wait_idle();
+    for (int index = 0; index < 4; index++) begin
+      expect_outcome(four[index], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+    end
+    check(commands[four[1]].accepted.restarts == 2'd1 && state_error_count == events_before + 1,
+          $sformatf("parked job: %0d restarts, %0d state errors",
+                    commands[four[1]].accepted.restarts, state_error_count - events_before));
+    check(commands[four[1]].load_cycle > commands[four[3]].load_cycle,
+          "restart not loaded behind the job that waited in the channel ring");
+    seq_restart_limit = RESTART_LIMIT_RESET;
   endtask
 
   task automatic test_soft_profile_error();
@@ -2267,7 +2574,13 @@ module jobq_tb;
     load_ready_pct = 60;
     load_latency_min = 4;
     load_latency_max = 70;
-    slot_lengths = '{6, 12, 40, 73};
+    step_scale = 4;
+    drain_min = 1;
+    drain_max = 14;
+    verdict_after_min = -3;
+    verdict_after_max = 10;
+    random_flag_pct = 6;
+    random_contexts_pct = 1;
     random_kmax = 1;
     random_abort_pct = 2;
     random_bank_pct = 3;
@@ -2291,6 +2604,8 @@ module jobq_tb;
     end
     random_abort_pct = 0;
     random_hold_pct = 0;
+    random_flag_pct = 0;
+    random_contexts_pct = 0;
     env_hold = '0;
     wait_idle();
     random_mode = 1'b0;
@@ -2355,20 +2670,23 @@ module jobq_tb;
     test_soft_paths();
     test_soft_kmax();
     test_soft_speculation();
-    test_soft_interleave();
+    test_soft_contexts();
     test_soft_abort();
     test_soft_profile_error();
     test_state_parity();
     test_parity_abort();
     test_parity_tail();
+    test_parity_parked();
     random_traffic(1500, -1);
     random_traffic(800, 400, 1);
 
     $display("OK %0d, UNCORRECTABLE %0d, PROFILE_ERROR %0d, FRAMING_ERROR %0d, INVALID %0d",
              status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4]);
     $display("ABORTED %0d", status_seen[5]);
-    $display("soft completions %0d, slots %0d, paired %0d, speculative line phases %0d, dropped %0d",
-             soft_completions, slots_started, slots_paired, speculative_lines, dropped_lines);
+    $display("soft completions %0d, line phases %0d, bit phases %0d, speculative line phases %0d, dropped %0d",
+             soft_completions, phases_started[0], phases_started[1], speculative_lines,
+             dropped_lines);
+    $display("random parity flags %0d, state errors counted %0d", random_flags, state_error_count);
     $display("%0d commands, %0d completions, %0d checks, %0d errors", admitted_total,
              completed_total, checks, errors);
     if (dut.u_chk.failures != 0) begin
