@@ -16,4 +16,5 @@
 -F ../../../rtl/vnu/acf_vnu.f
 ../../../rtl/chk/acf_line_chk.sv
 ../../../rtl/chk/acf_bund_chk.sv
+../../../rtl/chk/acf_vnu_chk.sv
 core_tb.sv

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Phase schedule and per-iteration expected values for the iterative core bench."""
+"""Jobs in soft order with the model's per-iteration values for the iterative core bench."""
 
 import argparse
 import pathlib
@@ -18,32 +18,35 @@ WORST_EBN0_DB = 1.5
 BEST_EBN0_DB = 4.5
 FRAMES_PER_DRAW = 40
 
-# Jobs of each context in queue order: (code, shortening, outcome, speculative line phase). The
-# first plan keeps both contexts on one code at a time, the second mixes codes and ends with a lone job.
+# Jobs in soft order: (code, shortening, outcome, speculative line phase). The bench binds each job to
+# the lowest free of three contexts at its first line phase, as the scheduler does. The first plan
+# runs three jobs of each code together, so that both units have a ready context at every phase end
+# and the phase lengths can be measured; the second mixes codes, shortenings and outcomes so that
+# back-to-back phases differ in context, code, tau and lambda.
 PLANS = {
     "same": [
-        [(0, 0, "fail", False), (1, 0, "fail", False), (2, 0, "fail", False)],
-        [(0, 19, "fail", False), (1, 97, "fail", False), (2, 401, "fail", False)],
+        (0, 0, "fail", False), (0, 19, "fail", False), (0, 7, "fail", False),
+        (1, 0, "fail", False), (1, 97, "fail", False), (1, 33, "fail", False),
+        (2, 0, "fail", False), (2, 401, "fail", False), (2, 137, "fail", False),
     ],
     "mixed": [
-        [(2, 0, "converge", True), (0, 44, "converge", False), (1, 190, "fail", False), (2, 812, "converge", True),
-         (1, 0, "fail", False)],
-        [(1, 33, "converge", False), (2, 137, "fail", False), (0, 0, "converge", True)],
+        (2, 0, "converge", True), (1, 33, "converge", False), (0, 44, "converge", False),
+        (2, 137, "fail", False), (1, 190, "fail", False), (0, 0, "converge", True),
+        (2, 812, "converge", True), (0, 21, "fail", False), (1, 0, "fail", False),
+        (2, 64, "converge", False),
     ],
 }
 
 
 class Job:
-    def __init__(self, number, context, code_id, shortening, tau8, lambda8, speculative, chan, read0):
+    def __init__(self, number, code_id, shortening, tau8, lambda8, speculative, chan, read0):
         self.number = number
-        self.context = context
         self.code = codes.CODES[code_id]
         self.shortening = shortening
         self.tau8 = tau8
         self.lambda8 = lambda8
         self.chan_wire = chan
         self.read0_wire = read0
-        self.slot_job = None
         self.trace = []
         bits_out, self.iterations, self.ok, final = minsum.decode_fixed_batch(
             code_id, shortening, chan[None, :], KMAX, tau8, lambda8, trace=self.trace)
@@ -122,88 +125,6 @@ def draw_word(rng, code_id, shortening, outcome, tau8, lambda8):
     raise RuntimeError(f"no {outcome} word for code {code_id} shortening {shortening}")
 
 
-def schedule(jobs_by_context, rng):
-    """Slot list and load list of a two-context scheduler: line and bit units on different contexts."""
-    queues = [list(queue) for queue in jobs_by_context]
-    current = [None, None]
-    next_phase = [0, 0]
-    next_unit = [None, None]
-    loaded = [None, None]
-    ready_at = {}
-    ring_busy_until = [-1, -1]
-    free_slots = [0, 1, 2, 3]
-    slots = []
-    loads = []
-    last_line_context = 1
-    slot = 0
-
-    def issue_load(context, after_slot):
-        job = queues[context].pop(0)
-        job.slot_job = free_slots.pop(0)
-        loaded[context] = job
-        ready_at[job.number] = after_slot + 1
-        loads.append((job, after_slot, int(rng.integers(0, 4))))
-
-    issue_load(0, -1)
-    while True:
-        for context in (0, 1):
-            if loaded[context] is None and queues[context] and ring_busy_until[context] < slot:
-                if slot == 0 and context == 0:
-                    continue
-                issue_load(context, slot)
-
-        wants_line = []
-        for context in (0, 1):
-            if current[context] is not None and next_unit[context] == "line":
-                wants_line.append(context)
-            elif current[context] is None and loaded[context] is not None and ready_at[loaded[context].number] <= slot:
-                wants_line.append(context)
-        wants_bit = [context for context in (0, 1) if current[context] is not None and next_unit[context] == "bit"]
-        line_context = None
-        if wants_line:
-            line_context = wants_line[0] if len(wants_line) == 1 else 1 - last_line_context
-        bit_context = None
-        for context in wants_bit:
-            if context != line_context:
-                bit_context = context
-        if line_context is None and bit_context is None:
-            if all(job is None for job in current) and all(job is None for job in loaded) and not any(queues):
-                break
-            raise RuntimeError("scheduler stalled")
-
-        record = {"gap": int(rng.choice([0, 0, 0, 1, 2, 5]))}
-        if line_context is not None:
-            last_line_context = line_context
-            if current[line_context] is None:
-                current[line_context] = loaded[line_context]
-                loaded[line_context] = None
-                next_phase[line_context] = 0
-                ring_busy_until[line_context] = slot
-                first = True
-            else:
-                first = False
-            job = current[line_context]
-            record["line"] = (job, next_phase[line_context], first)
-            if next_phase[line_context] < job.iterations:
-                next_unit[line_context] = "bit"
-            else:
-                # Speculative line phase after a zero syndrome: the job ends without its bit phase
-                current[line_context] = None
-                free_slots.append(job.slot_job)
-        if bit_context is not None:
-            job = current[bit_context]
-            record["bit"] = (job, next_phase[bit_context])
-            next_phase[bit_context] += 1
-            if next_phase[bit_context] < job.iterations or job.speculative:
-                next_unit[bit_context] = "line"
-            else:
-                current[bit_context] = None
-                free_slots.append(job.slot_job)
-        slots.append(record)
-        slot += 1
-    return slots, loads
-
-
 def write_values(handle, key, values):
     handle.write(key + " " + " ".join(str(int(value)) for value in np.ravel(values)) + "\n")
 
@@ -216,52 +137,39 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
-    jobs_by_context = [[], []]
-    number = 0
-    plans = list(PLANS) if args.plan == "all" else [args.plan]
-    for context in (0, 1):
-        for code_id, shortening, outcome, speculative in [job for name in plans for job in PLANS[name][context]]:
-            tau8, lambda8 = (4, 4) if number % 3 == 0 else (int(rng.integers(3, 9)), int(rng.integers(3, 9)))
-            chan, read0 = draw_word(rng, code_id, shortening, outcome, tau8, lambda8)
-            job = Job(number, context, code_id, shortening, tau8, lambda8, speculative, chan, read0)
-            jobs_by_context[context].append(job)
-            number += 1
-    slots, loads = schedule(jobs_by_context, rng)
+    jobs = []
+    plans = ["same", "mixed"] if args.plan == "all" else [args.plan]
+    for code_id, shortening, outcome, speculative in [job for name in plans for job in PLANS[name]]:
+        number = len(jobs)
+        tau8, lambda8 = (4, 4) if number % 3 == 0 else (int(rng.integers(3, 9)), int(rng.integers(3, 9)))
+        chan, read0 = draw_word(rng, code_id, shortening, outcome, tau8, lambda8)
+        jobs.append(Job(number, code_id, shortening, tau8, lambda8, speculative, chan, read0))
 
     args.out.mkdir(parents=True, exist_ok=True)
     path = args.out / "core_vectors.txt"
     with path.open("w") as handle:
         for code in codes.CODES.values():
             write_values(handle, "code", [code.code_id, code.n, code.q] + list(code.base_line))
-        for queue in jobs_by_context:
-            for job in queue:
-                code = job.code
-                handle.write(f"job {job.number} {job.slot_job} {job.context} {code.code_id} {job.shortening} "
-                             f"{job.tau8} {job.lambda8} {job.line_phases} {job.iterations}\n")
-                write_values(handle, "chan", bits.wire_to_degree(job.chan_wire, code.n, job.shortening,
-                                                                  fill=minsum.DEFAULT_FIXED.chan_max))
-                write_values(handle, "read0", bits.wire_to_degree(job.read0_wire, code.n, job.shortening, fill=0))
-                for phase in range(job.line_phases):
-                    llr_in, table, llr_out, count = job.phase_record(phase)
-                    write_values(handle, "llrin", llr_in)
-                    write_values(handle, "lines", table)
-                    if llr_out is not None:
-                        write_values(handle, "llrout", llr_out)
-                        handle.write(f"count {count}\n")
-        for job, after_slot, delay in loads:
-            handle.write(f"load {job.number} {after_slot} {delay}\n")
-        for record in slots:
-            line = record.get("line")
-            bit = record.get("bit")
-            fields = [1, line[0].number, line[1], int(line[2])] if line else [0, 0, 0, 0]
-            fields += [1, bit[0].number, bit[1]] if bit else [0, 0, 0]
-            write_values(handle, "slot", fields + [record["gap"]])
+        for job in jobs:
+            code = job.code
+            handle.write(f"job {job.number} {code.code_id} {job.shortening} {job.tau8} {job.lambda8} "
+                         f"{job.line_phases} {job.iterations}\n")
+            write_values(handle, "chan", bits.wire_to_degree(job.chan_wire, code.n, job.shortening,
+                                                              fill=minsum.DEFAULT_FIXED.chan_max))
+            write_values(handle, "read0", bits.wire_to_degree(job.read0_wire, code.n, job.shortening, fill=0))
+            for phase in range(job.line_phases):
+                llr_in, table, llr_out, count = job.phase_record(phase)
+                write_values(handle, "llrin", llr_in)
+                write_values(handle, "lines", table)
+                if llr_out is not None:
+                    write_values(handle, "llrout", llr_out)
+                    handle.write(f"count {count}\n")
         handle.write("end 0\n")
 
-    summary = ", ".join(f"job {job.number} ctx {job.context} ({job.code.n},{job.code.k}) s={job.shortening} "
-                        f"it={job.iterations}{'+spec' if job.speculative else ''}"
-                        for queue in jobs_by_context for job in queue)
-    print(f"{len(slots)} slots, {len(loads)} loads: {summary}")
+    summary = ", ".join(f"job {job.number} ({job.code.n},{job.code.k}) s={job.shortening} "
+                        f"tau={job.tau8} lambda={job.lambda8} it={job.iterations}{'+spec' if job.speculative else ''}"
+                        for job in jobs)
+    print(f"{len(jobs)} jobs: {summary}")
 
 
 if __name__ == "__main__":
