@@ -88,12 +88,20 @@ module acf_bund
     end
   end
 
-  // Context and code of the bit group in the tap register
+  // Code and context of the bit group in the tap register. The context is kept one-hot, since it
+  // selects among three rings for every super value.
   code_e                     bit_code;
-  logic  [CONTEXT_WIDTH-1:0] bit_context;
+  logic  [CONTEXT_COUNT-1:0] bit_select_q;
 
-  assign bit_code    = tap_group_q.code;
-  assign bit_context = tap_group_q.context_id;
+  assign bit_code = tap_group_q.code;
+
+  always_ff @(posedge clk) begin
+    if (taps.valid) begin
+      for (int unsigned ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin
+        bit_select_q[ctx] <= taps.group.context_id == CONTEXT_WIDTH'(ctx);
+      end
+    end
+  end
 
   // Bundle rings. A bit group moves its ring in the cycle after its taps arrive, when the tap
   // register holds it, so that the totals line up with the registered taps. A context's line and
@@ -140,7 +148,7 @@ module acf_bund
     logic [       MAX_BUNDLES-1:0] slot_flip;
 
     assign line_here    = msg.valid && msg.group.context_id == CONTEXT_ID;
-    assign bit_here     = tap_valid_q && bit_context == CONTEXT_ID;
+    assign bit_here     = tap_valid_q && bit_select_q[ctx];
     assign inject_now   = inject_here && inject.context_id == CONTEXT_ID && inject.at_once;
     assign inject_later = inject_here && inject.context_id == CONTEXT_ID && !inject.at_once;
 
@@ -185,14 +193,25 @@ module acf_bund
     );
   end
 
-  // Stored totals that fail their parity, ahead of the context mux
-  logic [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] total_error;
+  // Stored totals that fail their parity, and the context muxes of both streams
+  logic   [CONTEXT_COUNT-1:0][MAX_BUNDLES-1:0] total_error;
+  logic   [CONTEXT_COUNT-1:0]                  line_select;
+  logic   [  MAX_BUNDLES-1:0]                  line_total_error;
+  logic   [  MAX_BUNDLES-1:0]                  bit_total_error;
+  total_t [  MAX_BUNDLES-1:0]                  bit_totals;
 
   always_comb begin
+    line_total_error = '0;
+    bit_total_error  = '0;
+    bit_totals       = '0;
     for (int unsigned ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin
       for (int unsigned slot = 0; slot < MAX_BUNDLES; slot++) begin
         total_error[ctx][slot] = ^{totals[ctx][slot], total_parity[ctx][slot]};
       end
+      line_select[ctx] = msg.group.context_id == CONTEXT_WIDTH'(ctx);
+      line_total_error |= line_select[ctx] ? total_error[ctx] : '0;
+      bit_total_error |= bit_select_q[ctx] ? total_error[ctx] : '0;
+      bit_totals |= bit_select_q[ctx] ? totals[ctx] : '0;
     end
   end
 
@@ -212,7 +231,7 @@ module acf_bund
   end
 
   always_ff @(posedge clk) begin
-    acc_error_q   <= total_error[msg.group.context_id] & bundle_mask(line_code);
+    acc_error_q   <= line_total_error & bundle_mask(line_code);
     acc_context_q <= msg.group.context_id;
     acc_job_q     <= msg.group.job;
     acc_attempt_q <= msg.group.attempt;
@@ -264,7 +283,7 @@ module acf_bund
 
   always_ff @(posedge clk) begin
     bit_tap_error_q   <= tap_error & tap_group_q.lane_valid;
-    bit_total_error_q <= total_error[bit_context] & bundle_mask(bit_code);
+    bit_total_error_q <= bit_total_error & bundle_mask(bit_code);
     bit_context_id_q  <= tap_group_q.context_id;
     bit_job_q         <= tap_group_q.job;
     bit_attempt_q     <= tap_group_q.attempt;
@@ -294,7 +313,7 @@ module acf_bund
         .LANE(lane)
     ) u_lane (
         .code  (bit_code),
-        .totals(totals[bit_context]),
+        .totals(bit_totals),
         .taps  (tap_q[lane]),
         .svar  (lane_svar[lane])
     );

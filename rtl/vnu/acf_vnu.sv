@@ -103,7 +103,7 @@ module acf_vnu
         .update_load (partial_valid_q),
         .scale_load  (update_valid_q),
         .tau8        (svar.group.tau8),
-        .lambda8     (update_group_q.lambda8),
+        .lambda8     (partial_group_q.lambda8),
         .own_sign    (svar.own_sign[lane]),
         .svar        (svar.svar[lane]),
         .chan_llr    (chan.llr[lane]),

@@ -1,5 +1,6 @@
-// Bit update of one lane: q term parts, four partial sums of eight, the channel term, then lambda.
-// tau8 comes with the terms' own group and lambda8 with the group in the update register.
+// Bit update of one lane: q term parts, eight partial sums of four, the channel term, then lambda.
+// tau8 and lambda8 come with the group in the stage before the one that uses them, and each lane
+// keeps its own copy, which cuts their fan-out and keeps them off the paths from the unit's inputs.
 module acf_vnu_lane
   import acf_pkg::*;
   import acf_vnu_pkg::*;
@@ -17,6 +18,17 @@ module acf_vnu_lane
     output scaled_llr_t                      scaled_llr
 );
 
+  // Local copies of the factors. The keep stops synthesis from joining the copies of all lanes.
+  (* keep *)
+  logic [SCALE_WIDTH-1:0] tau8_q;
+  (* keep *)
+  logic [SCALE_WIDTH-1:0] lambda8_q;
+
+  always_ff @(posedge clk) begin
+    if (term_load) tau8_q <= tau8;
+    if (update_load) lambda8_q <= lambda8;
+  end
+
   // Term parts
   term_parts_t [MAX_Q-1:0] parts_q;
   logic signed [CHAN_LLR_WIDTH-1:0] chan_term_q;
@@ -24,7 +36,7 @@ module acf_vnu_lane
   always_ff @(posedge clk) begin
     if (term_load) begin
       for (int unsigned k = 0; k < MAX_Q; k++) begin
-        parts_q[k] <= term_parts(svar[k], own_sign, tau8);
+        parts_q[k] <= term_parts(svar[k], own_sign);
       end
       chan_term_q <= chan_llr;
     end
@@ -39,7 +51,7 @@ module acf_vnu_lane
     partial = '0;
     for (int unsigned part = 0; part < PARTIAL_COUNT; part++) begin
       for (int unsigned k = 0; k < PARTIAL_TERMS; k++) begin
-        partial[part] += partial_t'(term(parts_q[part*PARTIAL_TERMS+k]));
+        partial[part] += partial_t'(term(parts_q[part*PARTIAL_TERMS+k], tau8_q));
       end
     end
   end
@@ -72,7 +84,7 @@ module acf_vnu_lane
   // Lambda and the cap at 63
   always_ff @(posedge clk) begin
     if (scale_load) begin
-      scaled_llr <= scale_update(update_q, lambda8);
+      scaled_llr <= scale_update(update_q, lambda8_q);
     end
   end
 

@@ -6,7 +6,7 @@ package acf_vnu_pkg;
   localparam int unsigned SCALE_ROUND = SCALE_ONE / 2;
 
   localparam int unsigned TERM_WIDTH = MSG_MAG_WIDTH + 1;
-  localparam int unsigned PARTIAL_COUNT = 4;
+  localparam int unsigned PARTIAL_COUNT = 8;
   localparam int unsigned PARTIAL_TERMS = MAX_Q / PARTIAL_COUNT;
   localparam int unsigned PARTIAL_WIDTH = TERM_WIDTH + $clog2(PARTIAL_TERMS);
 
@@ -21,40 +21,42 @@ package acf_vnu_pkg;
   typedef logic signed [UPDATE_SUM_WIDTH-1:0] update_t;
   typedef logic signed [LLR_WIDTH-1:0] llr_t;
 
-  // A term in two parts: scale(|sigma|, tau) capped at 64, and the bound a it is held to
+  // A term in two steps. The first, before the term register, takes the sign of the term, |sigma|
+  // and the bound a it is held to. The second, after it, scales |sigma| by tau, caps it at 64 and
+  // takes the minimum with the bound. tau comes with the group, so it only meets the product after
+  // a register of its own in each lane.
   localparam int unsigned SCALED_WIDTH = MSG_MAG_WIDTH + 1;
   localparam logic [SCALED_WIDTH-1:0] SCALED_CAP = SCALED_WIDTH'(MSG_MAG_MAX) + 1'b1;
 
   typedef struct packed {
     logic                     negative;
-    logic [SCALED_WIDTH-1:0]  scaled;
+    logic [SVN_MAG_WIDTH-1:0] magnitude;
     logic [MSG_MAG_WIDTH-1:0] bound;
   } term_parts_t;
 
-  // For a negative sigma the product takes ~sigma and adds tau once more, which saves an
-  // incrementer per term. Any value from 64 up loses to the bound, so it is capped there.
-  function automatic term_parts_t term_parts(svar_t line, logic own_sign,
-                                             logic [SCALE_WIDTH-1:0] tau8);
-    term_parts_t                         parts;
-    logic                                negative;
-    logic        [    SVN_MAG_WIDTH-1:0] ones;
-    logic        [SVN_PRODUCT_WIDTH-1:0] product;
-    logic        [SVN_PRODUCT_WIDTH-1:0] scaled;
+  function automatic term_parts_t term_parts(svar_t line, logic own_sign);
+    term_parts_t parts;
+    logic        negative;
     negative = line.super_value[SVN_WIDTH-1];
-    ones = negative ? ~line.super_value[SVN_MAG_WIDTH-1:0] : line.super_value[SVN_MAG_WIDTH-1:0];
-    product = SVN_PRODUCT_WIDTH'(ones) * SVN_PRODUCT_WIDTH'(tau8) +
-        (negative ? SVN_PRODUCT_WIDTH'(tau8) : '0) + SVN_PRODUCT_WIDTH'(SCALE_ROUND);
-    scaled = product >> SCALE_SHIFT;
     parts.negative = line.sign ^ own_sign ^ negative;
-    parts.scaled = scaled > SVN_PRODUCT_WIDTH'(SCALED_CAP) ? SCALED_CAP : SCALED_WIDTH'(scaled);
+    parts.magnitude = negative ? SVN_MAG_WIDTH'(-line.super_value) :
+        line.super_value[SVN_MAG_WIDTH-1:0];
     parts.bound = line.at_minimum ? line.min2 : line.min1;
     return parts;
   endfunction
 
-  // min(a, scale(|sigma|, tau)), signed
-  function automatic term_t term(term_parts_t parts);
-    logic [MSG_MAG_WIDTH-1:0] magnitude;
-    magnitude = parts.scaled < SCALED_WIDTH'(parts.bound) ? MSG_MAG_WIDTH'(parts.scaled) : parts.bound;
+  // min(a, scale(|sigma|, tau)), signed. Any scaled value from 64 up loses to the bound, so it is
+  // capped there.
+  function automatic term_t term(term_parts_t parts, logic [SCALE_WIDTH-1:0] tau8);
+    logic [SVN_PRODUCT_WIDTH-1:0] product;
+    logic [SVN_PRODUCT_WIDTH-1:0] scaled;
+    logic [     SCALED_WIDTH-1:0] capped;
+    logic [    MSG_MAG_WIDTH-1:0] magnitude;
+    product = SVN_PRODUCT_WIDTH'(parts.magnitude) * SVN_PRODUCT_WIDTH'(tau8) +
+        SVN_PRODUCT_WIDTH'(SCALE_ROUND);
+    scaled = product >> SCALE_SHIFT;
+    capped = scaled > SVN_PRODUCT_WIDTH'(SCALED_CAP) ? SCALED_CAP : SCALED_WIDTH'(scaled);
+    magnitude = capped < SCALED_WIDTH'(parts.bound) ? MSG_MAG_WIDTH'(capped) : parts.bound;
     return parts.negative ? -term_t'({1'b0, magnitude}) : term_t'({1'b0, magnitude});
   endfunction
 
