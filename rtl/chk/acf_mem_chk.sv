@@ -80,6 +80,14 @@ module acf_mem_chk
     return JOB_INDEX_WIDTH'(addr >> STEP_INDEX_WIDTH);
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic word_meta_t meta_of(group_t group);
+    return
+    '{job: group.job, attempt: group.attempt, code: group.code, shortening: group.shortening}
+    ;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Read buffer write decode
   a_read_buffer_pass_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -375,6 +383,49 @@ module acf_mem_chk
     failures++;
     $error("channel LLR word carries the wrong group");
   end
+
+  // Phases of different jobs follow each other back to back, so every job field of a channel word
+  // and of a staged group comes from its own group
+  a_chan_meta :
+  assert property (@(posedge clk) disable iff (!rst_n) vnu_chan.valid |-> vnu_chan.meta == meta_of(
+      vnu_chan.group
+  ))
+  else begin
+    failures++;
+    $error("channel word of step %0d carries job fields of another group", vnu_chan.group.step);
+  end
+
+  a_chan_read_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_rd_en |-> chan_rd_addr == {chan_rd_group.job, chan_rd_group.step})
+  else begin
+    failures++;
+    $error("channel LLR read at %0h for job %0d step %0d", chan_rd_addr, chan_rd_group.job,
+           chan_rd_group.step);
+  end
+
+  a_load_meta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_chan.valid |-> load_chan.group.code == load_chan.meta.code &&
+          load_chan.group.shortening == load_chan.meta.shortening)
+  else begin
+    failures++;
+    $error("loader group's code or shortening differs from its job's");
+  end
+
+  a_vnu_meta :
+  assert property (@(posedge clk) disable iff (!rst_n) vnu_llr.valid |-> vnu_llr.meta == meta_of(
+      vnu_llr.group
+  ))
+  else begin
+    failures++;
+    $error("bit update group of step %0d carries job fields of another group", vnu_llr.group.step);
+  end
+
+  // Bit phases of two jobs meet in the staging packer
+  c_vnu_pack_next_job :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      vnu_llr.valid && vnu_llr.group.last ##1 vnu_llr.valid && vnu_llr.group.first);
 
   a_chan_no_parity :
   assert property (@(posedge clk) disable iff (!rst_n) vnu_chan.parity == '0)
