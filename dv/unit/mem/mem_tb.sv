@@ -57,7 +57,8 @@ module mem_tb;
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) load1_rd ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) load2_rd ();
   acf_chan_if load_chan ();
-  acf_phase_if phase ();
+  acf_phase_if line_phase ();
+  acf_phase_if bit_phase ();
   acf_tap_if line_taps ();
   acf_msg_if line_msg ();
   acf_msg_tap_if bit_taps ();
@@ -79,7 +80,8 @@ module mem_tb;
       .load1_rd      (load1_rd.memory),
       .load2_rd      (load2_rd.memory),
       .load_chan     (load_chan.sink),
-      .phase         (phase.ring),
+      .line_phase    (line_phase.ring),
+      .bit_phase     (bit_phase.ring),
       .line_taps     (line_taps.ring),
       .line_msg      (line_msg.sink),
       .bit_taps      (bit_taps.ring),
@@ -115,20 +117,19 @@ module mem_tb;
     void'($fscanf(file, "%d", total));
     for (int index = 0; index < total; index++) begin
       mem_case_t item;
-      int unused[7];
+      int unused[4];
       int map_entry;
       void'($fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d",
           item.code,
           item.shortening,
           unused[0],
           unused[1],
           unused[2],
-          unused[3],
           item.words,
           item.steps,
-          unused[4]
+          unused[3]
       ));
       for (int entry = 0; entry < 10; entry++) void'($fscanf(file, "%d", map_entry));
       for (int word = 0; word < 4 * item.words; word++) begin
@@ -152,11 +153,20 @@ module mem_tb;
     if (cases.size() < 2) $fatal(1, "too few vectors in %s", path);
   endtask
 
-  function automatic group_t case_group(mem_case_t item, int step, int context_id);
+  // Loader groups carry the code and shortening and zero in the other job fields. Groups of the
+  // bit update carry every field of their phase.
+  function automatic group_t case_group(mem_case_t item, int step, int job, bit from_vnu);
     group_t group;
-    group.context_id = context_id;
-    group.job = $urandom;
-    group.attempt = $urandom;
+    group = '0;
+    group.code = code_e'(item.code);
+    group.shortening = item.shortening;
+    if (from_vnu) begin
+      group.context_id = $urandom_range(CONTEXT_COUNT - 1);
+      group.job = job;
+      group.attempt = $urandom;
+      group.tau8 = $urandom;
+      group.lambda8 = $urandom;
+    end
     group.step = step;
     group.first = step == 0;
     group.last = step == item.steps - 1;
@@ -165,10 +175,10 @@ module mem_tb;
     return group;
   endfunction
 
-  function automatic word_meta_t case_meta(mem_case_t item, int job);
+  function automatic word_meta_t case_meta(mem_case_t item, int job, group_t group);
     word_meta_t meta;
     meta.job = job;
-    meta.attempt = phase.bit_attempt;
+    meta.attempt = group.attempt;
     meta.code = code_e'(item.code);
     meta.shortening = item.shortening;
     return meta;
@@ -185,8 +195,8 @@ module mem_tb;
         @(negedge clk);
       end
       load_chan.valid = 1'b1;
-      load_chan.group = case_group(item, step, job % 2);
-      load_chan.meta  = case_meta(item, job);
+      load_chan.group = case_group(item, step, job, 1'b0);
+      load_chan.meta  = case_meta(item, job, load_chan.group);
       for (int lane = 0; lane < LANE_COUNT; lane++) load_chan.llr[lane] = item.llr[step][lane];
       load_chan.read0 = item.read0[step];
       @(negedge clk);
@@ -197,6 +207,13 @@ module mem_tb;
   task automatic drive_vnu(int index, int job, int delay, int gap_pct);
     mem_case_t item = cases[index];
     repeat (delay) @(negedge clk);
+    drive_vnu_groups(index, job, gap_pct);
+    vnu_llr.valid = 1'b0;
+  endtask
+
+  // One bit phase's groups, leaving the last one on the interface
+  task automatic drive_vnu_groups(int index, int job, int gap_pct);
+    mem_case_t item = cases[index];
     for (int step = 0; step < item.steps; step++) begin
       while ($urandom_range(
           99
@@ -205,15 +222,14 @@ module mem_tb;
         @(negedge clk);
       end
       vnu_llr.valid = 1'b1;
-      vnu_llr.group = case_group(item, step, job % 2);
-      vnu_llr.meta  = case_meta(item, job);
+      vnu_llr.group = case_group(item, step, job, 1'b1);
+      vnu_llr.meta  = case_meta(item, job, vnu_llr.group);
       for (int lane = 0; lane < LANE_COUNT; lane++) begin
         vnu_llr.hard[lane] = item.data[step][LANE_COUNT-1-lane];
         vnu_llr.llr[lane]  = $urandom;
       end
       @(negedge clk);
     end
-    vnu_llr.valid = 1'b0;
   endtask
 
   // Soft staging reads, checked in order
@@ -298,17 +314,13 @@ module mem_tb;
 
   task automatic read_channel(int index, int job);
     mem_case_t item = cases[index];
-    phase.bit_job = job;
-    phase.bit_attempt = $urandom;
-    phase.bit_code = code_e'(item.code);
-    phase.bit_shortening = item.shortening;
     for (int step = 0; step < item.steps; step++) begin
       chan_read_t want;
-      group_t group = case_group(item, step, $urandom_range(1));
+      group_t group = case_group(item, step, job, 1'b1);
       want.llr = item.llr[step];
       want.read0 = item.read0[step];
       want.group = group;
-      want.meta = case_meta(item, job);
+      want.meta = case_meta(item, job, group);
       u_dut.u_rings.drive_en = 1'b1;
       u_dut.u_rings.drive_addr = {2'(job), 6'(step)};
       u_dut.u_rings.drive_group = group;
@@ -352,6 +364,46 @@ module mem_tb;
       run_pair(load_index, vnu_index, pair % 2, 2 + pair % 2, delay, gap_pct);
     end
     $display("[%0d] phase packers: %0d pairs, %0d channel words", cycle, pairs, chan_words);
+  endtask
+
+  // Bit phases of three jobs back to back with no gap, each with its own code and shortening,
+  // beside the loader's groups of a fourth job, then every staged word read back
+  int mixed_neighbours = 0;
+
+  task automatic test_back_to_back();
+    int rounds = cases.size() / 4;
+    phase_name = "back-to-back bit phases";
+    for (int round = 0; round < rounds; round++) begin
+      int load_index = 4 * round;
+      int first_index = 4 * round + 1;
+      int gap_pct = round % 3 == 2 ? 30 : 0;
+      fork
+        drive_load(load_index, 0, gap_pct);
+        begin
+          for (int job = 1; job < FLIGHT_COUNT; job++) begin
+            drive_vnu_groups(first_index + job - 1, job, 0);
+          end
+          vnu_llr.valid = 1'b0;
+        end
+      join
+      for (int job = 2; job < FLIGHT_COUNT; job++) begin
+        if (cases[first_index+job-1].code != cases[first_index+job-2].code ||
+            cases[first_index+job-1].shortening != cases[first_index+job-2].shortening) begin
+          mixed_neighbours++;
+        end
+      end
+      repeat (DRAIN_CYCLES) @(negedge clk);
+      read_staging(load_index, 0, "loader");
+      for (int job = 1; job < FLIGHT_COUNT; job++) begin
+        read_staging(first_index + job - 1, job, "bit update");
+      end
+      read_channel(load_index, 0);
+      repeat (DRAIN_CYCLES) @(negedge clk);
+      check(soft_expect.size() == 0 && chan_expect.size() == 0, "reads left unanswered");
+    end
+    check(mixed_neighbours > 0, "no two neighbouring bit phases differed in code or shortening");
+    $display("[%0d] phase back-to-back: %0d rounds, %0d neighbours of another code or shortening",
+             cycle, rounds, mixed_neighbours);
   endtask
 
   // Read buffer: every bank written through the ingress port, then four readers at once
@@ -504,7 +556,7 @@ module mem_tb;
       logic [CONTEXT_WIDTH+STORE_WIDTH+POS_WIDTH:0] sent;
       inject.valid = 1'b1;
       inject.at_once = pulse[0];
-      inject.context_id = pulse[1];
+      inject.context_id = (pulse / 2) % 4;
       inject.store = store_e'(pulse % 3);
       inject.index = $urandom_range(MAX_N - 1);
       sent = {inject.at_once, inject.context_id, inject.store, inject.index};
@@ -556,22 +608,24 @@ module mem_tb;
     vnu_llr.llr = '0;
     vnu_llr.parity = '0;
     vnu_llr.hard = '0;
-    phase.start = 1'b0;
-    phase.line_active = 1'b0;
-    phase.line_context = '0;
-    phase.line_job = '0;
-    phase.line_attempt = '0;
-    phase.line_first = 1'b0;
-    phase.line_code = CODE_63_45;
-    phase.line_tau8 = '0;
-    phase.bit_active = 1'b0;
-    phase.bit_context = '0;
-    phase.bit_job = '0;
-    phase.bit_attempt = '0;
-    phase.bit_code = CODE_63_45;
-    phase.bit_shortening = '0;
-    phase.bit_tau8 = '0;
-    phase.bit_lambda8 = '0;
+    line_phase.start = 1'b0;
+    line_phase.context_id = '0;
+    line_phase.job = '0;
+    line_phase.attempt = '0;
+    line_phase.from_channel = 1'b0;
+    line_phase.code = CODE_63_45;
+    line_phase.shortening = '0;
+    line_phase.tau8 = '0;
+    line_phase.lambda8 = '0;
+    bit_phase.start = 1'b0;
+    bit_phase.context_id = '0;
+    bit_phase.job = '0;
+    bit_phase.attempt = '0;
+    bit_phase.from_channel = 1'b0;
+    bit_phase.code = CODE_63_45;
+    bit_phase.shortening = '0;
+    bit_phase.tau8 = '0;
+    bit_phase.lambda8 = '0;
     line_msg.valid = 1'b0;
     line_msg.group = '0;
     line_msg.msg = '0;
@@ -597,6 +651,7 @@ module mem_tb;
     rst_n = 1'b1;
 
     test_packers();
+    test_back_to_back();
     fill_read_buffer();
     test_bank_sharing("bank 0 shared, both always asking", 100, 100);
     test_bank_sharing("bank 0 shared, random", 60, 50);

@@ -1,12 +1,13 @@
-// Stand-in for the ring controller in the acf_mem testbench: the bench sets the channel reads
-// directly, and the rings stay idle
+// Stand-in for the rings and their controller in the acf_mem testbench: the bench sets the
+// channel reads directly, and the rings stay idle
 module acf_mem_rings
   import acf_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    acf_phase_if.ring   phase,
+    acf_phase_if.ring   line_phase,
+    acf_phase_if.ring   bit_phase,
     acf_chan_if.sink    load_chan,
     acf_tap_if.ring     line_taps,
     acf_msg_if.sink     line_msg,
@@ -39,7 +40,14 @@ module acf_mem_rings
     end
   end
 
-  assign phase.done = 1'b0;
+  assign line_phase.issuing = 1'b0;
+  assign line_phase.issue_last = 1'b0;
+  assign line_phase.done = 1'b0;
+  assign line_phase.done_context = '0;
+  assign bit_phase.issuing = 1'b0;
+  assign bit_phase.issue_last = 1'b0;
+  assign bit_phase.done = 1'b0;
+  assign bit_phase.done_context = '0;
   assign line_taps.valid = 1'b0;
   assign line_taps.group = '0;
   assign line_taps.taps = '0;
