@@ -12,8 +12,6 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 from acfmodel import bits, codes, encoder, minsum  # noqa: E402
 
 FIXED = minsum.DEFAULT_FIXED
-CONTEXTS = 2
-JOBS_IN_FLIGHT = 4
 
 # line_msg_t fields, most significant first
 MIN_INDEX_WIDTH = 5
@@ -65,8 +63,6 @@ class Writer:
         self.jobs.append(
             {
                 "name": name,
-                "context": len(self.jobs) % CONTEXTS,
-                "job": int(self.rng.integers(0, JOBS_IN_FLIGHT)),
                 "code": code_id,
                 "shortening": shortening,
                 "tau8": tau8,
@@ -79,11 +75,14 @@ class Writer:
         )
 
     def write(self, path):
+        # Jobs of all codes, tau and lambda in random order, so that the phases of the three
+        # contexts that follow each other differ in all of them
+        order = self.rng.permutation(len(self.jobs))
         with path.open("w") as out:
             out.write(f"jobs {len(self.jobs)}\n")
-            for job in self.jobs:
+            for job in (self.jobs[index] for index in order):
                 out.write(
-                    f"job {job['name']} {job['context']} {job['job']} {job['code']} {job['shortening']} "
+                    f"job {job['name']} {job['code']} {job['shortening']} "
                     f"{job['tau8']} {job['lambda8']} {int(job['load'])} {len(job['phases'])}\n"
                 )
                 out.write("chan " + " ".join(str(int(v)) for v in job["chan"]) + "\n")

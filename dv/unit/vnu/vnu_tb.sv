@@ -3,14 +3,23 @@ module vnu_tb;
   import acf_pkg::*;
   import acf_code_tables_pkg::*;
 
-  localparam int unsigned SLOT_WATCHDOG = 400;
+  localparam int unsigned MAX_JOBS = 128;
+  localparam int unsigned RUN_WATCHDOG = 100_000;
   localparam int unsigned LOAD_GAP_MAX = 3;
+  localparam int unsigned LOAD_SETTLE = 2;
   localparam int unsigned RESET_AFTER_GROUPS = 20;
+
+  typedef enum logic {
+    UNIT_LINE = 1'b0,
+    UNIT_BIT  = 1'b1
+  } unit_e;
 
   logic clk;
   logic rst_n;
+  longint unsigned cycle;
 
-  acf_phase_if phase ();
+  acf_phase_if line_phase ();
+  acf_phase_if bit_phase ();
   acf_chan_if load_chan ();
   acf_tap_if line_taps ();
   acf_msg_if line_msg ();
@@ -30,7 +39,8 @@ module vnu_tb;
   acf_mem_rings u_rings (
       .clk          (clk),
       .rst_n        (rst_n),
-      .phase        (phase.ring),
+      .line_phase   (line_phase.ring),
+      .bit_phase    (bit_phase.ring),
       .load_chan    (load_chan.sink),
       .line_taps    (line_taps.ring),
       .line_msg     (line_msg.sink),
@@ -45,7 +55,6 @@ module vnu_tb;
   acf_bund u_bund (
       .clk       (clk),
       .rst_n     (rst_n),
-      .phase     (phase.lanes),
       .msg       (line_msg.sink),
       .taps      (bit_taps.lanes),
       .svar      (svar.source),
@@ -57,7 +66,6 @@ module vnu_tb;
   acf_vnu u_vnu (
       .clk      (clk),
       .rst_n    (rst_n),
-      .phase    (phase.lanes),
       .svar     (svar.sink),
       .chan     (vnu_chan.sink),
       .llr      (vnu_llr.source),
@@ -78,11 +86,11 @@ module vnu_tb;
     forever #5 clk = ~clk;
   end
 
+  always @(posedge clk) cycle <= cycle + 1;
+
   // Vectors: job headers, then flat value lists indexed by each job's or phase's base
   typedef struct {
     string       name;
-    int unsigned context_id;
-    int unsigned job;
     code_e       code;
     int unsigned shortening;
     int unsigned tau8;
@@ -109,10 +117,18 @@ module vnu_tb;
   int unsigned checks;
   int unsigned errors;
 
-  task automatic fail(input string message);
+  function automatic void fail(input string message);
     errors++;
     $error("%s", message);
-  endtask
+  endfunction
+
+  function automatic void note(input bit ok, input string message);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", message);
+    end
+  endfunction
 
   function automatic int unsigned base_point(code_e code, int unsigned k);
     case (code)
@@ -143,10 +159,8 @@ module vnu_tb;
       expect_word(file, "job");
       void'($fscanf(
           file,
-          "%s %d %d %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d",
           job.name,
-          job.context_id,
-          job.job,
           code,
           job.shortening,
           job.tau8,
@@ -206,32 +220,105 @@ module vnu_tb;
       jobs.push_back(job);
     end
     $fclose(file);
+    if (jobs.size() > MAX_JOBS) $fatal(1, "vectors hold more than %0d jobs", MAX_JOBS);
   endtask
 
-  // What each unit works on in the current slot
-  int                           line_job;
-  int unsigned                  line_phase;
-  int unsigned                  line_latency;
-  int                           bit_job;
-  int unsigned                  bit_phase;
-  int unsigned                  line_groups_back;
-  int unsigned                  bit_groups_back;
-  int unsigned                  bit_words;
+  // Scheduler state. Jobs bind the lowest free context in their order, a loaded job at its first
+  // line phase from the shared channel ring, and take a job index when they load or bind.
+  int     run_jobs_list    [            $];
+  int     run_position     [     MAX_JOBS];
+  int     job_index        [     MAX_JOBS];
+  bit     job_indexed      [     MAX_JOBS];
+  bit     job_loaded       [     MAX_JOBS];
+  int     job_next_line    [     MAX_JOBS];
+  int     job_next_bit     [     MAX_JOBS];
+  int     next_bind;
+  int     jobs_finished;
+  int     context_job      [CONTEXT_COUNT];
+  bit     context_busy     [CONTEXT_COUNT];
+  bit     context_line_next[CONTEXT_COUNT];
+  bit     index_used       [ FLIGHT_COUNT];
+  bit     chan_ring_busy;
+  longint loaded_from      [     MAX_JOBS];
 
-  // Line unit: answers every issued line group after line_latency cycles
-  logic                         line_pipe_valid  [MAX_LINE_LATENCY];
-  group_t                       line_pipe_group  [MAX_LINE_LATENCY];
-  line_msg_t   [LANE_COUNT-1:0] line_pipe_msg    [MAX_LINE_LATENCY];
+  // Phases of each stream, in start order
+  typedef struct {
+    int job;
+    int phase;
+    int context_id;
+    unit_e unit;
+  } entry_t;
+  entry_t          line_running     [CONTEXT_COUNT];
+  entry_t          bit_running      [CONTEXT_COUNT];
+  entry_t          line_tap_queue   [            $];
+  entry_t          line_msg_queue   [            $];
+  entry_t          chan_queue       [            $];
+  entry_t          llr_queue        [            $];
+  int              line_tap_step;
+  int              line_msg_step;
+  int              chan_step;
+  int              llr_step;
+  int              line_groups_back;
+  int              back_to_back     [            2];
+  int              last_context     [            2];
+  longint unsigned last_end         [            2];
+  logic            line_valid_seen;
+  logic            bit_valid_seen;
+
+  function automatic int steps_of(code_e code);
+    return int'(code_steps(code));
+  endfunction
+
+  function automatic group_t group_of(input entry_t entry, input int step, input bit load);
+    job_t   job = jobs[entry.job];
+    group_t group;
+    group = '0;
+    group.job = JOB_INDEX_WIDTH'(job_index[entry.job]);
+    group.attempt = ATTEMPT_WIDTH'(job.attempt);
+    group.code = job.code;
+    group.shortening = POS_WIDTH'(job.shortening);
+    if (!load) begin
+      group.context_id = CONTEXT_WIDTH'(entry.context_id);
+      group.from_channel = entry.unit == UNIT_LINE && entry.phase == 0 && job.load;
+      group.tau8 = SCALE_WIDTH'(job.tau8);
+      group.lambda8 = SCALE_WIDTH'(job.lambda8);
+    end
+    group.step = STEP_INDEX_WIDTH'(step);
+    group.first = step == 0;
+    group.last = step + 1 == steps_of(job.code);
+    group.group_base = step_base(job.code, STEP_INDEX_WIDTH'(step));
+    group.lane_valid = step_lanes(STEP_INDEX_WIDTH'(step));
+    return group;
+  endfunction
+
+  function automatic int free_index();
+    for (int slot = 0; slot < int'(FLIGHT_COUNT); slot++) begin
+      if (!index_used[slot]) return slot;
+    end
+    return -1;
+  endfunction
+
+  // Line unit: answers every issued line group after line_latency cycles with the model's
+  // messages. The latency changes only while no group is in its pipe.
+  int unsigned                  line_latency;
+  logic                         line_pipe_valid[MAX_LINE_LATENCY];
+  group_t                       line_pipe_group[MAX_LINE_LATENCY];
+  line_msg_t   [LANE_COUNT-1:0] line_pipe_msg  [MAX_LINE_LATENCY];
 
   always @(posedge clk) begin
     line_msg_t [LANE_COUNT-1:0] answer;
+    bit empty;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       answer[lane] = line_msg_t'($urandom());
-      if (line_taps.valid && line_taps.group.lane_valid[lane]) begin
-        answer[lane] = msgs_data[msgs_base[line_phase]+line_taps.group.group_base+lane];
+      if (line_taps.valid && line_taps.group.lane_valid[lane] && line_tap_queue.size() != 0) begin
+        answer[lane] = msgs_data[msgs_base[jobs[line_tap_queue[0].job].phase_base+
+            line_tap_queue[0].phase]+line_taps.group.group_base+lane];
       end
     end
-    // A group leaves the pipe at its latency, so a later slot with a longer one sees no copy
+    empty = !line_taps.valid;
+    for (int unsigned stage = 0; stage < MAX_LINE_LATENCY; stage++) begin
+      if (line_pipe_valid[stage]) empty = 1'b0;
+    end
     for (int unsigned stage = MAX_LINE_LATENCY - 1; stage > 0; stage--) begin
       line_pipe_valid[stage] <= line_pipe_valid[stage-1] && stage < line_latency;
       line_pipe_group[stage] <= line_pipe_group[stage-1];
@@ -240,6 +327,7 @@ module vnu_tb;
     line_pipe_valid[0] <= rst_n && line_taps.valid;
     line_pipe_group[0] <= line_taps.group;
     line_pipe_msg[0]   <= answer;
+    if (empty && $urandom_range(15) == 0) line_latency = $urandom_range(MAX_LINE_LATENCY, 1);
     if (!rst_n) begin
       for (int unsigned stage = 0; stage < MAX_LINE_LATENCY; stage++)
       line_pipe_valid[stage] <= 1'b0;
@@ -254,37 +342,37 @@ module vnu_tb;
     assign line_msg.parity[lane] = ^line_msg.msg[lane];
   end
 
+  // Line taps, known when the job's channel ring was loaded, and the line groups that return
   always @(posedge clk) begin
-    if (rst_n && line_msg.valid) line_groups_back++;
-  end
-
-  // Line taps, known when the job's channel ring was loaded
-  always @(posedge clk) begin
-    if (rst_n && line_taps.valid && phase_checked[line_phase]) begin
-      job_t job;
-      int unsigned n;
-      job = jobs[line_job];
-      n   = code_n(job.code);
-      for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-        if (line_taps.group.lane_valid[lane]) begin
-          for (int unsigned k = 0; k < code_q(job.code); k++) begin
-            int unsigned point;
-            int expected;
-            point = (line_taps.group.group_base + lane + base_point(job.code, k)) % n;
-            expected = taps_data[taps_base[line_phase]+point];
-            checks++;
-            if (line_taps.parity[lane][k] != ^line_taps.taps[lane][k]) begin
-              fail($sformatf(
+    if (rst_n && line_taps.valid) begin
+      if (line_tap_queue.size() == 0) begin
+        fail("line group outside a line phase");
+      end else begin
+        entry_t entry;
+        job_t job;
+        int unsigned n;
+        int unsigned phase;
+        entry = line_tap_queue[0];
+        job = jobs[entry.job];
+        n = code_n(job.code);
+        phase = job.phase_base + entry.phase;
+        note(line_taps.group == group_of(entry, line_tap_step, 1'b0), $sformatf(
+             "%s: line group %0d is %p", job.name, line_tap_step, line_taps.group));
+        for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+          if (phase_checked[phase] && line_taps.group.lane_valid[lane]) begin
+            for (int unsigned k = 0; k < code_q(job.code); k++) begin
+              int unsigned point;
+              int expected;
+              point = (line_taps.group.group_base + lane + base_point(job.code, k)) % n;
+              expected = taps_data[taps_base[phase]+point];
+              note(line_taps.parity[lane][k] == ^line_taps.taps[lane][k], $sformatf(
                    "%s: line tap of point %0d has parity %0b with %0d",
                    job.name,
                    point,
                    line_taps.parity[lane][k],
                    signed'(line_taps.taps[lane][k])
                    ));
-            end
-            checks++;
-            if (signed'(line_taps.taps[lane][k]) != expected) begin
-              fail($sformatf(
+              note(signed'(line_taps.taps[lane][k]) == expected, $sformatf(
                    "%s: line tap of point %0d is %0d, expected %0d",
                    job.name,
                    point,
@@ -293,6 +381,27 @@ module vnu_tb;
                    ));
             end
           end
+        end
+        if (line_tap_step + 1 == steps_of(job.code)) begin
+          void'(line_tap_queue.pop_front());
+          line_tap_step = 0;
+        end else begin
+          line_tap_step++;
+        end
+      end
+    end
+    if (rst_n && line_msg.valid) begin
+      if (line_msg_queue.size() == 0) begin
+        fail("line message outside a line phase");
+      end else begin
+        entry_t entry;
+        entry = line_msg_queue[0];
+        line_groups_back++;
+        if (line_msg_step + 1 == steps_of(jobs[entry.job].code)) begin
+          void'(line_msg_queue.pop_front());
+          line_msg_step = 0;
+        end else begin
+          line_msg_step++;
         end
       end
     end
@@ -307,23 +416,39 @@ module vnu_tb;
   always @(posedge clk) begin
     logic [LANE_COUNT-1:0][CHAN_LLR_WIDTH-1:0] llr;
     logic [LANE_COUNT-1:0] read0;
+    llr   = {$urandom, $urandom, $urandom};
+    read0 = LANE_COUNT'($urandom);
     if (rst_n && chan_rd_en) begin
-      job_t job;
-      job = jobs[bit_job];
-      checks++;
-      if (chan_rd_addr != {JOB_INDEX_WIDTH'(job.job), chan_rd_group.step}) begin
-        fail($sformatf(
-             "%s: channel read address %0h for step %0d", job.name, chan_rd_addr, chan_rd_group.step
-             ));
-      end
-      for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-        int unsigned position;
-        position = chan_rd_group.group_base + lane;
-        llr[lane] = CHAN_LLR_WIDTH'($urandom());
-        read0[lane] = 1'($urandom());
-        if (chan_rd_group.lane_valid[lane]) begin
-          llr[lane]   = CHAN_LLR_WIDTH'(chan_data[job.chan_base+position]);
-          read0[lane] = read0_data[job.chan_base+position];
+      if (chan_queue.size() == 0) begin
+        fail("channel LLR read outside a bit phase");
+      end else begin
+        entry_t entry;
+        job_t   job;
+        entry = chan_queue[0];
+        job   = jobs[entry.job];
+        note(
+            chan_rd_addr == {JOB_INDEX_WIDTH'(job_index[entry.job]), STEP_INDEX_WIDTH'(chan_step)}
+             && chan_rd_group == group_of(
+            entry, chan_step, 1'b0), $sformatf(
+            "%s: channel read address %0h group %p for step %0d",
+            job.name,
+            chan_rd_addr,
+            chan_rd_group,
+            chan_step
+            ));
+        for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+          int unsigned position;
+          position = chan_rd_group.group_base + lane;
+          if (chan_rd_group.lane_valid[lane]) begin
+            llr[lane]   = CHAN_LLR_WIDTH'(chan_data[job.chan_base+position]);
+            read0[lane] = read0_data[job.chan_base+position];
+          end
+        end
+        if (chan_step + 1 == steps_of(job.code)) begin
+          void'(chan_queue.pop_front());
+          chan_step = 0;
+        end else begin
+          chan_step++;
         end
       end
     end
@@ -368,127 +493,283 @@ module vnu_tb;
   // New LLRs and hard decision words against the model
   always @(posedge clk) begin
     if (rst_n && vnu_llr.valid) begin
-      job_t job;
-      int unsigned base;
-      job  = jobs[bit_job];
-      base = llr_base[bit_phase];
-      bit_groups_back++;
-      checks++;
-      if (vnu_llr.group.step != STEP_INDEX_WIDTH'(bit_words) ||
-          vnu_llr.group.first != (bit_words == 0) ||
-          vnu_llr.group.last != (bit_words + 1 == code_steps(
-              job.code
-          )) || vnu_llr.group.context_id != CONTEXT_WIDTH'(job.context_id)) begin
-        fail($sformatf(
-             "%s: group %0d returned as step %0d of context %0d",
-             job.name,
-             bit_words,
-             vnu_llr.group.step,
-             vnu_llr.group.context_id
-             ));
-      end
-      checks++;
-      if (vnu_llr.meta.job != JOB_INDEX_WIDTH'(job.job) ||
-          vnu_llr.meta.attempt != ATTEMPT_WIDTH'(job.attempt) || vnu_llr.meta.code != job.code ||
-          vnu_llr.meta.shortening != POS_WIDTH'(job.shortening) ||
-          vnu_llr.group.job != JOB_INDEX_WIDTH'(job.job) ||
-          vnu_llr.group.attempt != ATTEMPT_WIDTH'(job.attempt) ||
-          soft_words.meta != vnu_llr.meta) begin
-        fail($sformatf("%s: step %0d job fields", job.name, bit_words));
-      end
-      checks++;
-      if (!soft_words.valid || soft_words.first != vnu_llr.group.first ||
-          soft_words.last != vnu_llr.group.last || soft_words.raw != soft_words.data) begin
-        fail($sformatf("%s: step %0d word framing", job.name, bit_words));
-      end
-      for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-        logic hard;
-        hard = soft_words.data[LANE_COUNT-1-lane];
-        checks++;
-        if (vnu_llr.parity[lane] != ^vnu_llr.llr[lane]) begin
-          fail($sformatf(
+      if (llr_queue.size() == 0) begin
+        fail("LLR group outside a bit phase");
+      end else begin
+        entry_t entry;
+        job_t job;
+        int unsigned base;
+        int unsigned phase;
+        entry = llr_queue[0];
+        job   = jobs[entry.job];
+        phase = job.phase_base + entry.phase;
+        base  = llr_base[phase];
+        note(vnu_llr.group == group_of(entry, llr_step, 1'b0), $sformatf(
+             "%s: group %0d returned as %p", job.name, llr_step, vnu_llr.group));
+        note(
+            vnu_llr.meta.job == JOB_INDEX_WIDTH'(job_index[entry.job]) &&
+             vnu_llr.meta.attempt == ATTEMPT_WIDTH'(job.attempt) && vnu_llr.meta.code == job.code &&
+             vnu_llr.meta.shortening == POS_WIDTH'(job.shortening) &&
+             soft_words.meta == vnu_llr.meta,
+            $sformatf("%s: step %0d job fields", job.name, llr_step));
+        note(
+            soft_words.valid && soft_words.first == vnu_llr.group.first &&
+             soft_words.last == vnu_llr.group.last && soft_words.raw == soft_words.data,
+            $sformatf("%s: step %0d word framing", job.name, llr_step));
+        for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+          logic hard;
+          hard = soft_words.data[LANE_COUNT-1-lane];
+          note(vnu_llr.parity[lane] == ^vnu_llr.llr[lane], $sformatf(
                "%s: lane %0d parity %0b with LLR %0d",
                job.name,
                lane,
                vnu_llr.parity[lane],
                signed'(vnu_llr.llr[lane])
                ));
-        end
-        if (vnu_llr.group.lane_valid[lane]) begin
-          int unsigned position;
-          int expected;
-          position = vnu_llr.group.group_base + lane;
-          expected = llr_data[base+position];
-          checks++;
-          if (signed'(vnu_llr.llr[lane]) != expected || vnu_llr.hard[lane] != (expected < 0) ||
-              hard != (expected < 0)) begin
-            fail($sformatf(
-                 "%s: position %0d llr %0d hard %0b word bit %0b, expected %0d",
-                 job.name,
-                 position,
-                 signed'(vnu_llr.llr[lane]),
-                 vnu_llr.hard[lane],
-                 hard,
-                 expected
-                 ));
+          if (vnu_llr.group.lane_valid[lane]) begin
+            int unsigned position;
+            int expected;
+            position = vnu_llr.group.group_base + lane;
+            expected = llr_data[base+position];
+            note(
+                signed'(vnu_llr.llr[lane]) == expected && vnu_llr.hard[lane] == (expected < 0) &&
+                 hard == (expected < 0),
+                $sformatf(
+                "%s: position %0d llr %0d hard %0b word bit %0b, expected %0d",
+                job.name,
+                position,
+                signed'(vnu_llr.llr[lane]),
+                vnu_llr.hard[lane],
+                hard,
+                expected
+                ));
+          end else begin
+            note(!hard, $sformatf("%s: masked lane %0d set in its word", job.name, lane));
           end
-        end else begin
-          checks++;
-          if (hard) fail($sformatf("%s: masked lane %0d set in its word", job.name, lane));
         end
-      end
-      checks++;
-      if (soft_words.count != (vnu_llr.group.last ? BIT_COUNT_WIDTH'(phase_count[bit_phase]) : '0)) begin
-        fail($sformatf(
+        note(soft_words.count == (vnu_llr.group.last ? BIT_COUNT_WIDTH'(phase_count[phase]) : '0),
+             $sformatf(
              "%s: step %0d count %0d, expected %0d",
              job.name,
-             bit_words,
+             llr_step,
              soft_words.count,
-             vnu_llr.group.last ? phase_count[bit_phase] : 0
+             vnu_llr.group.last ? phase_count[phase] : 0
              ));
+        if (llr_step + 1 == steps_of(job.code)) begin
+          void'(llr_queue.pop_front());
+          llr_step = 0;
+        end else begin
+          llr_step++;
+        end
       end
-      bit_words++;
     end
   end
 
-  // Scheduler
-  task automatic idle_phase();
-    phase.start          = 1'b0;
-    phase.line_active    = 1'b0;
-    phase.line_context   = '0;
-    phase.line_job       = '0;
-    phase.line_attempt   = '0;
-    phase.line_first     = 1'b0;
-    phase.line_code      = CODE_63_45;
-    phase.line_tau8      = '0;
-    phase.bit_active     = 1'b0;
-    phase.bit_context    = '0;
-    phase.bit_job        = '0;
-    phase.bit_attempt    = '0;
-    phase.bit_code       = CODE_63_45;
-    phase.bit_shortening = '0;
-    phase.bit_tau8       = '0;
-    phase.bit_lambda8    = '0;
-  endtask
+  // Phases with no idle cycle between their groups, counted per unit where the context changes
+  always @(posedge clk) begin
+    if (rst_n && line_taps.valid && line_taps.group.first && line_valid_seen) begin
+      back_to_back[UNIT_LINE] += int'(line_taps.group.context_id) != last_context[UNIT_LINE];
+    end
+    if (rst_n && bit_taps.valid && bit_taps.group.first && bit_valid_seen) begin
+      back_to_back[UNIT_BIT] += int'(bit_taps.group.context_id) != last_context[UNIT_BIT];
+    end
+    line_valid_seen <= rst_n && line_taps.valid;
+    bit_valid_seen  <= rst_n && bit_taps.valid;
+    if (line_taps.valid) last_context[UNIT_LINE] = line_taps.group.context_id;
+    if (bit_taps.valid) last_context[UNIT_BIT] = bit_taps.group.context_id;
+  end
 
-  task automatic load_ring(input int unsigned index);
-    job_t job;
-    job = jobs[index];
-    @(negedge clk);
+  // Phase fields carry noise outside the start cycle
+  function automatic void scramble();
+    line_phase.start <= 1'b0;
+    line_phase.context_id <= CONTEXT_WIDTH'($urandom);
+    line_phase.job <= JOB_INDEX_WIDTH'($urandom);
+    line_phase.attempt <= ATTEMPT_WIDTH'($urandom);
+    line_phase.from_channel <= 1'($urandom);
+    line_phase.code <= code_e'($urandom_range(2));
+    line_phase.shortening <= POS_WIDTH'($urandom);
+    line_phase.tau8 <= SCALE_WIDTH'($urandom);
+    line_phase.lambda8 <= SCALE_WIDTH'($urandom);
+    bit_phase.start <= 1'b0;
+    bit_phase.context_id <= CONTEXT_WIDTH'($urandom);
+    bit_phase.job <= JOB_INDEX_WIDTH'($urandom);
+    bit_phase.attempt <= ATTEMPT_WIDTH'($urandom);
+    bit_phase.from_channel <= 1'($urandom);
+    bit_phase.code <= code_e'($urandom_range(2));
+    bit_phase.shortening <= POS_WIDTH'($urandom);
+    bit_phase.tau8 <= SCALE_WIDTH'($urandom);
+    bit_phase.lambda8 <= SCALE_WIDTH'($urandom);
+  endfunction
+
+  // Launchers, one decision a cycle each. A unit takes a start when nothing issues, in the cycle
+  // of its last group, or, every other time, in the cycle before that, so that phases also follow
+  // each other with no idle cycle. The oldest job that is ready wins.
+  function automatic bit ends_next(input logic valid, input group_t group);
+    return valid && !group.last && int'(group.step) + 2 == steps_of(group.code);
+  endfunction
+
+  function automatic int line_candidate(output int context_id);
+    int job = -1;
+    int free_context = -1;
+    context_id = -1;
+    for (int ctx = int'(CONTEXT_COUNT) - 1; ctx >= 0; ctx--) begin
+      if (context_job[ctx] < 0) free_context = ctx;
+    end
+    for (int ctx = 0; ctx < int'(CONTEXT_COUNT); ctx++) begin
+      int candidate = context_job[ctx];
+      if (candidate >= 0 && !context_busy[ctx] && context_line_next[ctx] &&
+          job_next_line[candidate] < int'(jobs[candidate].phases) &&
+          (job < 0 || run_position[candidate] < run_position[job])) begin
+        job = candidate;
+        context_id = ctx;
+      end
+    end
+    if (next_bind < run_jobs_list.size() && free_context >= 0 && job < 0) begin
+      int candidate = run_jobs_list[next_bind];
+      if (jobs[candidate].load ? job_loaded[candidate] && cycle >= loaded_from[candidate] :
+          free_index() >= 0) begin
+        job = candidate;
+        context_id = free_context;
+      end
+    end
+    return job;
+  endfunction
+
+  function automatic int bit_candidate(output int context_id);
+    int job = -1;
+    context_id = -1;
+    for (int ctx = 0; ctx < int'(CONTEXT_COUNT); ctx++) begin
+      int candidate = context_job[ctx];
+      if (candidate >= 0 && !context_busy[ctx] && !context_line_next[ctx] &&
+          job_next_bit[candidate] < int'(jobs[candidate].phases) &&
+          (job < 0 || run_position[candidate] < run_position[job])) begin
+        job = candidate;
+        context_id = ctx;
+      end
+    end
+    return job;
+  endfunction
+
+  function automatic void start_phase(input unit_e unit, input int job, input int context_id);
+    job_t   fields = jobs[job];
+    entry_t entry;
+    entry.job = job;
+    entry.context_id = context_id;
+    entry.unit = unit;
+    if (unit == UNIT_LINE) begin
+      entry.phase = job_next_line[job];
+      if (entry.phase == 0) begin
+        context_job[context_id] = job;
+        next_bind++;
+        if (!job_indexed[job]) begin
+          job_index[job] = free_index();
+          job_indexed[job] = 1'b1;
+          index_used[job_index[job]] = 1'b1;
+        end
+      end
+      line_tap_queue.push_back(entry);
+      line_msg_queue.push_back(entry);
+      line_running[context_id] = entry;
+      line_phase.start <= 1'b1;
+      line_phase.context_id <= CONTEXT_WIDTH'(context_id);
+      line_phase.job <= JOB_INDEX_WIDTH'(job_index[job]);
+      line_phase.attempt <= ATTEMPT_WIDTH'(fields.attempt);
+      line_phase.from_channel <= entry.phase == 0 && fields.load;
+      line_phase.code <= fields.code;
+      line_phase.shortening <= POS_WIDTH'(fields.shortening);
+      line_phase.tau8 <= SCALE_WIDTH'(fields.tau8);
+      line_phase.lambda8 <= SCALE_WIDTH'(fields.lambda8);
+    end else begin
+      entry.phase = job_next_bit[job];
+      chan_queue.push_back(entry);
+      llr_queue.push_back(entry);
+      bit_running[context_id] = entry;
+      bit_phase.start <= 1'b1;
+      bit_phase.context_id <= CONTEXT_WIDTH'(context_id);
+      bit_phase.job <= JOB_INDEX_WIDTH'(job_index[job]);
+      bit_phase.attempt <= ATTEMPT_WIDTH'(fields.attempt);
+      bit_phase.from_channel <= 1'b0;
+      bit_phase.code <= fields.code;
+      bit_phase.shortening <= POS_WIDTH'(fields.shortening);
+      bit_phase.tau8 <= SCALE_WIDTH'(fields.tau8);
+      bit_phase.lambda8 <= SCALE_WIDTH'(fields.lambda8);
+    end
+    context_busy[context_id] = 1'b1;
+  endfunction
+
+  function automatic void phase_done(input unit_e unit, input int context_id);
+    int job = context_job[context_id];
+    entry_t entry = unit == UNIT_LINE ? line_running[context_id] : bit_running[context_id];
+    if (job < 0 || !context_busy[context_id] || entry.job != job || entry.unit != unit) begin
+      fail($sformatf(
+           "%s done on context %0d with no such phase",
+           unit == UNIT_LINE ? "line" : "bit",
+           context_id
+           ));
+      return;
+    end
+    context_busy[context_id] = 1'b0;
+    if (unit == UNIT_LINE) begin
+      foreach (line_msg_queue[index]) begin
+        note(line_msg_queue[index].job != job || line_msg_queue[index].phase != entry.phase,
+             $sformatf("line done on context %0d before its last group", context_id));
+      end
+      if (entry.phase == 0 && jobs[job].load) chan_ring_busy = 1'b0;
+      job_next_line[job]++;
+      context_line_next[context_id] = 1'b0;
+    end else begin
+      foreach (llr_queue[index]) begin
+        note(llr_queue[index].job != job || llr_queue[index].phase != entry.phase, $sformatf(
+             "bit done on context %0d before its last group", context_id));
+      end
+      job_next_bit[job]++;
+      context_line_next[context_id] = 1'b1;
+      if (job_next_bit[job] == int'(jobs[job].phases)) begin
+        context_job[context_id] = -1;
+        index_used[job_index[job]] = 1'b0;
+        jobs_finished++;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scramble();
+    end else begin
+      bit line_can;
+      bit bit_can;
+      int line_job;
+      int bit_job;
+      int line_context;
+      int bit_context;
+      line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing || ends_next(
+                                       line_taps.valid, line_taps.group) && $urandom_range(1) == 1);
+      bit_can = !bit_phase.start && (bit_phase.issue_last || !bit_phase.issuing || ends_next(
+                                     bit_taps.valid, bit_taps.group) && $urandom_range(1) == 1);
+      line_job = line_candidate(line_context);
+      bit_job = bit_candidate(bit_context);
+      scramble();
+      if (line_can && line_job >= 0) start_phase(UNIT_LINE, line_job, line_context);
+      if (bit_can && bit_job >= 0) start_phase(UNIT_BIT, bit_job, bit_context);
+      if (line_phase.done) phase_done(UNIT_LINE, int'(line_phase.done_context));
+      if (bit_phase.done) phase_done(UNIT_BIT, int'(bit_phase.done_context));
+    end
+  end
+
+  // Loader: the jobs that load go into the shared channel ring in their order, each once the
+  // ring is free again and a job index is
+  task automatic load_ring(input int job_number);
+    job_t   job;
+    entry_t none;
+    job = jobs[job_number];
+    none.job = job_number;
     for (int unsigned step = 0; step < code_steps(job.code); step++) begin
-      load_chan.valid            = 1'b1;
-      load_chan.group.context_id = CONTEXT_WIDTH'(job.context_id);
-      load_chan.group.job        = JOB_INDEX_WIDTH'(job.job);
-      load_chan.group.attempt    = ATTEMPT_WIDTH'(job.attempt);
-      load_chan.group.step       = STEP_INDEX_WIDTH'(step);
-      load_chan.group.first      = step == 0;
-      load_chan.group.last       = step + 1 == code_steps(job.code);
-      load_chan.group.group_base = step_base(job.code, STEP_INDEX_WIDTH'(step));
-      load_chan.group.lane_valid = step_lanes(STEP_INDEX_WIDTH'(step));
-      load_chan.meta.job         = JOB_INDEX_WIDTH'(job.job);
-      load_chan.meta.attempt     = ATTEMPT_WIDTH'(job.attempt);
-      load_chan.meta.code        = job.code;
-      load_chan.meta.shortening  = POS_WIDTH'(job.shortening);
+      load_chan.valid = 1'b1;
+      load_chan.group = group_of(none, step, 1'b1);
+      load_chan.meta.job = JOB_INDEX_WIDTH'(job_index[job_number]);
+      load_chan.meta.attempt = ATTEMPT_WIDTH'(job.attempt);
+      load_chan.meta.code = job.code;
+      load_chan.meta.shortening = POS_WIDTH'(job.shortening);
       for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
         int unsigned position;
         position = load_chan.group.group_base + lane;
@@ -501,170 +782,143 @@ module vnu_tb;
         load_chan.parity[lane] = ^load_chan.llr[lane];
       end
       @(negedge clk);
+      if ($urandom_range(7) == 0) begin
+        load_chan.valid = 1'b0;
+        repeat ($urandom_range(LOAD_GAP_MAX, 1)) @(negedge clk);
+      end
     end
     load_chan.valid = 1'b0;
-    repeat ($urandom_range(LOAD_GAP_MAX)) @(negedge clk);
   endtask
 
-  // One slot: a line phase, a bit phase or both, on different contexts. The slot ends with done.
-  task automatic run_slot(input int line_index, input int unsigned line_at, input bit first,
-                          input int bit_index, input int unsigned bit_at,
-                          input int unsigned reset_after);
-    int unsigned cycles;
-    job_t line_job_fields;
-    job_t bit_job_fields;
-    @(negedge clk);
-    line_job         = line_index;
-    line_phase       = line_at;
-    bit_job          = bit_index;
-    bit_phase        = bit_at;
-    line_latency     = $urandom_range(MAX_LINE_LATENCY, 1);
-    line_groups_back = 0;
-    bit_groups_back  = 0;
-    bit_words        = 0;
-    idle_phase();
-    if (line_index >= 0) begin
-      line_job_fields    = jobs[line_index];
-      phase.line_active  = 1'b1;
-      phase.line_context = CONTEXT_WIDTH'(line_job_fields.context_id);
-      phase.line_job     = JOB_INDEX_WIDTH'(line_job_fields.job);
-      phase.line_attempt = ATTEMPT_WIDTH'(line_job_fields.attempt);
-      phase.line_first   = first;
-      phase.line_code    = line_job_fields.code;
-      phase.line_tau8    = SCALE_WIDTH'(line_job_fields.tau8);
+  task automatic run_loads();
+    foreach (run_jobs_list[position]) begin
+      int job = run_jobs_list[position];
+      if (jobs[job].load) begin
+        do @(negedge clk); while (chan_ring_busy || free_index() < 0);
+        chan_ring_busy = 1'b1;
+        job_index[job] = free_index();
+        job_indexed[job] = 1'b1;
+        index_used[job_index[job]] = 1'b1;
+        repeat ($urandom_range(LOAD_GAP_MAX)) @(negedge clk);
+        load_ring(job);
+        loaded_from[job] = cycle + LOAD_SETTLE;
+        job_loaded[job]  = 1'b1;
+      end
     end
-    if (bit_index >= 0) begin
-      bit_job_fields       = jobs[bit_index];
-      phase.bit_active     = 1'b1;
-      phase.bit_context    = CONTEXT_WIDTH'(bit_job_fields.context_id);
-      phase.bit_job        = JOB_INDEX_WIDTH'(bit_job_fields.job);
-      phase.bit_attempt    = ATTEMPT_WIDTH'(bit_job_fields.attempt);
-      phase.bit_code       = bit_job_fields.code;
-      phase.bit_shortening = POS_WIDTH'(bit_job_fields.shortening);
-      phase.bit_tau8       = SCALE_WIDTH'(bit_job_fields.tau8);
-      phase.bit_lambda8    = SCALE_WIDTH'(bit_job_fields.lambda8);
+  endtask
+
+  task automatic clear_state();
+    entry_t none;
+    none.job = -1;
+    for (int ctx = 0; ctx < int'(CONTEXT_COUNT); ctx++) begin
+      context_job[ctx] = -1;
+      context_busy[ctx] = 1'b0;
+      context_line_next[ctx] = 1'b1;
+      line_running[ctx] = none;
+      bit_running[ctx] = none;
     end
-    phase.start = 1'b1;
-    @(negedge clk);
-    phase.start = 1'b0;
-    cycles = 0;
-    while (!phase.done) begin
+    for (int slot = 0; slot < int'(FLIGHT_COUNT); slot++) index_used[slot] = 1'b0;
+    for (int job = 0; job < int'(MAX_JOBS); job++) begin
+      job_indexed[job] = 1'b0;
+      job_loaded[job] = 1'b0;
+      job_next_line[job] = 0;
+      job_next_bit[job] = 0;
+      loaded_from[job] = 0;
+    end
+    line_tap_queue.delete();
+    line_msg_queue.delete();
+    chan_queue.delete();
+    llr_queue.delete();
+    line_tap_step = 0;
+    line_msg_step = 0;
+    chan_step = 0;
+    llr_step = 0;
+    next_bind = 0;
+    jobs_finished = 0;
+    chan_ring_busy = 1'b0;
+    load_chan.valid = 1'b0;
+  endtask
+
+  // Runs the listed jobs to the end, or until a bit phase runs while reset_after line groups of
+  // a later phase have come back, when it leaves the design in reset
+  task automatic run_jobs(input int unsigned job_list[$], input int unsigned reset_after,
+                          output bit was_reset);
+    longint unsigned started;
+    clear_state();
+    run_jobs_list.delete();
+    foreach (job_list[position]) begin
+      run_jobs_list.push_back(job_list[position]);
+      run_position[job_list[position]] = position;
+    end
+    started   = cycle;
+    was_reset = 1'b0;
+    fork
+      run_loads();
+    join_none
+    while (jobs_finished < job_list.size()) begin
       @(negedge clk);
-      cycles++;
-      if (reset_after != 0 && line_groups_back == reset_after) return;
-      if (cycles > SLOT_WATCHDOG) $fatal(1, "slot did not finish in %0d cycles", SLOT_WATCHDOG);
-    end
-    if (line_index >= 0) begin
-      checks++;
-      if (line_groups_back != code_steps(line_job_fields.code)) begin
-        fail($sformatf("%s: %0d line groups", line_job_fields.name, line_groups_back));
+      if (cycle > started + RUN_WATCHDOG) begin
+        $fatal(1, "%0d of %0d jobs finished after %0d cycles", jobs_finished, job_list.size(),
+               RUN_WATCHDOG);
+      end
+      if (reset_after != 0 && line_groups_back >= reset_after && llr_queue.size() != 0 &&
+          line_msg_queue.size() != 0) begin
+        rst_n = 1'b0;
+        was_reset = 1'b1;
+        break;
       end
     end
-    if (bit_index >= 0) begin
-      checks++;
-      if (bit_groups_back != code_steps(bit_job_fields.code)) begin
-        fail($sformatf("%s: %0d bit groups", bit_job_fields.name, bit_groups_back));
-      end
-    end
-  endtask
-
-  task automatic reset_design();
-    @(negedge clk);
-    rst_n = 1'b0;
-    idle_phase();
-    load_chan.valid = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-  endtask
-
-  // Every job loads if it must, then alternates line and bit phases. A slot pairs the line phase
-  // of one context with the bit phase of the other whenever both are ready.
-  task automatic run_jobs(input int unsigned job_list[$]);
-    int unsigned queue     [CONTEXT_COUNT] [$];
-    int          current   [CONTEXT_COUNT];
-    int unsigned next_phase[CONTEXT_COUNT];
-    bit          bit_next  [CONTEXT_COUNT];
-    foreach (job_list[i]) queue[jobs[job_list[i]].context_id].push_back(job_list[i]);
-    for (int ctx = 0; ctx < CONTEXT_COUNT; ctx++) current[ctx] = -1;
-    forever begin
-      int line_ctx;
-      int bit_ctx;
-      for (int ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin
-        if (current[ctx] < 0 && queue[ctx].size() > 0) begin
-          current[ctx] = queue[ctx].pop_front();
-          next_phase[ctx] = 0;
-          bit_next[ctx] = 1'b0;
-          if (jobs[current[ctx]].load) load_ring(current[ctx]);
-        end
-      end
-      line_ctx = -1;
-      bit_ctx  = -1;
-      for (int ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin
-        if (current[ctx] >= 0 && bit_next[ctx] && bit_ctx < 0) bit_ctx = ctx;
-      end
-      for (int ctx = 0; ctx < CONTEXT_COUNT; ctx++) begin
-        if (current[ctx] >= 0 && !bit_next[ctx] && line_ctx < 0) line_ctx = ctx;
-      end
-      if (line_ctx < 0 && bit_ctx < 0) break;
-      run_slot(line_ctx < 0 ? -1 : current[line_ctx],
-               line_ctx < 0 ? 0 : jobs[current[line_ctx]].phase_base + next_phase[line_ctx],
-               line_ctx >= 0 && next_phase[line_ctx] == 0 && jobs[current[line_ctx]].load,
-               bit_ctx < 0 ? -1 : current[bit_ctx],
-               bit_ctx < 0 ? 0 : jobs[current[bit_ctx]].phase_base + next_phase[bit_ctx], 0);
-      if (line_ctx >= 0) bit_next[line_ctx] = 1'b1;
-      if (bit_ctx >= 0) begin
-        bit_next[bit_ctx] = 1'b0;
-        next_phase[bit_ctx]++;
-        if (next_phase[bit_ctx] == jobs[current[bit_ctx]].phases) current[bit_ctx] = -1;
-      end
-      repeat ($urandom_range(LOAD_GAP_MAX)) @(negedge clk);
-    end
+    disable fork;
   endtask
 
   initial begin
     string path;
     int unsigned all_jobs[$];
     int unsigned again[$];
+    bit was_reset;
     checks = 0;
     errors = 0;
-    line_job = 0;
-    line_phase = 0;
     line_latency = 1;
-    bit_job = 0;
-    bit_phase = 0;
+    line_groups_back = 0;
+    back_to_back[UNIT_LINE] = 0;
+    back_to_back[UNIT_BIT] = 0;
+    last_context[UNIT_LINE] = 0;
+    last_context[UNIT_BIT] = 0;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors= file");
     read_vectors(path);
-    idle_phase();
-    load_chan.valid = 1'b0;
+    clear_state();
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
     foreach (jobs[i]) all_jobs.push_back(i);
-    run_jobs(all_jobs);
+    run_jobs(all_jobs, 0, was_reset);
+    note(back_to_back[UNIT_LINE] > 0 && back_to_back[UNIT_BIT] > 0, $sformatf(
+         "%0d line and %0d bit phases followed a phase of another context with no idle cycle",
+         back_to_back[UNIT_LINE],
+         back_to_back[UNIT_BIT]
+         ));
+    $display("vnu_tb: %0d line and %0d bit phases right behind one of another context",
+             back_to_back[UNIT_LINE], back_to_back[UNIT_BIT]);
 
     // Reset while a line phase is half back and a bit phase is running, then run both jobs again
     foreach (jobs[i]) begin
-      if (jobs[i].load && jobs[i].code == CODE_1023_813 && again.size() < CONTEXT_COUNT &&
-          (again.size() == 0 || jobs[again[0]].context_id != jobs[i].context_id)) begin
+      if (jobs[i].load && jobs[i].code == CODE_1023_813 && jobs[i].phases > 1 && again.size() < 2) begin
         again.push_back(i);
       end
     end
-    if (again.size() != CONTEXT_COUNT)
-      $fatal(1, "vectors hold no loaded (1023,813) job per context");
-    load_ring(again[0]);
-    run_slot(again[0], jobs[again[0]].phase_base, 1'b1, -1, 0, 0);
-    load_ring(again[1]);
-    run_slot(again[1], jobs[again[1]].phase_base, 1'b1, again[0], jobs[again[0]].phase_base,
-             RESET_AFTER_GROUPS);
-    checks++;
-    if (phase.done || bit_groups_back == 0 || bit_groups_back >= code_steps(CODE_1023_813)) begin
-      fail($sformatf("reset came outside the slot, %0d bit groups back", bit_groups_back));
-    end
-    reset_design();
+    if (again.size() != 2) $fatal(1, "vectors hold no two loaded (1023,813) jobs");
+    repeat (4) @(negedge clk);
+    line_groups_back = -int'(code_steps(CODE_1023_813));
+    run_jobs(again, RESET_AFTER_GROUPS, was_reset);
+    note(was_reset, "no cycle with a line phase half back and a bit phase running");
+    repeat (3) @(negedge clk);
+    clear_state();
+    rst_n = 1'b1;
     // The second run stands in for a restart, under the next attempt number
     foreach (again[i]) jobs[again[i]].attempt = (jobs[again[i]].attempt + 1) % (1 << ATTEMPT_WIDTH);
-    run_jobs(again);
+    run_jobs(again, 0, was_reset);
+    repeat (2 * MAX_VNU_LATENCY) @(negedge clk);
 
     $display("vnu_tb: %0d jobs, %0d checks, %0d errors", jobs.size() + again.size(), checks,
              errors);
