@@ -27,6 +27,7 @@ OWN_SHIFT = SIGN_SHIFT + 1
 TIE_TOP = 12
 BACKGROUND_LOW = 16
 TIE_ATTEMPTS = 5000
+CONTEXTS = 3
 
 
 def pack_messages(code, llr, tau8):
@@ -131,10 +132,10 @@ def check_ties(code, llr, targets, shortening):
 def build(rng):
     cs = CaseSet(rng)
 
-    # A channel word of the longest code in each context first, so that every message slot holds a
-    # written word with its parity before a bit phase reads it
+    # A channel word of the longest code in each of the three contexts first, so that every message
+    # slot holds a written word with its parity before a bit phase reads it
     longest = max(codes.CODES, key=lambda code_id: codes.CODES[code_id].n)
-    for _ in range(2):
+    for _ in range(CONTEXTS):
         chan = rng.integers(-CHAN_MAX, CHAN_MAX + 1, codes.CODES[longest].n)
         cs.add_channel("channel_first", longest, 0, chan)
 
@@ -172,6 +173,12 @@ def build(rng):
         cs.add_channel("channel", code_id, 0, rng.integers(-CHAN_MAX, CHAN_MAX + 1, n))
         cs.add_channel("channel", code_id, some, rng.integers(-CHAN_MAX, CHAN_MAX + 1, n))
         cs.add_channel("channel_ends", code_id, 0, rng.choice([-CHAN_MAX, 0, CHAN_MAX], n))
+
+    # The words after the first ones go in random order, so that the phases that follow each other
+    # differ in context, code and tau
+    head = cs.cases[:CONTEXTS]
+    tail = cs.cases[CONTEXTS:]
+    cs.cases = head + [tail[index] for index in rng.permutation(len(tail))]
     return cs
 
 

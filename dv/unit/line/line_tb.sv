@@ -7,21 +7,28 @@ module line_tb;
 
   localparam int unsigned MAX_CASES = 64;
   localparam int unsigned RESET_CYCLES = 4;
-  localparam int unsigned SLOT_TIMEOUT = 4000;
-  localparam int unsigned MAX_SLOT_GAP = 3;
+  localparam int unsigned RUN_TIMEOUT = 100_000;
   localparam int unsigned LOAD_GAP_ODDS = 4;
+  localparam int unsigned LOAD_SETTLE = 2;
   localparam int unsigned CORRUPT_ODDS = 3;
   localparam int unsigned PARITY_LATENCY = 3;
 
+  typedef enum logic {
+    UNIT_LINE = 1'b0,
+    UNIT_BIT  = 1'b1
+  } unit_e;
+
   typedef struct {
     group_t          group;
+    int              index;
     longint unsigned due;
   } bit_return_t;
 
   logic clk;
   logic rst_n;
 
-  acf_phase_if phase ();
+  acf_phase_if line_phase ();
+  acf_phase_if bit_phase ();
   acf_chan_if load_chan ();
   acf_tap_if line_taps ();
   acf_msg_if line_msg ();
@@ -37,7 +44,8 @@ module line_tb;
   acf_mem_rings u_rings (
       .clk          (clk),
       .rst_n        (rst_n),
-      .phase        (phase.ring),
+      .line_phase   (line_phase.ring),
+      .bit_phase    (bit_phase.ring),
       .load_chan    (load_chan.sink),
       .line_taps    (line_taps.ring),
       .line_msg     (line_msg.sink),
@@ -50,10 +58,9 @@ module line_tb;
   );
 
   acf_line dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .phase(phase.lanes),
-      .taps (line_taps.lanes),
+      .clk   (clk),
+      .rst_n (rst_n),
+      .taps  (line_taps.lanes),
       .msg   (line_msg.source),
       .parity(line_parity.source)
   );
@@ -65,26 +72,30 @@ module line_tb;
   logic            [SCALE_WIDTH-1:0] case_tau8      [MAX_CASES];
   logic                              case_first     [MAX_CASES];
   logic            [  POS_WIDTH-1:0] case_shortening[MAX_CASES];
-  int                                case_value     [MAX_CASES] [    MAX_N];
-  line_msg_t                         case_expect    [MAX_CASES] [    MAX_N];
+  int                                case_value     [MAX_CASES]        [    MAX_N];
+  line_msg_t                         case_expect    [MAX_CASES]        [    MAX_N];
 
   // Parity corruption: the point written with a wrong parity bit, or -1, and the line groups
   // whose taps read it
   int                                case_corrupt   [MAX_CASES];
-  bit                                case_flagged   [MAX_CASES] [MAX_STEPS];
+  bit                                case_flagged   [MAX_CASES]        [MAX_STEPS];
   int unsigned                       reports_due;
   int unsigned                       reports_seen;
   int unsigned                       corrupt_cases;
-  longint unsigned                   tap_cycle      [MAX_STEPS];
 
-  // Slot state seen by the monitors
-  int                                line_case;
-  int                                bit_case;
+  // Phases of each stream in start order, by case, and the case and step of every line tap group
+  // by the cycle of its taps
+  int                                line_tap_queue [        $];
+  int                                line_msg_queue [        $];
+  int                                bit_tap_queue  [        $];
+  int unsigned                       line_tap_step;
   int unsigned                       line_groups;
   int unsigned                       bit_groups;
-  int unsigned                       bit_returns;
+  int unsigned                       bit_returns    [MAX_CASES];
   int unsigned                       vnu_latency;
   bit_return_t                       bit_queue      [        $];
+  int                                tap_case       [longint unsigned];
+  int                                tap_step       [longint unsigned];
 
   // Results
   longint unsigned                   cycle;
@@ -185,11 +196,21 @@ module line_tb;
     return ^value ^ (position == case_corrupt[c]);
   endfunction
 
-  function automatic group_t expected_group(code_e code, int index, int unsigned step);
+  // Groups of a unit's phase carry the case's fields. Loader groups carry the code and the
+  // shortening, and zero in the other phase fields.
+  function automatic group_t expected_group(code_e code, int index, int unsigned step, bit load);
     group_t group;
-    group.context_id = context_of(index);
+    group = '0;
     group.job = job_of(index);
     group.attempt = attempt_of(index);
+    group.code = code;
+    group.shortening = case_shortening[index];
+    if (!load) begin
+      group.context_id = context_of(index);
+      group.from_channel = case_first[index];
+      group.tau8 = case_tau8[index];
+      group.lambda8 = SCALE_WIDTH'(SCALE_ONE);
+    end
     group.step = STEP_INDEX_WIDTH'(step);
     group.first = step == 0;
     group.last = step == int'(code_steps(code)) - 1;
@@ -215,7 +236,7 @@ module line_tb;
         repeat ($urandom_range(1, 3)) @(posedge clk);
         #1;
       end
-      group = expected_group(code, index, step);
+      group = expected_group(code, index, step, 1'b1);
       load_chan.valid = 1'b1;
       load_chan.group = group;
       load_chan.meta = meta;
@@ -239,93 +260,195 @@ module line_tb;
     load_chan.valid = 1'b0;
   endtask
 
-  // One phase slot: the line phase of one case and the bit phase that writes the next
-  task automatic run_slot(int line_index, int bit_index);
-    int unsigned waited;
-    line_case = line_index;
-    bit_case = bit_index;
-    line_groups = 0;
-    bit_groups = 0;
-    bit_returns = 0;
-    vnu_latency = $urandom_range(1, MAX_VNU_LATENCY);
+  // Each context takes the cases c with c mod 3 equal to its number, in order. A working word is
+  // written into the context's LLR ring by a bit phase, in which the testbench answers every bit
+  // group with the word's LLRs as acf_vnu would, and then read by a line phase. A channel word is
+  // loaded into the shared channel ring once the ring is free, in case order, and read by a line
+  // phase from the channel ring, after which the ring is free again.
+  int  context_next   [CONTEXT_COUNT];
+  bit  context_busy   [CONTEXT_COUNT];
+  bit  context_written[CONTEXT_COUNT];
+  int  loaded_case;
+  longint unsigned loaded_from;
+  bit  chan_ring_busy;
+  int  cases_read;
+  int  early_starts   [2];
+  int  back_to_back   [2];
+  int  last_context   [2];
+  logic line_valid_seen;
+  logic bit_valid_seen;
 
-    phase.start = 1'b1;
-    phase.line_active = line_index >= 0;
-    phase.bit_active = bit_index >= 0;
-    if (line_index >= 0) begin
-      phase.line_context = context_of(line_index);
-      phase.line_job = job_of(line_index);
-      phase.line_attempt = attempt_of(line_index);
-      phase.line_first = case_first[line_index];
-      phase.line_code = case_code[line_index];
-      phase.line_tau8 = case_tau8[line_index];
-    end
-    if (bit_index >= 0) begin
-      phase.bit_context = context_of(bit_index);
-      phase.bit_job = job_of(bit_index);
-      phase.bit_attempt = attempt_of(bit_index);
-      phase.bit_code = case_code[bit_index];
-      phase.bit_shortening = case_shortening[bit_index];
-      phase.bit_tau8 = SCALE_WIDTH'(SCALE_ONE);
-      phase.bit_lambda8 = SCALE_WIDTH'(SCALE_ONE);
-    end
-    @(posedge clk);
-    #1;
-    phase.start = 1'b0;
+  function automatic int case_of(int ctx);
+    return context_next[ctx] < int'(case_count) ? context_next[ctx] : -1;
+  endfunction
 
-    waited = 0;
-    while (!phase.done) begin
-      @(posedge clk);
-      #1;
-      waited++;
-      if (waited == SLOT_TIMEOUT) begin
-        $fatal(1, "slot with line case %0d and bit case %0d did not finish in %0d cycles",
-               line_index, bit_index, SLOT_TIMEOUT);
+  // The oldest case whose word is in place, from the state at the start of the cycle
+  function automatic int line_candidate();
+    int chosen = -1;
+    for (int ctx = 0; ctx < int'(CONTEXT_COUNT); ctx++) begin
+      int index = case_of(ctx);
+      if (index >= 0 && !context_busy[ctx] && (case_first[index] ?
+          loaded_case == index && cycle >= loaded_from : context_written[ctx]) &&
+          (chosen < 0 || index < chosen)) begin
+        chosen = index;
       end
     end
+    return chosen;
+  endfunction
 
-    // The next slot may start in the cycle after done
-    @(posedge clk);
-    #1;
+  function automatic int bit_candidate();
+    int chosen = -1;
+    for (int ctx = 0; ctx < int'(CONTEXT_COUNT); ctx++) begin
+      int index = case_of(ctx);
+      if (index >= 0 && !context_busy[ctx] && !case_first[index] && !context_written[ctx] &&
+          (chosen < 0 || index < chosen)) begin
+        chosen = index;
+      end
+    end
+    return chosen;
+  endfunction
 
-    if (line_index >= 0 && line_groups != code_steps(case_code[line_index])) begin
+  function automatic bit ends_next(input logic valid, input group_t group);
+    return valid && !group.last && int'(group.step) + 2 == int'(code_steps(group.code));
+  endfunction
+
+  // Phase fields carry noise outside the start cycle
+  function automatic void scramble();
+    line_phase.start <= 1'b0;
+    line_phase.context_id <= CONTEXT_WIDTH'($urandom);
+    line_phase.job <= JOB_INDEX_WIDTH'($urandom);
+    line_phase.attempt <= ATTEMPT_WIDTH'($urandom);
+    line_phase.from_channel <= 1'($urandom);
+    line_phase.code <= code_e'($urandom_range(2));
+    line_phase.shortening <= POS_WIDTH'($urandom);
+    line_phase.tau8 <= SCALE_WIDTH'($urandom);
+    line_phase.lambda8 <= SCALE_WIDTH'($urandom);
+    bit_phase.start <= 1'b0;
+    bit_phase.context_id <= CONTEXT_WIDTH'($urandom);
+    bit_phase.job <= JOB_INDEX_WIDTH'($urandom);
+    bit_phase.attempt <= ATTEMPT_WIDTH'($urandom);
+    bit_phase.from_channel <= 1'($urandom);
+    bit_phase.code <= code_e'($urandom_range(2));
+    bit_phase.shortening <= POS_WIDTH'($urandom);
+    bit_phase.tau8 <= SCALE_WIDTH'($urandom);
+    bit_phase.lambda8 <= SCALE_WIDTH'($urandom);
+  endfunction
+
+  // Launchers: a unit takes a start when nothing issues, in the cycle of its last group, or, every
+  // other time, in the cycle before, so that phases also follow each other with no idle cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scramble();
+    end else begin
+      bit line_early;
+      bit bit_early;
+      bit line_can;
+      bit bit_can;
+      int line_index;
+      int bit_index;
+      line_early = ends_next(line_taps.valid, line_taps.group) && $urandom_range(1) == 1;
+      bit_early = ends_next(bit_taps.valid, bit_taps.group) && $urandom_range(1) == 1;
+      line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing || line_early);
+      bit_can = !bit_phase.start && (bit_phase.issue_last || !bit_phase.issuing || bit_early);
+      line_index = line_candidate();
+      bit_index = bit_candidate();
+      scramble();
+      if (line_can && line_index >= 0) begin
+        context_busy[context_of(line_index)] = 1'b1;
+        line_tap_queue.push_back(line_index);
+        line_msg_queue.push_back(line_index);
+        early_starts[UNIT_LINE] += line_early;
+        line_phase.start <= 1'b1;
+        line_phase.context_id <= context_of(line_index);
+        line_phase.job <= job_of(line_index);
+        line_phase.attempt <= attempt_of(line_index);
+        line_phase.from_channel <= case_first[line_index];
+        line_phase.code <= case_code[line_index];
+        line_phase.shortening <= case_shortening[line_index];
+        line_phase.tau8 <= case_tau8[line_index];
+        line_phase.lambda8 <= SCALE_WIDTH'(SCALE_ONE);
+      end
+      if (bit_can && bit_index >= 0) begin
+        context_busy[context_of(bit_index)] = 1'b1;
+        bit_tap_queue.push_back(bit_index);
+        early_starts[UNIT_BIT] += bit_early;
+        bit_phase.start <= 1'b1;
+        bit_phase.context_id <= context_of(bit_index);
+        bit_phase.job <= job_of(bit_index);
+        bit_phase.attempt <= attempt_of(bit_index);
+        bit_phase.from_channel <= 1'b0;
+        bit_phase.code <= case_code[bit_index];
+        bit_phase.shortening <= case_shortening[bit_index];
+        bit_phase.tau8 <= case_tau8[bit_index];
+        bit_phase.lambda8 <= SCALE_WIDTH'(SCALE_ONE);
+      end
+      if (line_phase.done) line_done(int'(line_phase.done_context));
+      if (bit_phase.done) bit_done(int'(bit_phase.done_context));
+    end
+  end
+
+  function automatic void line_done(int ctx);
+    int index = case_of(ctx);
+    if (index < 0 || !context_busy[ctx]) begin
+      fail($sformatf("line done on idle context %0d", ctx));
+      return;
+    end
+    foreach (line_msg_queue[position]) begin
+      if (line_msg_queue[position] == index) begin
+        fail($sformatf("case %0d: line done before its last message group", index));
+      end
+    end
+    if (case_first[index]) chan_ring_busy = 1'b0;
+    context_busy[ctx] = 1'b0;
+    context_written[ctx] = 1'b0;
+    context_next[ctx] += CONTEXT_COUNT;
+    cases_read++;
+  endfunction
+
+  function automatic void bit_done(int ctx);
+    int index = case_of(ctx);
+    if (index < 0 || !context_busy[ctx] || context_written[ctx]) begin
+      fail($sformatf("bit done on context %0d with no bit phase", ctx));
+      return;
+    end
+    if (bit_returns[index] != code_steps(case_code[index])) begin
       fail($sformatf(
-           "case %0d (%s): %0d line groups came back, expected %0d",
-           line_index,
-           case_kind[line_index],
-           line_groups,
+           "case %0d (%s): bit done after %0d of %0d groups came back",
+           index,
+           case_kind[index],
+           bit_returns[index],
            code_steps(
-               case_code[line_index]
+               case_code[index]
            )
            ));
     end
-    if (bit_index >= 0 && bit_returns != code_steps(case_code[bit_index])) begin
-      fail($sformatf(
-           "case %0d (%s): %0d bit groups answered, expected %0d",
-           bit_index,
-           case_kind[bit_index],
-           bit_returns,
-           code_steps(
-               case_code[bit_index]
-           )
-           ));
-    end
-    line_case = -1;
-    bit_case  = -1;
-  endtask
+    context_busy[ctx] = 1'b0;
+    context_written[ctx] = 1'b1;
+  endfunction
 
-  // Bit groups: record them, then answer each with the working LLRs the next case wants
+  // Bit groups: record them, then answer each with the working LLRs of its case. The latency
+  // changes only while no group waits.
   always @(posedge clk) begin
     if (rst_n && bit_taps.valid) begin
-      if (bit_case < 0) begin
+      if (bit_tap_queue.size() == 0) begin
         fail("bit group outside a bit phase");
-      end else if (bit_taps.group != expected_group(
-              case_code[bit_case], bit_case, bit_groups
-          )) begin
-        fail($sformatf("bit group %0d is %p", bit_groups, bit_taps.group));
+      end else begin
+        int index;
+        index = bit_tap_queue[0];
+        if (bit_taps.group != expected_group(case_code[index], index, bit_groups, 1'b0)) begin
+          fail($sformatf("bit group %0d of case %0d is %p", bit_groups, index, bit_taps.group));
+        end
+        if (bit_queue.size() == 0 && $urandom_range(3) == 0) begin
+          vnu_latency = $urandom_range(1, MAX_VNU_LATENCY);
+        end
+        bit_queue.push_back('{group: bit_taps.group, index: index, due: cycle + vnu_latency});
+        if (bit_groups + 1 == code_steps(case_code[index])) begin
+          void'(bit_tap_queue.pop_front());
+          bit_groups = 0;
+        end else begin
+          bit_groups++;
+        end
       end
-      bit_queue.push_back('{group: bit_taps.group, due: cycle + vnu_latency});
-      bit_groups++;
     end
   end
 
@@ -333,35 +456,79 @@ module line_tb;
     group_t     group;
     word_meta_t meta;
     int         position;
+    int         index;
     vnu_llr.valid = 1'b0;
     forever begin
       @(posedge clk);
       #1;
       vnu_llr.valid = 1'b0;
-      if (bit_queue.size() != 0 && bit_queue[0].due <= cycle && bit_case >= 0) begin
+      if (bit_queue.size() != 0 && bit_queue[0].due <= cycle) begin
+        index = bit_queue[0].index;
         group = bit_queue.pop_front().group;
-        meta.job = job_of(bit_case);
-        meta.attempt = attempt_of(bit_case);
-        meta.code = case_code[bit_case];
-        meta.shortening = case_shortening[bit_case];
+        meta.job = job_of(index);
+        meta.attempt = attempt_of(index);
+        meta.code = case_code[index];
+        meta.shortening = case_shortening[index];
         vnu_llr.valid = 1'b1;
         vnu_llr.group = group;
         vnu_llr.meta = meta;
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           position = int'(group.group_base) + lane;
           if (group.lane_valid[lane]) begin
-            vnu_llr.llr[lane]    = LLR_WIDTH'(case_value[bit_case][position]);
-            vnu_llr.hard[lane]   = case_value[bit_case][position] < 0;
-            vnu_llr.parity[lane] = stored_parity(bit_case, position, vnu_llr.llr[lane]);
+            vnu_llr.llr[lane]    = LLR_WIDTH'(case_value[index][position]);
+            vnu_llr.hard[lane]   = case_value[index][position] < 0;
+            vnu_llr.parity[lane] = stored_parity(index, position, vnu_llr.llr[lane]);
           end else begin
             vnu_llr.llr[lane]    = '0;
             vnu_llr.hard[lane]   = 1'b0;
             vnu_llr.parity[lane] = 1'b0;
           end
         end
-        bit_returns++;
+        bit_returns[index]++;
       end
     end
+  end
+
+  // Line taps: the case and step of every group by its cycle
+  always @(posedge clk) begin
+    int index;
+    if (rst_n && line_taps.valid) begin
+      if (line_tap_queue.size() == 0) begin
+        fail("line tap group outside a line phase");
+      end else begin
+        index = line_tap_queue[0];
+        if (line_taps.group != expected_group(case_code[index], index, line_tap_step, 1'b0)) begin
+          fail($sformatf("case %0d: line tap group %0d is %p", index, line_tap_step, line_taps.group
+               ));
+        end
+        tap_case[cycle] = index;
+        tap_step[cycle] = line_tap_step;
+        if (line_tap_step + 1 == code_steps(case_code[index])) begin
+          void'(line_tap_queue.pop_front());
+          line_tap_step = 0;
+        end else begin
+          line_tap_step++;
+        end
+      end
+    end
+    if (rst_n && line_taps.valid && bit_taps.valid &&
+        line_taps.group.context_id == bit_taps.group.context_id) begin
+      fail($sformatf("line and bit groups on context %0d at once", line_taps.group.context_id));
+    end
+  end
+
+  // Phases with no idle cycle between their groups, counted per unit where the context changes
+  always @(posedge clk) begin
+    if (rst_n && line_taps.valid && line_taps.group.first && line_valid_seen) begin
+      back_to_back[UNIT_LINE] += int'(line_taps.group.context_id) != last_context[UNIT_LINE];
+    end
+    if (rst_n && bit_taps.valid && bit_taps.group.first && bit_valid_seen) begin
+      back_to_back[UNIT_BIT] += int'(bit_taps.group.context_id) != last_context[UNIT_BIT];
+    end
+    line_valid_seen <= rst_n && line_taps.valid;
+    bit_valid_seen  <= rst_n && bit_taps.valid;
+    if (line_taps.valid) last_context[UNIT_LINE] = line_taps.group.context_id;
+    if (bit_taps.valid) last_context[UNIT_BIT] = bit_taps.group.context_id;
   end
 
   // Line messages against the model
@@ -369,11 +536,15 @@ module line_tb;
     line_msg_t seen;
     line_msg_t wanted;
     int        line;
+    int        line_case;
     if (rst_n && line_msg.valid) begin
-      if (line_case < 0) begin
+      if (line_msg_queue.size() == 0) begin
         fail("line message outside a line phase");
       end else begin
-        if (line_msg.group != expected_group(case_code[line_case], line_case, line_groups)) begin
+        line_case = line_msg_queue[0];
+        if (line_msg.group != expected_group(
+                case_code[line_case], line_case, line_groups, 1'b0
+            )) begin
           fail($sformatf("case %0d: line group %0d is %p", line_case, line_groups, line_msg.group));
         end
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
@@ -417,96 +588,113 @@ module line_tb;
             end
           end
         end
+        if (line_groups + 1 == code_steps(case_code[line_case])) begin
+          void'(line_msg_queue.pop_front());
+          line_groups = 0;
+        end else begin
+          line_groups++;
+        end
       end
-      line_groups++;
     end
   end
 
   // Tap parity reports: one for each group that reads the corrupted point, with that group's
   // fields, and none for any other group
   always @(posedge clk) begin
-    if (rst_n && line_taps.valid && line_case >= 0) begin
-      tap_cycle[line_taps.group.step] = cycle;
-    end
-  end
-
-  always @(posedge clk) begin
     int step;
+    int line_case;
     if (rst_n && line_parity.valid) begin
       reports_seen++;
-      step = -1;
-      for (int s = 0; s < MAX_STEPS; s++) begin
-        if (tap_cycle[s] + PARITY_LATENCY == cycle) step = s;
-      end
-      if (line_case < 0) begin
-        fail("line parity report outside a line phase");
-      end else if (step < 0 || !case_flagged[line_case][step]) begin
-        fail($sformatf(
-             "case %0d: parity report for step %0d, which reads no corrupted point", line_case, step
-             ));
-      end else if (line_parity.context_id != context_of(
-              line_case
-          ) || line_parity.job != job_of(
-              line_case
-          ) || line_parity.attempt != attempt_of(
-              line_case
-          ) || line_parity.bit_phase ||
-              line_parity.store != (case_first[line_case] ? STORE_CHAN : STORE_LLR)) begin
-        fail($sformatf(
-             "case %0d: parity report context %0d job %0d attempt %0d store %0d bit %b",
-             line_case,
-             line_parity.context_id,
-             line_parity.job,
-             line_parity.attempt,
-             line_parity.store,
-             line_parity.bit_phase
-             ));
+      if (!tap_case.exists(cycle - PARITY_LATENCY)) begin
+        fail("line parity report with no line group three cycles earlier");
       end else begin
-        case_flagged[line_case][step] = 1'b0;
-        checks++;
+        line_case = tap_case[cycle-PARITY_LATENCY];
+        step = tap_step[cycle-PARITY_LATENCY];
+        if (!case_flagged[line_case][step]) begin
+          fail($sformatf(
+               "case %0d: parity report for step %0d, which reads no corrupted point",
+               line_case,
+               step
+               ));
+        end else if (line_parity.context_id != context_of(
+                line_case
+            ) || line_parity.job != job_of(
+                line_case
+            ) || line_parity.attempt != attempt_of(
+                line_case
+            ) || line_parity.bit_phase ||
+                line_parity.store != (case_first[line_case] ? STORE_CHAN : STORE_LLR)) begin
+          fail($sformatf(
+               "case %0d: parity report context %0d job %0d attempt %0d store %0d bit %b",
+               line_case,
+               line_parity.context_id,
+               line_parity.job,
+               line_parity.attempt,
+               line_parity.store,
+               line_parity.bit_phase
+               ));
+        end else begin
+          case_flagged[line_case][step] = 1'b0;
+          checks++;
+        end
       end
     end
   end
 
-  task automatic idle_inputs();
-    phase.start          = 1'b0;
-    phase.line_active    = 1'b0;
-    phase.line_context   = '0;
-    phase.line_job       = '0;
-    phase.line_attempt   = '0;
-    phase.line_first     = 1'b0;
-    phase.line_code      = CODE_63_45;
-    phase.line_tau8      = SCALE_WIDTH'(SCALE_ONE);
-    phase.bit_active     = 1'b0;
-    phase.bit_context    = '0;
-    phase.bit_job        = '0;
-    phase.bit_attempt    = '0;
-    phase.bit_code       = CODE_63_45;
-    phase.bit_shortening = '0;
-    phase.bit_tau8       = SCALE_WIDTH'(SCALE_ONE);
-    phase.bit_lambda8    = SCALE_WIDTH'(SCALE_ONE);
-    load_chan.valid      = 1'b0;
-    inject.valid         = 1'b0;
-    inject.at_once       = 1'b0;
-    inject.context_id    = '0;
-    inject.store         = STORE_CHAN;
-    inject.index         = '0;
+  // Loader: channel words in case order, each once the channel ring is free
+  task automatic run_loads();
+    for (int index = 0; index < int'(case_count); index++) begin
+      if (case_first[index]) begin
+        while (chan_ring_busy) begin
+          @(posedge clk);
+          #1;
+        end
+        chan_ring_busy = 1'b1;
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        #1;
+        load_channel(index);
+        loaded_case = index;
+        loaded_from = cycle + LOAD_SETTLE;
+      end
+    end
   endtask
 
-  // Case c is held in context c mod 2. Slot s runs the line phase of case s - 1 and the bit phase
-  // that writes case s into the other context. A channel case needs no bit phase, and its channel
-  // ring is loaded during that slot instead, beside the other context's line phase.
+  task automatic idle_inputs();
+    load_chan.valid   = 1'b0;
+    inject.valid      = 1'b0;
+    inject.at_once    = 1'b0;
+    inject.context_id = '0;
+    inject.store      = STORE_CHAN;
+    inject.index      = '0;
+  endtask
+
   initial begin
     string path;
-    int    line_index;
-    int    bit_index;
-    line_case = -1;
-    bit_case  = -1;
+    longint unsigned started;
     idle_inputs();
+    for (int ctx = 0; ctx < int'(CONTEXT_COUNT); ctx++) begin
+      context_next[ctx] = ctx;
+      context_busy[ctx] = 1'b0;
+      context_written[ctx] = 1'b0;
+    end
+    for (int unit = 0; unit < 2; unit++) begin
+      early_starts[unit] = 0;
+      back_to_back[unit] = 0;
+      last_context[unit] = 0;
+    end
+    loaded_case = -1;
+    loaded_from = 0;
+    chan_ring_busy = 1'b0;
+    cases_read = 0;
+    line_tap_step = 0;
+    line_groups = 0;
+    bit_groups = 0;
+    vnu_latency = 1;
     if (!$value$plusargs("vectors=%s", path)) begin
       $fatal(1, "no +vectors file given");
     end
     load_vectors(path);
+    for (int index = 0; index < int'(case_count); index++) bit_returns[index] = 0;
 
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
@@ -515,19 +703,15 @@ module line_tb;
     @(posedge clk);
     #1;
 
-    for (int slot = 0; slot <= int'(case_count); slot++) begin
-      line_index = slot - 1;
-      bit_index  = slot < int'(case_count) && !case_first[slot] ? slot : -1;
-      fork
-        if (slot < int'(case_count) && case_first[slot]) begin
-          load_channel(slot);
-        end
-        if (line_index >= 0 || bit_index >= 0) begin
-          run_slot(line_index, bit_index);
-        end
-      join
-      repeat ($urandom_range(0, MAX_SLOT_GAP)) @(posedge clk);
-      #1;
+    started = cycle;
+    fork
+      run_loads();
+    join_none
+    while (cases_read < int'(case_count)) begin
+      @(posedge clk);
+      if (cycle > started + RUN_TIMEOUT) begin
+        $fatal(1, "%0d of %0d words read after %0d cycles", cases_read, case_count, RUN_TIMEOUT);
+      end
     end
     repeat (2 * MAX_LINE_LATENCY) @(posedge clk);
 
@@ -550,6 +734,15 @@ module line_tb;
     if (corrupt_cases == 0 || reports_due == 0) begin
       fail("no case had a corrupted point");
     end
+    if (back_to_back[UNIT_LINE] == 0 || back_to_back[UNIT_BIT] == 0) begin
+      fail($sformatf(
+           "%0d line and %0d bit phases followed one of another context with no gap",
+           back_to_back[UNIT_LINE],
+           back_to_back[UNIT_BIT]
+           ));
+    end
+    $display("line_tb: %0d line and %0d bit phases right behind one of another context",
+             back_to_back[UNIT_LINE], back_to_back[UNIT_BIT]);
     if (errors == 0) begin
       $display("TEST PASSED line checks=%0d parity_reports=%0d", checks, reports_seen);
     end else begin
