@@ -42,7 +42,13 @@ module acf_top_chk
 
   localparam int unsigned TAG_COUNT = 1 << TAG_WIDTH;
 
-  int unsigned failures;
+  int unsigned failures = 0;
+
+  // Failures are counted and reported, so that the simulator fails the test
+  function automatic void fail(input string name);
+    failures++;
+    $error("acf_top_chk: %s", name);
+  endfunction
 
   // Ghost state per tag: an owner is outstanding from admission to its completion handshake
   logic [TAG_COUNT-1:0] outstanding;
@@ -123,37 +129,37 @@ module acf_top_chk
   // Admission binds only a tag that no job owns
   a_admit_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n) admitted |-> cmd_handshake && !outstanding[cmd_tag])
-  else failures++;
+  else fail("a_admit_free_tag");
 
   // Each owner completes exactly once, at the slot and bank it was admitted with
   a_complete_once :
   assert property (@(posedge clk) disable iff (!rst_n)
                    completed_valid && completed.owner |-> outstanding[completed.tag])
-  else failures++;
+  else fail("a_complete_once");
 
   a_complete_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
                    completed_valid && completed.bound |->
                    completed.bank == bound_bank[completed.tag] && completed.slot == bound_slot[completed.tag])
-  else failures++;
+  else fail("a_complete_bank");
 
   a_one_path_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(hard_done.complete_valid && soft_done.complete_valid))
-  else failures++;
+  else fail("a_one_path_per_cycle");
 
   // A completion at the port is the record that left the output unit
   a_port_matches_record :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cpl_handshake |-> completed_valid && cpl_tag == completed.tag && cpl_status == completed.status &&
                    cpl_restarts == completed.restarts)
-  else failures++;
+  else fail("a_port_matches_record");
 
   // OK from the hard path only after a zero verdict of that job
   a_ok_needs_zero_syndrome :
   assert property (@(posedge clk) disable iff (!rst_n)
                    completed_valid && completed.status == STATUS_OK && completed.stage == STAGE_HARD |->
                    verdict_zero[completed.job])
-  else failures++;
+  else fail("a_ok_needs_zero_syndrome");
 
   // OK from a soft stage only after a zero load or bit-phase verdict of that job
   a_soft_ok_needs_zero_syndrome :
@@ -161,13 +167,13 @@ module acf_top_chk
                    completed_valid && completed.status == STATUS_OK &&
                    completed.stage inside {STAGE_SOFT1, STAGE_SOFT3} |->
                    soft_done.complete_valid && soft_zero[completed.job])
-  else failures++;
+  else fail("a_soft_ok_needs_zero_syndrome");
 
   // Soft stages complete in the soft path, and report at most Kmax iterations
   a_soft_stage_path :
   assert property (@(posedge clk) disable iff (!rst_n)
                    hard_done.complete_valid |-> !(hard_done.complete_rec.stage inside {STAGE_SOFT1, STAGE_SOFT3}))
-  else failures++;
+  else fail("a_soft_stage_path");
 
   // Phases: each unit takes a start only when it can, runs at most two phases (one issuing, one
   // draining), and a context has one phase in flight at a time over both units
@@ -202,19 +208,19 @@ module acf_top_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    (!line_phase.start || 32'(line_phase.context_id) < CONTEXT_COUNT) &&
                    (!bit_phase.start || 32'(bit_phase.context_id) < CONTEXT_COUNT))
-  else failures++;
+  else fail("a_phase_context_exists");
 
   a_phase_start_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (!line_phase.start || !line_phase.issuing || line_phase.issue_last) &&
                    (!bit_phase.start || !bit_phase.issuing || bit_phase.issue_last))
-  else failures++;
+  else fail("a_phase_start_taken");
 
   a_phase_issue_last :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (!line_phase.issue_last || line_phase.issuing) &&
                    (!bit_phase.issue_last || bit_phase.issuing))
-  else failures++;
+  else fail("a_phase_issue_last");
 
   a_phase_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -222,12 +228,12 @@ module acf_top_chk
                                            bit_running[line_phase.context_id])) &&
                    (!bit_phase.start || !(line_running[bit_phase.context_id] ||
                                           bit_running[bit_phase.context_id])))
-  else failures++;
+  else fail("a_phase_barrier");
 
   a_phase_units_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
                    line_phase.start && bit_phase.start |-> line_phase.context_id != bit_phase.context_id)
-  else failures++;
+  else fail("a_phase_units_apart");
 
   a_phase_two_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
@@ -235,13 +241,13 @@ module acf_top_chk
   ) <= 2 && $countones(
       bit_running
   ) <= 2)
-  else failures++;
+  else fail("a_phase_two_in_flight");
 
   a_phase_done_running :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (!line_phase.done || line_running[line_phase.done_context]) &&
                    (!bit_phase.done || bit_running[bit_phase.done_context]))
-  else failures++;
+  else fail("a_phase_done_running");
 
   // A bit phase follows the line phase of its own job and attempt, and never reads the channel
   // ring. A line phase that does not read it follows a bit phase of its own job and attempt.
@@ -250,7 +256,7 @@ module acf_top_chk
                    bit_phase.start |-> !bit_phase.from_channel && last_was_line[bit_phase.context_id] &&
                    last_job[bit_phase.context_id] == bit_phase.job &&
                    last_attempt[bit_phase.context_id] == bit_phase.attempt)
-  else failures++;
+  else fail("a_bit_after_line");
 
   a_line_after_bit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,12 +264,12 @@ module acf_top_chk
                    !last_was_line[line_phase.context_id] &&
                    last_job[line_phase.context_id] == line_phase.job &&
                    last_attempt[line_phase.context_id] == line_phase.attempt)
-  else failures++;
+  else fail("a_line_after_bit");
 
   // The context count on the admission port is always a legal value
   a_contexts_legal :
   assert property (@(posedge clk) disable iff (!rst_n) admit.contexts inside {2'd2, 2'd3})
-  else failures++;
+  else fail("a_contexts_legal");
 
   // Records without data carry no decoding figures
   a_no_data_fields :
@@ -271,31 +277,31 @@ module acf_top_chk
                    cpl_valid && cpl_status inside {STATUS_PROFILE_ERROR, STATUS_FRAMING_ERROR, STATUS_INVALID,
                                                    STATUS_ABORTED, STATUS_STATE_ERROR} |->
                    cpl_stage == STAGE_NONE && !cpl_retry && cpl_iterations == '0 && cpl_corrected == '0)
-  else failures++;
+  else fail("a_no_data_fields");
 
   // Restarts: none outside the soft path, never past the job's own limit, and exactly that limit
   // when the job ends as STATE_ERROR
   a_hard_no_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
                    hard_done.complete_valid |-> hard_done.complete_rec.restarts == '0)
-  else failures++;
+  else fail("a_hard_no_restarts");
 
   a_hard_ok_no_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cpl_valid && cpl_status == STATUS_OK && cpl_stage == STAGE_HARD |-> cpl_restarts == '0)
-  else failures++;
+  else fail("a_hard_ok_no_restarts");
 
   a_restarts_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
                    soft_done.complete_valid |->
                    soft_done.complete_rec.restarts <= latched_limit[soft_done.complete_rec.job])
-  else failures++;
+  else fail("a_restarts_within_limit");
 
   a_state_error_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
                    completed_valid && completed.status == STATUS_STATE_ERROR |->
                    soft_done.complete_valid && completed.restarts == latched_limit[completed.job])
-  else failures++;
+  else fail("a_state_error_at_limit");
 
   // Releases never exceed admissions, and a bank takes admissions again only once drained
   for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_slot
@@ -303,13 +309,13 @@ module acf_top_chk
     assert property (@(posedge clk) disable iff (!rst_n)
                      admit.release_valid && admit.release_slot == SLOT_WIDTH'(slot) |->
                      ghost_live[slot][admit.release_bank] != '0)
-    else failures++;
+    else fail($sformatf("a_release_bound slot %0d", slot));
 
     a_flip_after_drain :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         admit.admission_bank[slot]
     ) |-> ghost_live[slot][admit.admission_bank[slot]] == '0)
-    else failures++;
+    else fail($sformatf("a_flip_after_drain slot %0d", slot));
   end
 
   // Output ports hold their payload until accepted
@@ -323,7 +329,7 @@ module acf_top_chk
   ) && $stable(
       m_axis_tuser
   ))
-  else failures++;
+  else fail("a_out_stable");
 
   a_cpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -347,7 +353,7 @@ module acf_top_chk
   ) && $stable(
       cpl_restarts
   ))
-  else failures++;
+  else fail("a_cpl_stable");
 
 endmodule
 
