@@ -194,16 +194,19 @@ def context_parked_abort(sc):
 
 # A state parity error on a job parked between phases while the other two contexts iterate and a
 # fourth job waits loaded. The message ring error is found by the first bit phase and the working
-# LLR error by the second line phase, and either leaves the job's context with no phase to come.
+# LLR error by the second line phase, and either leaves the job's context with no phase to come. On
+# (63,45) the second line phase is often speculative, and its error is held until the nonzero
+# syndrome of the bit phase before it arrives after the line phase is done.
 def context_parked_parity(sc):
     sc.knobs(**STALLS)
     tags = Tags()
     sc.profile(0, LARGE, 0, SOFT1, kmax=8, map1=RESET_MAP1)
     sc.profile(1, MEDIUM, 0, SOFT1, kmax=8, map1=RESET_MAP1)
+    sc.profile(2, SMALL, 0, SOFT1, kmax=8, map1=RESET_MAP1)
     for limit in (1, 0):
         sc.wait_idle()
         sc.restart_limit(limit, expect=0)
-        for slot, code in ((0, LARGE), (1, MEDIUM)):
+        for slot, code in ((0, LARGE), (1, MEDIUM), (2, SMALL)):
             for store in (parity.MSG, parity.LLR):
                 for context in range(k.CONTEXT_COUNT):
                     if limit == 0 and context != 1:
@@ -218,6 +221,20 @@ def context_parked_parity(sc):
             sc.read_state(slot)
     sc.restart_limit(1, expect=0)
 
+    # Bundle totals flipped at once, swept over the phases of three (63,45) jobs and a fourth that
+    # waits. The accumulator reports a total that the last group of a line phase reads one cycle
+    # after that phase is done, so the attempt turns corrupt while its job is parked whenever the
+    # bit unit is busy with another context. Any of the four jobs may bind the flipped context.
+    for offset in range(40, 160, 2):
+        quiet(sc)
+        context = 1 + offset // 2 % 2
+        jobs = [sc.command(tags(), 2, image=heavy_word(sc, 2, SMALL, 8)) for _ in range(4)]
+        injection = sc.state_inject_at(jobs[0], parity.AFTER_CLOSE, offset, parity.BUNDLE, context,
+                                       index_of(sc, parity.BUNDLE, SMALL))
+        sc.state_maybe(jobs, injection)
+    quiet(sc)
+    sc.read_state(2)
+
 
 # Next-write injections into every store of context 2, and into the channel ring for jobs that
 # bind each context
@@ -227,7 +244,9 @@ def context_inject_stores(sc):
     sc.profile(0, LARGE, 0, SOFT1, kmax=8, map1=RESET_MAP1)
     sc.profile(1, MEDIUM, 0, SOFT1, kmax=8, map1=RESET_MAP1)
 
-    # The third job binds context 2 while the first two iterate
+    # The third job binds context 2 while the first two iterate. A working LLR that only the line
+    # phase after a zero syndrome reads is found only if the line unit takes that phase before the
+    # syndrome arrives, which a non-speculative phase of another context may prevent.
     for store in (parity.LLR, parity.MSG, parity.BUNDLE):
         for slot, code in ((0, LARGE), (1, MEDIUM)):
             for accept, what in ((iterating(2), "two or more iterations"), (iterating(1, 1), "one iteration")):
@@ -236,7 +255,10 @@ def context_inject_stores(sc):
                 jobs = [sc.command(tags(), slot, image=heavy_word(sc, slot, code, 8)) for _ in range(2)]
                 jobs.append(sc.command(tags(), slot, image=soft_word(sc, slot, code, accept, what)))
                 require(in_turn(*jobs)[2] is jobs[2], "the third job decodes in context 2")
-                sc.state_hit(jobs[2], injection)
+                if store == parity.LLR and what == "one iteration":
+                    sc.state_maybe([jobs[2]], injection)
+                else:
+                    sc.state_hit(jobs[2], injection)
             quiet(sc)
             sc.read_state(slot)
 
@@ -479,6 +501,12 @@ CASES = {
     "context_commit": context_commit,
     "context_short": context_short,
 }
+
+# Timed flips must reach the outcome they aim at at least once
+COVER = {
+    "context_parked_parity": parity.COVER_STATE_RESTART,
+}
+
 
 # Cover points of the job tracking checker that a test must reach, handed to its run as
 # +CHECKER_COVER
