@@ -260,11 +260,31 @@ module acf_tb_scoreboard #(
     if (!ok) fail(message);
   endfunction
 
-  // Case files
+  // Every job entry free
+  function automatic void clear_jobs();
+    foreach (s_admitted[job]) begin
+      s_admitted[job] = 1'b0;
+      s_collision[job] = 1'b0;
+      s_closed[job] = 1'b0;
+      s_presented[job] = 1'b0;
+      s_aborted[job] = 1'b0;
+      s_completed[job] = 1'b0;
+      s_flushed[job] = 1'b0;
+      s_out_done[job] = 1'b0;
+    end
+  endfunction
+
+  // Case files. A long case comes in parts, and the next part is loaded once every job of the
+  // last one has completed, so that it takes the job, result and item entries over.
   function automatic void load(input string dir);
     int fd;
     int f[13];
     int count;
+    if (order.size() != 0 || abort_job.size() != 0) begin
+      $fatal(1, "the case in %s is loaded while %0d jobs are outstanding", dir, order.size());
+    end
+    if (job_count != 0) $display("[%0d] jobs of the case from %s", cycle, dir);
+    clear_jobs();
     fd = $fopen({dir, "/jobs.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/jobs.txt", dir);
     count = 0;
@@ -614,16 +634,7 @@ module acf_tb_scoreboard #(
   endfunction
 
   initial begin
-    foreach (s_admitted[job]) begin
-      s_admitted[job] = 1'b0;
-      s_collision[job] = 1'b0;
-      s_closed[job] = 1'b0;
-      s_presented[job] = 1'b0;
-      s_aborted[job] = 1'b0;
-      s_completed[job] = 1'b0;
-      s_flushed[job] = 1'b0;
-      s_out_done[job] = 1'b0;
-    end
+    clear_jobs();
     reset_view();
     cycle = 0;
     in_access = 1'b0;

@@ -877,13 +877,16 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=300, help="commands to issue, at least")
     parser.add_argument("--out", required=True, help="folder for the case files")
+    parser.add_argument("--part-jobs", type=int, default=0,
+                        help="jobs per part of the case at most (0: as many as the testbench holds)")
     args = parser.parse_args()
     sc = gen_cases.Builder(args.test, args.seed)
     run = random_long(sc, args.jobs)
     sc.finish()
-    sizes = acftxn.write(sc, args.out)
+    sizes = acftxn.write(sc, args.out, part_jobs=args.part_jobs)
     print("\n".join(mix_lines(sc, run)))
-    print(f"{args.test}: {sizes['jobs']} jobs, {sizes['items']} passes, {sizes['steps']} steps -> {args.out}")
+    print(f"{args.test}: {sizes['jobs']} jobs, {sizes['items']} passes, {sizes['steps']} steps in {sizes['parts']} parts"
+          f" -> {args.out}")
     return 0
 
 
