@@ -172,6 +172,8 @@ module core_tb;
   int bit_starts;
   int acc_injections;
   int bit_injections;
+  int acc_context_injections[CONTEXT_COUNT];
+  int bit_context_injections[CONTEXT_COUNT];
 
   // Phase lengths per unit and code. A launcher that starts a phase at the end of the issue of
   // the one before gives start-to-start gaps of S + 1, and an early start in the cycle of the last
@@ -727,6 +729,7 @@ module core_tb;
           inject_bundle(1'b0, line_context, $urandom_range(0, code_q[job_code[line_job]]));
           acc_due.push_back('{job: line_job, context_id: line_context, deadline: 0});
           acc_injections++;
+          acc_context_injections[line_context]++;
           injected = 1'b1;
         end
       end
@@ -739,6 +742,7 @@ module core_tb;
             bit_due.push_back('{job: bit_job, context_id: bit_context, deadline: 0});
           end
           bit_injections++;
+          bit_context_injections[bit_context]++;
         end
       end
 
@@ -1199,6 +1203,10 @@ module core_tb;
     bit_starts = 0;
     acc_injections = 0;
     bit_injections = 0;
+    for (int ctx = 0; ctx < int'(CONTEXT_COUNT); ctx++) begin
+      acc_context_injections[ctx] = 0;
+      bit_context_injections[ctx] = 0;
+    end
     line_tap_step = 0;
     line_msg_step = 0;
     bit_tap_step = 0;
@@ -1242,8 +1250,14 @@ module core_tb;
           svar_queue.size() == 0 && chan_queue.size() == 0 && llr_queue.size() == 0 &&
           syn_queue.size() == 0,
         "phases with groups that never came");
-    check(acc_injections > 0 && bit_injections > 0, $sformatf(
-          "%0d accumulator and %0d bit-phase injections made", acc_injections, bit_injections));
+    for (int ctx = 0; ctx < int'(CONTEXT_COUNT); ctx++) begin
+      check(acc_context_injections[ctx] > 0 && bit_context_injections[ctx] > 0, $sformatf(
+            "%0d accumulator and %0d bit-phase injections made into context %0d",
+            acc_context_injections[ctx],
+            bit_context_injections[ctx],
+            ctx
+            ));
+    end
     check(acc_due.size() == 0 && bit_due.size() == 0, $sformatf(
           "%0d accumulator and %0d bit parity reports never came", acc_due.size(), bit_due.size()));
     check(back_to_back_context[UNIT_LINE] > 0 && back_to_back_context[UNIT_BIT] > 0, $sformatf(
