@@ -60,7 +60,7 @@ module acf_mem_ring_issue
       group_q.last         <= code_steps(code) == STEP_COUNT_WIDTH'(1);
       group_q.group_base   <= step_base(code, '0);
       group_q.lane_valid   <= step_lanes('0);
-    end else if (issuing_q) begin
+    end else if (issuing_q && !group_q.last) begin
       group_q.step       <= next_step;
       group_q.first      <= 1'b0;
       group_q.last       <= next_last;
