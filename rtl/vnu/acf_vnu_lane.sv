@@ -18,14 +18,15 @@ module acf_vnu_lane
     output scaled_llr_t                      scaled_llr
 );
 
-  // Local copies of the factors. The keep stops synthesis from joining the copies of all lanes.
+  // Local copies of the factors, one of tau for each partial sum, since tau meets a multiplier
+  // in every term. The keep stops synthesis from joining the copies.
   (* keep *)
-  logic [SCALE_WIDTH-1:0] tau8_q;
+  logic [PARTIAL_COUNT-1:0][SCALE_WIDTH-1:0] tau8_q;
   (* keep *)
-  logic [SCALE_WIDTH-1:0] lambda8_q;
+  logic [  SCALE_WIDTH-1:0]                  lambda8_q;
 
   always_ff @(posedge clk) begin
-    if (term_load) tau8_q <= tau8;
+    if (term_load) tau8_q <= {PARTIAL_COUNT{tau8}};
     if (update_load) lambda8_q <= lambda8;
   end
 
@@ -51,7 +52,7 @@ module acf_vnu_lane
     partial = '0;
     for (int unsigned part = 0; part < PARTIAL_COUNT; part++) begin
       for (int unsigned k = 0; k < PARTIAL_TERMS; k++) begin
-        partial[part] += partial_t'(term(parts_q[part*PARTIAL_TERMS+k], tau8_q));
+        partial[part] += partial_t'(term(parts_q[part*PARTIAL_TERMS+k], tau8_q[part]));
       end
     end
   end

@@ -13,7 +13,6 @@ package acf_vnu_pkg;
   // Magnitudes below the sign bit, and their products by a factor in eighths plus the rounding
   localparam int unsigned SVN_MAG_WIDTH = SVN_WIDTH - 1;
   localparam int unsigned UPDATE_MAG_WIDTH = UPDATE_SUM_WIDTH - 1;
-  localparam int unsigned SVN_PRODUCT_WIDTH = SVN_MAG_WIDTH + SCALE_WIDTH;
   localparam int unsigned UPDATE_PRODUCT_WIDTH = UPDATE_MAG_WIDTH + SCALE_WIDTH;
 
   typedef logic signed [TERM_WIDTH-1:0] term_t;
@@ -22,12 +21,9 @@ package acf_vnu_pkg;
   typedef logic signed [LLR_WIDTH-1:0] llr_t;
 
   // A term in two steps. The first, before the term register, takes the sign of the term, |sigma|
-  // and the bound a it is held to. The second, after it, scales |sigma| by tau, caps it at 64 and
-  // takes the minimum with the bound. tau comes with the group, so it only meets the product after
-  // a register of its own in each lane.
-  localparam int unsigned SCALED_WIDTH = MSG_MAG_WIDTH + 1;
-  localparam logic [SCALED_WIDTH-1:0] SCALED_CAP = SCALED_WIDTH'(MSG_MAG_MAX) + 1'b1;
-
+  // and the bound a it is held to. The second, after it, scales |sigma| by tau and takes the
+  // minimum with the bound. tau comes with the group, so it only meets the product after a register
+  // of its own in each lane.
   typedef struct packed {
     logic                     negative;
     logic [SVN_MAG_WIDTH-1:0] magnitude;
@@ -45,18 +41,30 @@ package acf_vnu_pkg;
     return parts;
   endfunction
 
-  // min(a, scale(|sigma|, tau)), signed. Any scaled value from 64 up loses to the bound, so it is
-  // capped there.
+  // Product of a magnitude and a factor in eighths, 1 to 8 as the profile check allows. Eight is
+  // a shift, so the multiplier needs three rows instead of four.
+  function automatic logic [UPDATE_PRODUCT_WIDTH-1:0] times_factor(
+      logic [UPDATE_MAG_WIDTH-1:0] magnitude, logic [SCALE_WIDTH-1:0] factor8);
+    logic [UPDATE_PRODUCT_WIDTH-1:0] wide;
+    wide = UPDATE_PRODUCT_WIDTH'(magnitude);
+    return factor8[SCALE_WIDTH-1] ? wide << SCALE_SHIFT :
+        wide * UPDATE_PRODUCT_WIDTH'(factor8[SCALE_WIDTH-2:0]);
+  endfunction
+
+  // min(a, scale(|sigma|, tau)), signed. The bound is at most 63, so a scaled value past the
+  // message range needs no cap of its own. The compare takes the product before its rounding add,
+  // since (p + 4) >> 3 < a holds exactly when p < 8 a - 4, which is {a - 1, 3'b100} for a > 0.
   function automatic term_t term(term_parts_t parts, logic [SCALE_WIDTH-1:0] tau8);
-    logic [SVN_PRODUCT_WIDTH-1:0] product;
-    logic [SVN_PRODUCT_WIDTH-1:0] scaled;
-    logic [     SCALED_WIDTH-1:0] capped;
-    logic [    MSG_MAG_WIDTH-1:0] magnitude;
-    product = SVN_PRODUCT_WIDTH'(parts.magnitude) * SVN_PRODUCT_WIDTH'(tau8) +
-        SVN_PRODUCT_WIDTH'(SCALE_ROUND);
-    scaled = product >> SCALE_SHIFT;
-    capped = scaled > SVN_PRODUCT_WIDTH'(SCALED_CAP) ? SCALED_CAP : SCALED_WIDTH'(scaled);
-    magnitude = capped < SCALED_WIDTH'(parts.bound) ? MSG_MAG_WIDTH'(capped) : parts.bound;
+    logic [UPDATE_PRODUCT_WIDTH-1:0] product;
+    logic [UPDATE_PRODUCT_WIDTH-1:0] threshold;
+    logic [       MSG_MAG_WIDTH-1:0] scaled;
+    logic [       MSG_MAG_WIDTH-1:0] magnitude;
+    product = times_factor(UPDATE_MAG_WIDTH'(parts.magnitude), tau8);
+    threshold = {
+      (UPDATE_PRODUCT_WIDTH - SCALE_SHIFT)'(parts.bound - 1'b1), SCALE_SHIFT'(SCALE_ROUND)
+    };
+    scaled = MSG_MAG_WIDTH'((product + UPDATE_PRODUCT_WIDTH'(SCALE_ROUND)) >> SCALE_SHIFT);
+    magnitude = parts.bound != '0 && product < threshold ? scaled : parts.bound;
     return parts.negative ? -term_t'({1'b0, magnitude}) : term_t'({1'b0, magnitude});
   endfunction
 
@@ -73,9 +81,8 @@ package acf_vnu_pkg;
     logic        [UPDATE_PRODUCT_WIDTH-1:0] scaled;
     scaled_llr.negative = update[UPDATE_SUM_WIDTH-1];
     ones = scaled_llr.negative ? ~update[UPDATE_MAG_WIDTH-1:0] : update[UPDATE_MAG_WIDTH-1:0];
-    product = UPDATE_PRODUCT_WIDTH'(ones) * UPDATE_PRODUCT_WIDTH'(lambda8) +
-        (scaled_llr.negative ? UPDATE_PRODUCT_WIDTH'(lambda8) : '0) +
-        UPDATE_PRODUCT_WIDTH'(SCALE_ROUND);
+    product = times_factor(ones, lambda8) + (scaled_llr.negative ? UPDATE_PRODUCT_WIDTH'(lambda8) :
+                                             '0) + UPDATE_PRODUCT_WIDTH'(SCALE_ROUND);
     scaled = product >> SCALE_SHIFT;
     scaled_llr.magnitude = scaled > UPDATE_PRODUCT_WIDTH'(MSG_MAG_MAX) ?
         MSG_MAG_MAX : MSG_MAG_WIDTH'(scaled);
