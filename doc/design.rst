@@ -208,8 +208,10 @@ Phases in the ring controller
   puts the next phase's first group right behind the last one. The controller counts the outstanding groups of
   each context, issued and not yet back (line groups come back as line messages, bit groups as new LLRs). A
   phase is done when its issue has ended and its context's count is zero, and ``done`` with ``done_context``
-  pulses one cycle after the last group is back. A unit therefore has at most two phases in flight, one
-  issuing and one draining, on different contexts. The bit issuer also reads the channel LLR memory at
+  pulses one cycle after the last group is back. A unit therefore has one phase issuing and may have others
+  draining, each on a context of its own. A (1023,813) or (255,191) phase issues for longer than the previous
+  one drains, so there are at most two, but four (63,45) groups go out in less time than a drain takes, and a
+  unit can then have a phase in flight on every context. The bit issuer also reads the channel LLR memory at
   {``group.job``, step}, and the word reaches acf_vnu in the cycle its super values do, because acf_bund's
   latency (``BUND_LATENCY``) equals the memory's.
 Groups carry their phase

@@ -175,8 +175,9 @@ module acf_top_chk
                    hard_done.complete_valid |-> !(hard_done.complete_rec.stage inside {STAGE_SOFT1, STAGE_SOFT3}))
   else fail("a_soft_stage_path");
 
-  // Phases: each unit takes a start only when it can, runs at most two phases (one issuing, one
-  // draining), and a context has one phase in flight at a time over both units
+  // Phases: each unit takes a start only when it can, and a context has one phase in flight at a
+  // time over both units. A (63,45) phase issues for fewer cycles than a phase drains, so one unit
+  // can have a phase in flight on every context.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       line_running  <= '0;
@@ -234,14 +235,6 @@ module acf_top_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    line_phase.start && bit_phase.start |-> line_phase.context_id != bit_phase.context_id)
   else fail("a_phase_units_apart");
-
-  a_phase_two_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      line_running
-  ) <= 2 && $countones(
-      bit_running
-  ) <= 2)
-  else fail("a_phase_two_in_flight");
 
   a_phase_done_running :
   assert property (@(posedge clk) disable iff (!rst_n)
