@@ -19,7 +19,7 @@ from acftxn import scenario as model  # noqa: E402
 from acftxn.profile import RESET  # noqa: E402
 from corner_cases import FALLBACK_POINTS  # noqa: E402
 from gen_cases import HARD, SOFT1, SOFT3, Tags, t_max  # noqa: E402
-from parity_cases import pair_contexts  # noqa: E402
+from parity_cases import in_turn  # noqa: E402
 
 # Eb/N0 points per code that give both OK after some iterations and UNCORRECTABLE
 AWGN_POINTS = {
@@ -52,8 +52,9 @@ EPISODES = (
     ("quiet_check", 4),
     ("framing", 6),
     ("reset", 2),
-    ("state_hit", 3),
-    ("state_traffic", 4),
+    ("state_hit", 4),
+    ("state_traffic", 5),
+    ("contexts_traffic", 6),
 )
 
 POLICY_NAMES = {0: "none", HARD: "H", SOFT1: "S1", SOFT3: "S3", HARD | SOFT1: "H+S1", HARD | SOFT3: "H+S3",
@@ -85,8 +86,8 @@ class RandomRun:
         c = codes.CODES[code]
         return int(self.rng.choice([0, 0, int(self.rng.integers(1, c.k - 1)), c.k - 1]))
 
-    def program(self, slot, code, shortening, policy, commit=True):
-        kmax = int(self.rng.integers(1, 9))
+    def program(self, slot, code, shortening, policy, commit=True, kmax=None):
+        kmax = int(self.rng.integers(1, 9)) if kmax is None else kmax
         tau = int(self.rng.integers(2, 9))
         lam = int(self.rng.integers(2, 9))
         map1 = self.random_map1() if self.rng.random() < 0.3 else (6, -6)
@@ -184,6 +185,8 @@ class RandomRun:
         self.random_knobs()
         for _ in range(int(self.rng.integers(8, 40))):
             self.job()
+            if self.rng.random() < 0.03:
+                self.contexts_write()
 
     def soft_stream(self):
         slots = self.soft_slots()
@@ -611,6 +614,7 @@ class RandomRun:
         sc.read(k.REG_COMMIT_STATUS)
         sc.read(k.REG_IRQ_STATUS)
         sc.read(k.REG_RESTART_LIMIT)
+        sc.read(k.REG_CONTEXTS)
         self.read_state_all()
         sc.check_irq()
         sc.write(k.REG_IRQ_ENABLE, int(self.rng.integers(0, 32)))
@@ -682,27 +686,32 @@ class RandomRun:
                 continue
         return None
 
-    def soft_images(self, slot, context, iterations=1):
-        """Words for a soft job that decodes in the given context after idle: alone for context 0,
-        and second of a pair for context 1, behind one that iterates long enough for it to load."""
-        images = [self.soft_word(slot, 4)] if context else []
+    def soft_images(self, slot, context, iterations=1, lead_slot=None):
+        """Words for soft jobs after idle whose last decodes in the given context: alone for
+        context 0, and behind one or two that iterate long enough for it to load. The leading
+        words come from lead_slot when it is given."""
+        lead = slot if lead_slot is None else lead_slot
+        images = [self.soft_word(lead, 4) for _ in range(context)]
         images.append(self.soft_word(slot, iterations))
         return None if None in images else images
 
-    def soft_jobs(self, slot, images):
+    def soft_jobs(self, slot, images, lead_slot=None):
         """Commands for the words of soft_images. Returns the job in the wanted context."""
         sc = self.sc
         jobs = []
-        for image in images:
+        for position, image in enumerate(images):
             self.count_job()
-            jobs.append(sc.command(self.tags(), slot, image=image))
-        if len(jobs) == 2:
-            placed = pair_contexts(*jobs)[1]
-        else:
-            placed = jobs[0] if parity.SoftContexts().load(jobs[0].index) == 0 else None
-        if placed is not jobs[-1]:
+            on = slot if lead_slot is None or position == len(images) - 1 else lead_slot
+            jobs.append(sc.command(self.tags(), on, image=image))
+        placed = in_turn(*jobs, limit=sc.contexts_value)
+        if placed.get(len(jobs) - 1) is not jobs[-1]:
             raise acftxn.ScenarioError("soft jobs after idle load in the wrong context")
         return jobs[-1]
+
+    def contexts_for(self, slot):
+        """Contexts that a soft job on the slot can be placed in after idle, since the jobs ahead
+        of it need four iterations."""
+        return list(range(k.CONTEXT_COUNT)) if self.bound_profile(slot).kmax >= 4 else [0]
 
     def read_state_all(self):
         sc = self.sc
@@ -714,7 +723,9 @@ class RandomRun:
 
     def state_hit(self):
         """A next-write injection armed at a quiet point and taken by a known job, alone in
-        context 0 or second of a pair in context 1, with exact counters afterwards."""
+        context 0 or last of two or three in context 1 or 2, with exact counters afterwards. The
+        channel ring is taken by the first load that writes the position, so a channel ring hit
+        in context 1 or 2 has jobs of a shorter code ahead of it and a position past their words."""
         sc = self.sc
         slots = self.soft1_slots()
         if not slots:
@@ -723,18 +734,41 @@ class RandomRun:
         code = self.layout[slot]["code"]
         self.state_quiet()
         self.new_restart_limit()
+        self.new_contexts()
         sc.knobs(in_gap=0, out_stall=int(self.rng.integers(0, 10)), cpl_stall=int(self.rng.integers(0, 10)))
         if self.rng.random() < 0.5:
             sc.write(k.state_errors_addr(slot), 0)
-        context = int(self.bound_profile(slot).kmax >= 4 and self.rng.random() < 0.5)
-        images = self.soft_images(slot, context, 2 if context else 1)
+        store = int(self.rng.integers(0, 4))
+        context = int(self.rng.choice(self.contexts_for(slot)))
+        if context == 2 and sc.contexts_value != 3:
+            sc.contexts(3, expect=0)
+        lead_slot = None
+        index = self.state_index(code, store)
+        if store == parity.CHAN and context:
+            leads = [s for s in slots if self.layout[s]["code"] < code and self.bound_profile(s).kmax >= 4]
+            if not leads and code > 0:
+                # A slot of a shorter code for the jobs ahead, set up at this quiet point
+                lead_slot = self.other_slot(slot)
+                lead_code = int(self.rng.integers(0, code))
+                policy = SOFT1 | (HARD if self.rng.random() < 0.5 else 0)
+                self.program(lead_slot, lead_code, self.shortening(lead_code), policy, kmax=int(self.rng.integers(4, 9)))
+                leads = [lead_slot]
+            if leads:
+                lead_slot = int(self.rng.choice(leads))
+                low = codes.CODES[self.layout[lead_slot]["code"]].n
+                index = int(self.rng.integers(low, codes.CODES[code].n))
+            else:
+                context = 0
+        images = self.soft_images(slot, context, 2 if context else 1, lead_slot=lead_slot)
         if images is None:
             self.events["state hit without a soft word"] += 1
             return self.burst()
-        store = int(self.rng.integers(0, 4))
-        injection = sc.state_inject(store, context, self.state_index(code, store), parity.NEXT_WRITE)
-        job = self.soft_jobs(slot, images)
-        sc.state_hit(job, injection)
+
+        # The channel ring ignores the context field
+        field = int(self.rng.integers(0, k.CONTEXT_COUNT)) if store == parity.CHAN else context
+        injection = sc.state_inject(store, field, index, parity.NEXT_WRITE)
+        job = self.soft_jobs(slot, images, lead_slot=lead_slot)
+        sc.state_hit(job, injection, context=context)
         self.events[f"state hit {parity.STORE_NAMES[store]} context {context}"] += 1
 
         # Jobs without a soft stage beside it
@@ -748,7 +782,9 @@ class RandomRun:
         """One STATE_INJECT write at a random point of a burst, left open to every job that can
         take it. An injection at once can reach only jobs admitted before it, and decodes stay on
         one code so that its index names a slot of every ring they move. A next-write injection
-        waits for its position, so a job that surely writes it closes the episode."""
+        waits for its position, so a job that surely writes it closes the episode. For the channel
+        ring that is a lone job, since the first load that writes the position takes it. CONTEXTS
+        writes in the burst move no result, because the injection is open to every job."""
         sc = self.sc
         slots = self.soft1_slots()
         if not slots:
@@ -760,35 +796,127 @@ class RandomRun:
         store = int(self.rng.integers(0, 4))
         flush_slot = int(self.rng.choice(slots))
         code = self.layout[flush_slot]["code"]
-        context = int(self.rng.integers(0, 2))
-        if mode == parity.NEXT_WRITE and self.bound_profile(flush_slot).kmax < 4:
+        context = int(self.rng.integers(0, k.CONTEXT_COUNT))
+        if mode == parity.NEXT_WRITE and store != parity.CHAN and self.bound_profile(flush_slot).kmax < 4:
             context = 0
+        flush_context = 0 if store == parity.CHAN else context
         index = self.state_index(code, store)
         if mode == parity.AT_ONCE:
             pool = [s for s in range(k.NUM_SLOTS) if self.layout[s]["code"] == code]
         else:
             pool = list(range(k.NUM_SLOTS))
             # The words that close the episode are drawn before the injection is armed
-            flush_images = self.soft_images(flush_slot, context)
+            flush_images = self.soft_images(flush_slot, flush_context)
             if flush_images is None:
                 self.events["state flip without a soft word"] += 1
                 return self.burst()
 
-        before = [self.job(int(self.rng.choice(pool))) for _ in range(int(self.rng.integers(1, 12)))]
+        before = self.jobs_with_contexts(pool, int(self.rng.integers(1, 12)))
         sc.delay(int(self.rng.integers(0, 1500)))
+        if self.rng.random() < 0.3:
+            self.refused_inject(store, index, mode)
         injection = sc.state_inject(store, context, index, mode)
-        after = [self.job(int(self.rng.choice(pool))) for _ in range(int(self.rng.integers(0, 12)))]
+        after = self.jobs_with_contexts(pool, int(self.rng.integers(0, 12)))
         name = "at once" if mode == parity.AT_ONCE else "next write"
         self.events[f"state flip {name} {parity.STORE_NAMES[store]} context {context}"] += 1
 
         open_to = before
         if mode == parity.NEXT_WRITE:
             self.state_quiet()
+            if flush_context == 2 and sc.contexts_value != 3:
+                sc.contexts(3, expect=0)
             sc.knobs(in_gap=0, out_stall=5, cpl_stall=5)
             open_to = before + after + [self.soft_jobs(flush_slot, flush_images)]
         sc.state_maybe(open_to, injection)
         self.state_quiet()
         self.read_state_all()
+        sc.read(k.REG_CONTEXTS)
+
+    def refused_inject(self, store, index, mode):
+        """A STATE_INJECT write that names context 3 or sets a reserved bit beside the context
+        field. It changes nothing."""
+        sc = self.sc
+        if self.rng.random() < 0.6:
+            result = sc.state_inject(store, 3, index, mode)
+            name = "context 3"
+        else:
+            result = sc.state_inject(store, int(self.rng.integers(0, k.CONTEXT_COUNT)), index, mode,
+                                     reserved=1 << int(self.rng.choice([18, 19])))
+            name = "reserved bit"
+        if result is not None:
+            raise acftxn.ScenarioError(f"STATE_INJECT with a {name} was accepted")
+        self.events[f"STATE_INJECT refused, {name}"] += 1
+
+    # Codeword contexts
+    def contexts_write(self):
+        """A CONTEXTS write of any kind: 2 or 3, a refused value or reserved bit, or without
+        byte 0, which changes nothing."""
+        sc = self.sc
+        roll = self.rng.random()
+        if roll < 0.55:
+            value = int(self.rng.integers(k.CONTEXTS_MIN, k.CONTEXT_COUNT + 1))
+            sc.contexts(value, expect=0)
+            self.events[f"CONTEXTS {value}"] += 1
+        elif roll < 0.7:
+            sc.contexts(int(self.rng.integers(0, k.CONTEXTS_MIN)), expect=1)
+            self.events["CONTEXTS refused, below 2"] += 1
+        elif roll < 0.82:
+            value = int(self.rng.integers(0, 4)) | 1 << int(self.rng.integers(2, 32))
+            sc.contexts(value, expect=1)
+            self.events["CONTEXTS refused, reserved bit"] += 1
+        elif roll < 0.9:
+            # Bytes without strobe are not looked at
+            value = int(self.rng.integers(k.CONTEXTS_MIN, k.CONTEXT_COUNT + 1)) | int(self.rng.integers(1, 1 << 24)) << 8
+            sc.contexts(value, strb=0x1, expect=0)
+            self.events["CONTEXTS with reserved bits in bytes without strobe"] += 1
+        else:
+            sc.contexts(int(self.rng.integers(0, 1 << 32)), strb=int(self.rng.choice([0x0, 0x2, 0x4, 0x8, 0xE])),
+                        expect=0)
+            self.events["CONTEXTS without byte 0"] += 1
+
+    def new_contexts(self):
+        """At a quiet point, CONTEXTS is left alone, written or read."""
+        roll = self.rng.random()
+        if roll < 0.4:
+            return
+        if roll < 0.9:
+            self.contexts_write()
+        self.sc.read(k.REG_CONTEXTS)
+
+    def jobs_with_contexts(self, pool, count):
+        """Jobs on the pool's slots with CONTEXTS writes between some of them."""
+        jobs = []
+        for _ in range(count):
+            jobs.append(self.job(int(self.rng.choice(pool))))
+            if self.rng.random() < 0.15:
+                self.contexts_write()
+        return jobs
+
+    def contexts_traffic(self):
+        """CONTEXTS written at random points of soft and hard traffic, and once timed against an
+        event of one of its jobs. No injection is open, so where a job binds moves no result."""
+        sc = self.sc
+        slots = self.soft_slots()
+        if not slots:
+            return self.burst()
+        self.random_knobs(quiet=self.rng.random() < 0.5)
+        jobs = []
+        for _ in range(int(self.rng.integers(6, 24))):
+            slot = int(self.rng.choice(slots)) if self.rng.random() < 0.7 else None
+            jobs.append(self.job(slot, encode=False if slot is not None else None))
+            if self.rng.random() < 0.3:
+                self.contexts_write()
+            if self.rng.random() < 0.1:
+                sc.delay(int(self.rng.integers(0, 600)))
+        valid = [job for job in jobs if job.invalid == model.INVALID_NONE]
+        if valid and self.rng.random() < 0.6:
+            job = valid[int(self.rng.integers(0, len(valid)))]
+            event = int(self.rng.choice([parity.AFTER_CLOSE, parity.AFTER_OUTPUT, parity.AFTER_COMPLETION]))
+            value = int(self.rng.integers(k.CONTEXTS_MIN, k.CONTEXT_COUNT + 1))
+            sc.contexts_at(job, event, int(self.rng.integers(0, 400)), value)
+            self.events[f"CONTEXTS {value} timed"] += 1
+        sc.read(k.REG_CONTEXTS)
+        self.events["CONTEXTS under traffic"] += 1
 
     # Run
     def run(self):
