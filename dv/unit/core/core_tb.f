@@ -14,6 +14,7 @@
 -F ../../../rtl/line/acf_line.f
 -F ../../../rtl/bund/acf_bund.f
 -F ../../../rtl/vnu/acf_vnu.f
+../../../rtl/chk/acf_mem_rings_chk.sv
 ../../../rtl/chk/acf_line_chk.sv
 ../../../rtl/chk/acf_bund_chk.sv
 ../../../rtl/chk/acf_vnu_chk.sv
