@@ -643,9 +643,8 @@ module acf_tb;
 
   // Average completion spacing over the jobs first to last, which all run the same count of
   // iterations with CONTEXTS at contexts
-  function automatic void iterative_throughput(input int first, input int last,
-                                               input int iterations, input int limit,
-                                               input int contexts);
+  function automatic void iterative_throughput(
+      input int first, input int last, input int iterations, input int limit, input int contexts);
     real per_codeword;
     real with_fill;
     if (last <= first) begin
