@@ -69,12 +69,13 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/layout/macro_placement.tcl
 export PDN_TCL = $(PROJECT_DIR)/syn/layout/pdn_macros.tcl
 endif
 
-# acf_mem alone has 14,655 pins. Its die is set by hand with the macros inside the core, and the
-# pins may sit one track apart, so that they spread over every edge.
+# acf_mem alone has about 15,000 pins. Its die is set by hand with the macros inside the core, and the
+# pins may sit one track apart, so that they spread over every edge. The third context's rings took
+# its synthesized area from 7.1 to 8.9 mm2, so the die grew by the same ratio in area.
 ifeq ($(UNIT),acf_mem)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 3500 3500
-export CORE_AREA = 25 25 3475 3475
+export DIE_AREA = 0 0 3900 3900
+export CORE_AREA = 25 25 3875 3875
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 # ---------------------------------------------------------------------------
