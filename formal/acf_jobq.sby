@@ -93,12 +93,15 @@ acf_jobq_dispatch.sv
 acf_jobq_table.sv
 acf_jobq_order.sv
 acf_jobq_soft_order.sv
-acf_jobq_slots.sv
+acf_jobq_ring.sv
+acf_jobq_contexts.sv
+acf_jobq_launch.sv
 acf_jobq_flags.sv
 acf_jobq_restart.sv
 acf_jobq_soft.sv
 acf_jobq.sv
 acf_formal_fifo.sv
+acf_formal_ring.sv
 acf_jobq_formal.sv
 
 [files]
@@ -121,10 +124,13 @@ acf_jobq_formal.sv
 ../rtl/jobq/acf_jobq_table.sv
 ../rtl/jobq/acf_jobq_order.sv
 ../rtl/jobq/acf_jobq_soft_order.sv
-../rtl/jobq/acf_jobq_slots.sv
+../rtl/jobq/acf_jobq_ring.sv
+../rtl/jobq/acf_jobq_contexts.sv
+../rtl/jobq/acf_jobq_launch.sv
 ../rtl/jobq/acf_jobq_flags.sv
 ../rtl/jobq/acf_jobq_restart.sv
 ../rtl/jobq/acf_jobq_soft.sv
 ../rtl/jobq/acf_jobq.sv
 acf_formal_fifo.sv
+acf_formal_ring.sv
 acf_jobq_formal.sv

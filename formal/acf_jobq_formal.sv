@@ -7,7 +7,7 @@
 // completion, and keep a shadow of each job index. With PROGRESS set, every model answers within
 // FAIR_LIMIT idle cycles, and each stage of the unit must answer within a bound.
 // Without SOFT the profile never enables a soft stage and the soft neighbours stay idle, which
-// keeps the induction of the hard path small. With SOFT a loader, a ring controller and an
+// keeps the induction of the hard path small. With SOFT a loader, a ring controller per unit and an
 // iterative remainder engine answer the soft scheduler, and the soft rules are checked as well.
 // With FLAGS the three parity checking units report freely within the windows of the phases
 // that ran, and the attempt and restart rules are checked on top.
@@ -21,7 +21,8 @@ module acf_jobq_formal
     parameter int unsigned FAIR_LIMIT          = 1,
     parameter int unsigned TAG_SPAN            = 5,
     parameter int unsigned COMPLETION_BOUND    = 14,
-    parameter int unsigned SOFT_SLOT_BOUND     = 12,
+    parameter int unsigned SOFT_PHASE_BOUND    = 12,
+    parameter int unsigned SOFT_BIND_BOUND     = 12,
     parameter int unsigned SOFT_OFFER_LIMIT    = 6,
     parameter int unsigned SOFT_DISPATCH_DELAY = 6,
     parameter int unsigned SOFT_RESTART_BOUND  = 24
@@ -61,13 +62,15 @@ module acf_jobq_formal
     input logic                       load_verdict_go,
     input logic                       load_zero,
     input logic [BIT_COUNT_WIDTH-1:0] load_corrected,
-    input logic                       ring_go,
+    input logic                       line_done_go,
+    input logic                       bit_done_go,
     input logic                       soft_go,
     input logic                       soft_zero,
     input logic [BIT_COUNT_WIDTH-1:0] soft_corrected,
 
-    // Restart limit and the three parity checking units
+    // Restart limit, context count and the three parity checking units
     input logic [  RESTART_WIDTH-1:0] restart_limit,
+    input logic [ CONTEXTS_WIDTH-1:0] contexts_value,
     input logic                       line_flag_go,
     input logic [  CONTEXT_WIDTH-1:0] line_flag_context,
     input logic [JOB_INDEX_WIDTH-1:0] line_flag_job,
@@ -94,7 +97,16 @@ module acf_jobq_formal
   localparam int unsigned AGE_WIDTH = $clog2(DISPATCH_BOUND + OFFER_BOUND + 1) + 1;
   localparam int unsigned QUIET_WIDTH = 6;
   localparam int unsigned FAIR_WIDTH = $clog2(FAIR_LIMIT + 1) + 1;
-  localparam int unsigned SOFT_AGE_WIDTH = 5;
+  localparam int unsigned SOFT_AGE_WIDTH = 6;
+
+  // Phases of (63,45) issue four groups. A group comes back no earlier than the cycle after its
+  // issue and done follows one cycle later. With FLAGS a bit phase's verdict comes no earlier than
+  // its groups, acf_bund's two cycles and acf_vnu's five after its start, as in the design. The
+  // other tasks let it come from the cycle after the start, which job tracking allows.
+  localparam int unsigned GROUPS = (code_n(CODE_63_45) + 1) / LANE_COUNT;
+  localparam int unsigned DONE_DELAY = 2;
+  localparam int unsigned VNU_DELAY = 5;
+  localparam int unsigned VERDICT_DELAY = FLAGS ? GROUPS + BUND_LATENCY + VNU_DELAY : 1;
 
   // Reset in the first cycle, and whenever the environment asks
   logic started = 1'b0;
@@ -117,7 +129,8 @@ module acf_jobq_formal
   acf_verdict_if load_verdict ();
   acf_verdict_if soft_verdict ();
   acf_load_if load ();
-  acf_phase_if phase ();
+  acf_phase_if line_phase ();
+  acf_phase_if bit_phase ();
   acf_done_if hard_done ();
   acf_done_if soft_done ();
   acf_parity_if line_parity ();
@@ -153,7 +166,8 @@ module acf_jobq_formal
       .load_verdict(load_verdict),
       .soft_verdict(soft_verdict),
       .load        (load),
-      .phase       (phase),
+      .line_phase  (line_phase),
+      .bit_phase   (bit_phase),
       .hard_done   (hard_done),
       .soft_done   (soft_done),
       .line_parity (line_parity),
@@ -168,6 +182,7 @@ module acf_jobq_formal
   assign admit.admission_bank = admission_bank;
   assign admit.slot_hold = slot_hold;
   assign admit.restart_limit = restart_limit;
+  assign admit.contexts = contexts_value;
 
   always_comb begin
     profile_word = profile_cfg;
@@ -243,7 +258,8 @@ module acf_jobq_formal
       .empty    (ingress_empty),
       .full     (ingress_full),
       .head     (ingress_job),
-      .count    ()
+      .count    (),
+      .ready    ()
   );
 
   // Verdict sources answer in the order in which pass 0 of their jobs closed
@@ -269,7 +285,8 @@ module acf_jobq_formal
       .empty    (hard_empty),
       .full     (hard_full),
       .head     (hard_job),
-      .count    ()
+      .count    (),
+      .ready    ()
   );
 
   acf_formal_fifo #(
@@ -284,7 +301,8 @@ module acf_jobq_formal
       .empty    (enc_empty),
       .full     (enc_full),
       .head     (enc_job),
-      .count    ()
+      .count    (),
+      .ready    ()
   );
 
   assign hard_verdict.valid = rst_n && !hard_empty && hard_go;
@@ -348,13 +366,11 @@ module acf_jobq_formal
   end
 
   // Loader: takes a request when it chooses and gives the load verdicts in request order, at
-  // the earliest one cycle after the request. Loading a channel ring ends before its verdict.
+  // the earliest one cycle after the request
   logic load_take;
   logic load_empty;
   logic load_full;
   logic [JOB_INDEX_WIDTH-1:0] load_head;
-  logic [CONTEXT_COUNT-1:0] ring_loading;
-  logic [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] ring_loading_job;
 
   assign load.ready = SOFT && rst_n && load_go;
   assign load_take  = load.valid && load.ready;
@@ -371,7 +387,8 @@ module acf_jobq_formal
       .empty    (load_empty),
       .full     (load_full),
       .head     (load_head),
-      .count    ()
+      .count    (),
+      .ready    ()
   );
 
   logic [ATTEMPT_WIDTH-1:0] load_head_attempt;
@@ -388,7 +405,8 @@ module acf_jobq_formal
       .empty    (),
       .full     (),
       .head     (load_head_attempt),
-      .count    ()
+      .count    (),
+      .ready    ()
   );
 
   assign load_verdict.valid = SOFT && rst_n && !load_empty && load_verdict_go;
@@ -397,61 +415,68 @@ module acf_jobq_formal
   assign load_verdict.zero = load_zero;
   assign load_verdict.corrected = load_corrected;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ring_loading <= '0;
-    end else begin
-      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        if (load_verdict.valid && ring_loading_job[index] == load_verdict.job) begin
-          ring_loading[index] <= 1'b0;
-        end
-      end
-      if (load_take) begin
-        ring_loading[load.context_id] <= 1'b1;
-        ring_loading_job[load.context_id] <= load.job;
-      end
-    end
-  end
+  // Ring controller, one per unit
+  logic line_taken;
+  logic line_refused;
+  logic line_ring_full;
+  logic bit_taken;
+  logic bit_refused;
+  logic bit_ring_full;
 
-  // Ring controller: a slot is done at the earliest one cycle after its start
-  logic ring_running;
+  acf_formal_ring #(
+      .GROUPS    (GROUPS),
+      .DONE_DELAY(DONE_DELAY)
+  ) u_line_ring (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .enable (SOFT),
+      .done_go(line_done_go),
+      .phase  (line_phase),
+      .taken  (line_taken),
+      .refused(line_refused),
+      .full   (line_ring_full)
+  );
 
-  assign phase.done = SOFT && rst_n && ring_running && ring_go;
+  acf_formal_ring #(
+      .GROUPS    (GROUPS),
+      .DONE_DELAY(DONE_DELAY)
+  ) u_bit_ring (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .enable (SOFT),
+      .done_go(bit_done_go),
+      .phase  (bit_phase),
+      .taken  (bit_taken),
+      .refused(bit_refused),
+      .full   (bit_ring_full)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ring_running <= 1'b0;
-    end else if (phase.start) begin
-      ring_running <= 1'b1;
-    end else if (phase.done) begin
-      ring_running <= 1'b0;
-    end
-  end
-
-  // Iterative remainder engine: one verdict per bit phase, in slot order, from the cycle after
-  // the slot start. The verdict may come before or after the slot is done.
+  // Iterative remainder engine: one verdict per bit phase, in start order, VERDICT_DELAY cycles
+  // after the start at the earliest. The verdict may come before or after the phase is done.
   logic bit_push;
   logic bit_empty;
   logic bit_full;
+  logic bit_verdict_ready;
   logic [JOB_INDEX_WIDTH-1:0] bit_head;
   logic [$clog2(FLIGHT_COUNT):0] bit_count;
-  logic bit_running;
 
-  assign bit_push = phase.start && phase.bit_active;
+  assign bit_push = bit_phase.start;
 
   acf_formal_fifo #(
-      .WIDTH(JOB_INDEX_WIDTH),
-      .DEPTH(FLIGHT_COUNT)
+      .WIDTH  (JOB_INDEX_WIDTH),
+      .DEPTH  (FLIGHT_COUNT),
+      .MIN_AGE(VERDICT_DELAY)
   ) u_bit (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (bit_push),
-      .push_data(phase.bit_job),
+      .push_data(bit_phase.job),
       .pop      (soft_verdict.valid),
       .empty    (bit_empty),
       .full     (bit_full),
       .head     (bit_head),
-      .count    (bit_count)
+      .count    (bit_count),
+      .ready    (bit_verdict_ready)
   );
 
   // The attempt and context of each bit phase travel beside its job index
@@ -465,15 +490,16 @@ module acf_jobq_formal
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (bit_push),
-      .push_data({phase.bit_attempt, phase.bit_context}),
+      .push_data({bit_phase.attempt, bit_phase.context_id}),
       .pop      (soft_verdict.valid),
       .empty    (),
       .full     (),
       .head     ({bit_head_attempt, bit_head_context}),
-      .count    ()
+      .count    (),
+      .ready    ()
   );
 
-  assign soft_verdict.valid = SOFT && rst_n && !bit_empty && soft_go;
+  assign soft_verdict.valid = SOFT && rst_n && bit_verdict_ready && soft_go;
   assign soft_verdict.job = bit_head;
   assign soft_verdict.attempt = bit_head_attempt;
   assign soft_verdict.zero = soft_zero;
@@ -500,14 +526,45 @@ module acf_jobq_formal
   assign bit_parity.store = bit_flag_total ? STORE_BUNDLE : STORE_MSG;
   assign bit_parity.bit_phase = 1'b1;
 
-  // The bit phase of the running slot has not given its verdict yet
+  // Phases in flight per context, from start to done, and the job and attempt of each
+  logic [CONTEXT_COUNT-1:0]                      line_flight;
+  logic [CONTEXT_COUNT-1:0]                      bit_flight;
+  logic [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] flight_job;
+  logic [CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] flight_attempt;
+  logic [CONTEXT_COUNT-1:0]                      flight_channel;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bit_running <= 1'b0;
-    end else if (bit_push) begin
-      bit_running <= 1'b1;
-    end else if (phase.done || (soft_verdict.valid && bit_count == 1)) begin
-      bit_running <= 1'b0;
+      line_flight <= '0;
+      bit_flight  <= '0;
+    end else begin
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (line_phase.done && line_phase.done_context == CONTEXT_WIDTH'(index)) begin
+          line_flight[index] <= 1'b0;
+        end
+        if (bit_phase.done && bit_phase.done_context == CONTEXT_WIDTH'(index)) begin
+          bit_flight[index] <= 1'b0;
+        end
+        if (line_phase.start && line_phase.context_id == CONTEXT_WIDTH'(index)) begin
+          line_flight[index] <= 1'b1;
+        end
+        if (bit_phase.start && bit_phase.context_id == CONTEXT_WIDTH'(index)) begin
+          bit_flight[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_phase.start) begin
+      flight_job[line_phase.context_id] <= line_phase.job;
+      flight_attempt[line_phase.context_id] <= line_phase.attempt;
+      flight_channel[line_phase.context_id] <= line_phase.from_channel;
+    end
+    if (bit_phase.start) begin
+      flight_job[bit_phase.context_id] <= bit_phase.job;
+      flight_attempt[bit_phase.context_id] <= bit_phase.attempt;
+      flight_channel[bit_phase.context_id] <= 1'b0;
     end
   end
 
@@ -680,6 +737,7 @@ module acf_jobq_formal
     end
     assume (profile_cfg[CFG_KMAX_LSB+:ITER_WIDTH] != '0 &&
             profile_cfg[CFG_KMAX_LSB+:ITER_WIDTH] <= ITER_WIDTH'(MAX_ITERATIONS));
+    assume (contexts_value >= CONTEXTS_MIN && 32'(contexts_value) <= CONTEXT_COUNT);
     if (abort_previous) begin
       assume (!abort_request);
     end
@@ -877,9 +935,10 @@ module acf_jobq_formal
 
   always_comb begin
     soft_empty = u_jobq.soft_count == '0 && !u_jobq.soft_done_valid &&
-        !u_jobq.u_soft.read_pending && !u_jobq.load_valid && !u_jobq.u_soft.slot_active &&
-        !u_jobq.phase_start && u_jobq.u_soft.current_valid == '0 &&
-        u_jobq.u_soft.queued_valid == '0 && u_jobq.u_order.dropped == '0 &&
+        !u_jobq.u_soft.read_pending && !u_jobq.load_valid && !line_phase.start &&
+        !bit_phase.start && !u_jobq.u_soft.line_launch && !u_jobq.u_soft.bit_launch &&
+        u_jobq.u_soft.context_bound == '0 && u_jobq.u_soft.context_busy == '0 &&
+        u_jobq.u_soft.ring_state == RING_FREE && u_jobq.u_order.dropped == '0 &&
         u_jobq.u_soft.u_order.start_pointer == u_jobq.u_soft.u_order.write_pointer &&
         u_jobq.u_soft.u_order.load_pointer == u_jobq.u_soft.u_order.write_pointer &&
         (!out_busy || !out_soft);
@@ -1229,8 +1288,8 @@ module acf_jobq_formal
   end
 
   // Soft path. A shadow per job index follows the job through soft entry, stage start, load,
-  // line and bit phases and verdicts. The slot pick, the stage start and the contexts are read
-  // from inside the unit, because no port shows them.
+  // binding, line and bit phases and verdicts. The stage start, the restart pick and the context
+  // table are read from inside the unit, because no port shows them.
   if (SOFT) begin : g_soft
     localparam int unsigned COUNT_WIDTH = ITER_WIDTH + 1;
 
@@ -1239,65 +1298,48 @@ module acf_jobq_formal
     logic                                                   dispatch_enter;
     logic                                                   stage_read;
     logic        [JOB_INDEX_WIDTH-1:0]                      stage_job;
-    logic                                                   launch;
-    logic                                                   launch_line;
-    logic                                                   launch_bit;
-    logic        [  CONTEXT_WIDTH-1:0]                      line_context;
-    logic        [  CONTEXT_WIDTH-1:0]                      bit_context;
-    logic        [JOB_INDEX_WIDTH-1:0]                      line_job;
-    logic        [JOB_INDEX_WIDTH-1:0]                      bit_job;
-    logic        [  CONTEXT_COUNT-1:0]                      current_valid;
-    logic        [  CONTEXT_COUNT-1:0]                      queued_valid;
-    logic        [  CONTEXT_COUNT-1:0]                      current_loading;
-    logic        [  CONTEXT_COUNT-1:0]                      queued_loading;
-    logic        [  CONTEXT_COUNT-1:0]                      current_first;
-    logic        [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] current_job;
-    logic        [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] queued_job;
     soft_state_e [   FLIGHT_COUNT-1:0]                      soft_state;
     logic        [   FLIGHT_COUNT-1:0]                      verdict_due;
-    logic                                                   slot_active;
     logic        [   FLIGHT_COUNT-1:0][     ITER_WIDTH-1:0] iteration;
+    logic        [   FLIGHT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] job_attempt;
+    logic        [   FLIGHT_COUNT-1:0]                      job_corrupt;
+    logic        [   FLIGHT_COUNT-1:0]                      aborted;
+    logic        [  CONTEXT_COUNT-1:0]                      context_bound;
+    logic        [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] context_job;
+    logic        [  CONTEXT_COUNT-1:0]                      context_busy;
+    ring_state_e                                            ring_state;
+    logic        [JOB_INDEX_WIDTH-1:0]                      ring_job;
+    logic        [  CONTEXT_WIDTH-1:0]                      ring_context;
+    logic                                                   finish;
+    logic        [JOB_INDEX_WIDTH-1:0]                      finish_job;
 
     assign verdict_enter = u_jobq.verdict_enter;
     assign verdict_job = u_jobq.verdict_enter_job;
     assign dispatch_enter = dispatch_take && dispatch.route == ROUTE_SOFT;
     assign stage_read = u_jobq.u_soft.read_pending;
     assign stage_job = u_jobq.u_soft.start_job;
-    assign launch = u_jobq.u_soft.launch;
-    assign launch_line = u_jobq.u_soft.launch_line;
-    assign launch_bit = u_jobq.u_soft.launch_bit;
-    assign line_context = u_jobq.u_soft.launch_line_context;
-    assign bit_context = u_jobq.u_soft.launch_bit_context;
-    assign current_valid = u_jobq.u_soft.current_valid;
-    assign queued_valid = u_jobq.u_soft.queued_valid;
-    assign current_loading = u_jobq.u_soft.current_loading;
-    assign queued_loading = u_jobq.u_soft.queued_loading;
-    assign current_first = u_jobq.u_soft.current_first;
-    assign current_job = u_jobq.u_soft.current_job;
-    assign queued_job = u_jobq.u_soft.queued_job;
     assign soft_state = u_jobq.soft_state;
     assign verdict_due = u_jobq.verdict_due;
-    assign slot_active = u_jobq.u_soft.slot_active;
     assign iteration = u_jobq.iteration;
-    assign line_job = current_job[line_context];
-    assign bit_job = current_job[bit_context];
+    assign job_attempt = u_jobq.job_attempt;
+    assign job_corrupt = u_jobq.job_corrupt;
+    assign context_bound = u_jobq.u_soft.context_bound;
+    assign context_job = u_jobq.u_soft.context_job;
+    assign context_busy = u_jobq.u_soft.context_busy;
+    assign ring_state = u_jobq.u_soft.ring_state;
+    assign ring_job = u_jobq.u_soft.ring_job;
+    assign ring_context = u_jobq.u_soft.ring_context;
+    assign finish = u_jobq.u_soft.verdict_take && u_jobq.u_soft.soft_verdict_zero_q &&
+        !job_corrupt[u_jobq.u_soft.soft_verdict_job_q];
+    assign finish_job = u_jobq.u_soft.soft_verdict_job_q;
 
-    // Shadow per job index
-    logic [FLIGHT_COUNT-1:0]                      entered;
-    logic [FLIGHT_COUNT-1:0][   FLIGHT_COUNT-1:0] entered_older;
-    logic [FLIGHT_COUNT-1:0]                      staged;
-    logic [FLIGHT_COUNT-1:0]                      stage_ok;
-    logic [FLIGHT_COUNT-1:0][     ITER_WIDTH-1:0] kmax;
-    logic [FLIGHT_COUNT-1:0]                      loaded;
-    logic [FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] loaded_context;
-    logic [FLIGHT_COUNT-1:0]                      load_seen;
-    logic [FLIGHT_COUNT-1:0]                      load_zero_seen;
-    logic [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] load_corrected_seen;
-    logic [FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] lines;
-    logic [FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] bits;
-    logic [FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] verdicts;
-    logic [FLIGHT_COUNT-1:0]                      soft_zero_seen;
-    logic [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] soft_corrected_seen;
+    for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_aborted
+      assign aborted[job] = job_result[job].aborted;
+    end
+
+    // Soft entry order
+    logic [FLIGHT_COUNT-1:0]                   entered;
+    logic [FLIGHT_COUNT-1:0][FLIGHT_COUNT-1:0] entered_older;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -1332,6 +1374,30 @@ module acf_jobq_formal
     assign restart_read = u_jobq.u_soft.restart_read_pending;
     assign restart_job = u_jobq.u_soft.restart_job;
 
+    // Shadow per job index
+    logic [FLIGHT_COUNT-1:0]                      staged;
+    logic [FLIGHT_COUNT-1:0]                      stage_ok;
+    logic [FLIGHT_COUNT-1:0][     ITER_WIDTH-1:0] kmax;
+    logic [FLIGHT_COUNT-1:0]                      loaded;
+    logic [FLIGHT_COUNT-1:0]                      load_seen;
+    logic [FLIGHT_COUNT-1:0]                      load_zero_seen;
+    logic [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] load_corrected_seen;
+    logic [FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] lines;
+    logic [FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] bits;
+    logic [FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] verdicts;
+    logic [FLIGHT_COUNT-1:0]                      last_zero;
+    logic [FLIGHT_COUNT-1:0]                      soft_zero_seen;
+    logic [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] soft_corrected_seen;
+    logic [FLIGHT_COUNT-1:0]                      bind_valid;
+    logic [FLIGHT_COUNT-1:0][  CONTEXT_WIDTH-1:0] bind_context;
+    logic                                         line_verdict;
+    logic                                         line_bind;
+
+    // A verdict counts for the shadow when it names the current attempt of its job
+    assign line_verdict = soft_verdict.valid &&
+        soft_verdict.attempt == job_attempt[soft_verdict.job];
+    assign line_bind = line_phase.start && line_phase.from_channel;
+
     always_ff @(posedge clk) begin
       if (stage_read) begin
         staged[stage_job] <= 1'b1;
@@ -1344,26 +1410,30 @@ module acf_jobq_formal
       end
       if (load_take) begin
         loaded[load.job] <= 1'b1;
-        loaded_context[load.job] <= load.context_id;
       end
       if (load_verdict.valid) begin
         load_seen[load_verdict.job] <= 1'b1;
         load_zero_seen[load_verdict.job] <= load_verdict.zero;
         load_corrected_seen[load_verdict.job] <= load_verdict.corrected;
       end
-      if (launch && launch_line) begin
-        lines[line_job] <= lines[line_job] + 1'b1;
+      if (line_phase.start) begin
+        lines[line_phase.job] <= lines[line_phase.job] + 1'b1;
       end
-      if (launch && launch_bit) begin
-        bits[bit_job] <= bits[bit_job] + 1'b1;
+      if (line_bind) begin
+        bind_valid[line_phase.job] <= 1'b1;
+        bind_context[line_phase.job] <= line_phase.context_id;
       end
-      if (soft_verdict.valid) begin
+      if (bit_phase.start) begin
+        bits[bit_phase.job] <= bits[bit_phase.job] + 1'b1;
+      end
+      if (line_verdict) begin
         verdicts[soft_verdict.job] <= verdicts[soft_verdict.job] + 1'b1;
-        // A corrupt attempt ignores its verdict
-        if (soft_verdict.zero && !u_jobq.job_corrupt[soft_verdict.job]) begin
-          soft_zero_seen[soft_verdict.job] <= 1'b1;
-          soft_corrected_seen[soft_verdict.job] <= soft_verdict.corrected;
-        end
+        last_zero[soft_verdict.job] <= soft_verdict.zero;
+      end
+      // The unit takes a verdict a cycle after it arrives, and a corrupt attempt ignores it
+      if (finish) begin
+        soft_zero_seen[finish_job] <= 1'b1;
+        soft_corrected_seen[finish_job] <= u_jobq.u_soft.soft_verdict_corrected_q;
       end
       if (restart_pick) begin
         loaded[restart_pick_job] <= 1'b0;
@@ -1373,6 +1443,7 @@ module acf_jobq_formal
         bits[restart_pick_job] <= '0;
         verdicts[restart_pick_job] <= '0;
         soft_zero_seen[restart_pick_job] <= 1'b0;
+        bind_valid[restart_pick_job] <= 1'b0;
       end
       if (dispatch_take) begin
         staged[dispatch.job] <= 1'b0;
@@ -1383,66 +1454,168 @@ module acf_jobq_formal
         bits[dispatch.job] <= '0;
         verdicts[dispatch.job] <= '0;
         soft_zero_seen[dispatch.job] <= 1'b0;
+        bind_valid[dispatch.job] <= 1'b0;
       end
     end
 
-    // Where each job sits in the contexts
-    logic [FLIGHT_COUNT-1:0][2:0] context_places;
-    logic                         contexts_owned;
+    // Jobs whose zero verdict the unit took in the cycle before. A line phase launched in that
+    // cycle still starts, and runs out without the context.
+    logic [FLIGHT_COUNT-1:0] finish_previous;
+
+    always_ff @(posedge clk) begin
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        finish_previous[job] <= rst_n && finish && finish_job == JOB_INDEX_WIDTH'(job);
+      end
+    end
+
+    // A bound job still needs its context while it has phases to come
+    logic [ FLIGHT_COUNT-1:0] bind_live;
+    logic [CONTEXT_COUNT-1:0] context_live;
+    logic [CONTEXT_COUNT-1:0] context_taken;
+    logic [CONTEXTS_WIDTH:0] taken_count;
+    logic [CONTEXTS_WIDTH:0] taken_previous;
+    logic [CONTEXTS_WIDTH-1:0] contexts_previous;
 
     always_comb begin
-      context_places = '0;
-      contexts_owned = 1'b1;
-      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        if (current_valid[index]) begin
-          context_places[current_job[index]] = context_places[current_job[index]] + 1'b1;
-        end
-        if (queued_valid[index]) begin
-          context_places[queued_job[index]] = context_places[queued_job[index]] + 1'b1;
+      context_live = '0;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        bind_live[job] = bind_valid[job] && held[job] && !aborted[job] && !job_corrupt[job] &&
+            !soft_zero_seen[job] && bits[job] < COUNT_WIDTH'(kmax[job]);
+        if (bind_live[job]) begin
+          context_live[bind_context[job]] = 1'b1;
         end
       end
+      context_taken = context_live | line_flight | bit_flight;
+      taken_count = '0;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        taken_count = taken_count + (CONTEXTS_WIDTH + 1)'(context_taken[index]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      taken_previous <= taken_count;
+      contexts_previous <= admit.contexts;
+    end
+
+    // Shared channel ring: loading from the load request until its verdict, then waiting for the
+    // first line phase, which reads it until done. A job that ends at its load verdict or is
+    // aborted while it waits gives it back.
+    ring_state_e                       ring_shadow;
+    logic        [JOB_INDEX_WIDTH-1:0] ring_owner;
+    logic        [  CONTEXT_WIDTH-1:0] ring_reader;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ring_shadow <= RING_FREE;
+      end else begin
+        case (ring_shadow)
+          RING_FREE: begin
+            if (load_take) ring_shadow <= RING_LOADING;
+          end
+          RING_LOADING: begin
+            if (load_verdict.valid && load_verdict.job == ring_owner) begin
+              ring_shadow <= load_verdict.zero || aborted[ring_owner] ? RING_FREE : RING_WAITING;
+            end
+          end
+          RING_WAITING: begin
+            if (line_bind && line_phase.job == ring_owner) ring_shadow <= RING_READING;
+            else if (aborted[ring_owner]) ring_shadow <= RING_FREE;
+          end
+          default: begin
+            if (line_phase.done && line_phase.done_context == ring_reader) begin
+              ring_shadow <= RING_FREE;
+            end
+          end
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load_take) ring_owner <= load.job;
+      if (line_bind) ring_reader <= line_phase.context_id;
+    end
+
+    // One owner of the channel ring at a time
+    a_ring_owner :
+    assert property (@(posedge clk) !rst_n || !load_take || ring_shadow == RING_FREE);
+
+    // Starts are taken by the ring controller
+    a_phase_accepted :
+    assert property (@(posedge clk) !rst_n || (!line_refused && !bit_refused));
+
+    // A context has one phase at a time, so the two units never work on one context together
+    a_phase_context :
+    assert property (@(posedge clk) !rst_n ||
+        ((!line_phase.start || (32'(line_phase.context_id) < CONTEXT_COUNT &&
+          !line_flight[line_phase.context_id] && !bit_flight[line_phase.context_id])) &&
+         (!bit_phase.start || (32'(bit_phase.context_id) < CONTEXT_COUNT &&
+          !line_flight[bit_phase.context_id] && !bit_flight[bit_phase.context_id])) &&
+         !(line_phase.start && bit_phase.start &&
+           line_phase.context_id == bit_phase.context_id)));
+
+    // Line and bit phases alternate after a nonzero load verdict, the first line phase (and only
+    // that one) reads the channel ring and binds its context, no phase passes Kmax, and no
+    // phase starts after the unit has taken a zero verdict except a line phase launched in the
+    // cycle it took it
+    logic [JOB_INDEX_WIDTH-1:0] line_job;
+    logic [JOB_INDEX_WIDTH-1:0] bit_job;
+    logic                       line_rules;
+    logic                       bit_rules;
+    logic                       bind_rules;
+
+    assign line_job = line_phase.job;
+    assign bit_job  = bit_phase.job;
+
+    always_comb begin
+      line_rules = held[line_job] && entered[line_job] && !held_handed[line_job] &&
+          load_seen[line_job] && !load_zero_seen[line_job] &&
+          lines[line_job] == bits[line_job] && bits[line_job] < COUNT_WIDTH'(kmax[line_job]) &&
+          (!soft_zero_seen[line_job] || finish_previous[line_job]) &&
+          line_phase.attempt == job_attempt[line_job] &&
+          line_phase.from_channel == (lines[line_job] == '0) &&
+          line_phase.code == CODE_63_45 && (line_phase.from_channel ||
+          (bind_valid[line_job] && bind_context[line_job] == line_phase.context_id));
+      bit_rules = held[bit_job] && entered[bit_job] && !held_handed[bit_job] &&
+          load_seen[bit_job] && !load_zero_seen[bit_job] && !bit_phase.from_channel &&
+          lines[bit_job] == bits[bit_job] + 1'b1 && verdicts[bit_job] == bits[bit_job] &&
+          bits[bit_job] < COUNT_WIDTH'(kmax[bit_job]) && !soft_zero_seen[bit_job] &&
+          bit_phase.attempt == job_attempt[bit_job] && bit_phase.code == CODE_63_45 &&
+          bind_valid[bit_job] && bind_context[bit_job] == bit_phase.context_id;
+      // A binding takes a context that no live job holds, with fewer than CONTEXTS taken in
+      // the decision cycle, and the job that waits in the channel ring
+      bind_rules = ring_shadow == RING_WAITING && ring_owner == line_job &&
+          !context_live[line_phase.context_id] && taken_previous < {1'b0, contexts_previous};
+    end
+
+    a_line_start :
+    assert property (@(posedge clk) !rst_n || !line_phase.start || line_rules);
+    a_bit_start :
+    assert property (@(posedge clk) !rst_n || !bit_phase.start || bit_rules);
+    a_bind :
+    assert property (@(posedge clk) !rst_n || !line_bind || bind_rules);
+
+    // A bound context whose job has no phase to come and none in flight is released in the next
+    // cycle: an aborted job, a corrupt attempt, Kmax bit phases done, or a zero verdict taken
+    logic [CONTEXT_COUNT-1:0] release_due;
+    logic [CONTEXT_COUNT-1:0] release_due_previous;
+
+    always_comb begin
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
         logic [JOB_INDEX_WIDTH-1:0] job;
-        job = current_job[index];
-        if (current_valid[index]) begin
-          contexts_owned = contexts_owned && held[job] && entered[job] && loaded[job] &&
-              loaded_context[job] == CONTEXT_WIDTH'(index) && !held_handed[job] &&
-              current_loading[index] == !load_seen[job] && !load_zero_seen[job] &&
-              !soft_zero_seen[job];
-        end
-        job = queued_job[index];
-        if (queued_valid[index]) begin
-          contexts_owned = contexts_owned && current_valid[index] && held[job] && entered[job] &&
-              loaded[job] && loaded_context[job] == CONTEXT_WIDTH'(index) && !held_handed[job] &&
-              queued_loading[index] == !load_seen[job] && !load_zero_seen[job] &&
-              lines[job] == '0;
-        end
-      end
-      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-        contexts_owned = contexts_owned && context_places[job] ==
-            3'(held[job] && (soft_state[job] == SOFT_LOAD || soft_state[job] == SOFT_HELD));
+        job = context_job[index];
+        release_due[index] = context_bound[index] && !line_flight[index] &&
+            !bit_flight[index] && (!held[job] || aborted[job] || job_corrupt[job] ||
+            soft_zero_seen[job] || (bits[job] == COUNT_WIDTH'(kmax[job]) &&
+            lines[job] == bits[job]));
       end
     end
 
-    // Exclusive ownership: one iterating and one loaded job per context, no job in two places,
-    // the two phases of a slot on different contexts, and no load into a channel ring that a
-    // first line phase reads
-    a_context_owner :
-    assert property (@(posedge clk) !rst_n || contexts_owned);
-    a_phase_contexts :
-    assert property (@(posedge clk) !rst_n || !(slot_active && phase.line_active &&
-        phase.bit_active && phase.line_context == phase.bit_context));
-    for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_ring
-      logic first_read;
-
-      assign first_read = slot_active && phase.line_active && phase.line_first &&
-          phase.line_context == CONTEXT_WIDTH'(index);
-
-      a_ring_load :
-      assert property (@(posedge clk) !rst_n || !(ring_loading[index] && first_read) &&
-          !(load_take && load.context_id == CONTEXT_WIDTH'(index) &&
-          (ring_loading[index] || first_read)));
+    always_ff @(posedge clk) begin
+      release_due_previous <= rst_n ? release_due : '0;
     end
+
+    a_release :
+    assert property (@(posedge clk) !rst_n || (release_due & release_due_previous) == '0);
 
     // Soft entry, stage start and load follow the job's own history
     a_soft_entry :
@@ -1453,35 +1626,8 @@ module acf_jobq_formal
     assert property (@(posedge clk) !rst_n || !load_take ||
         (held[load.job] && entered[load.job] && !loaded[load.job] && staged[load.job] &&
          stage_ok[load.job] && !held_handed[load.job] &&
-         held_closed[load.job] == held_passes[load.job] && !load_full));
-
-    // Phases: line and bit alternate, only the first line phase reads the channel ring, no
-    // phase passes Kmax and none follows a zero verdict
-    a_line_launch :
-    assert property (@(posedge clk) !rst_n || !(launch && launch_line) ||
-        (current_valid[line_context] && load_seen[line_job] && !load_zero_seen[line_job] &&
-         lines[line_job] == bits[line_job] && bits[line_job] < COUNT_WIDTH'(kmax[line_job]) &&
-         !soft_zero_seen[line_job] && current_first[line_context] == (lines[line_job] == '0)));
-    a_bit_launch :
-    assert property (@(posedge clk) !rst_n || !(launch && launch_bit) ||
-        (current_valid[bit_context] && load_seen[bit_job] && !load_zero_seen[bit_job] &&
-         lines[bit_job] == bits[bit_job] + 1'b1 && verdicts[bit_job] == bits[bit_job] &&
-         bits[bit_job] < COUNT_WIDTH'(kmax[bit_job]) && !soft_zero_seen[bit_job]));
-
-    logic                       launch_previous;
-    logic                       launch_bit_previous;
-    logic [JOB_INDEX_WIDTH-1:0] bit_job_previous;
-
-    always_ff @(posedge clk) begin
-      launch_previous <= rst_n && launch;
-      launch_bit_previous <= launch_bit;
-      bit_job_previous <= bit_job;
-    end
-
-    a_phase_start :
-    assert property (@(posedge clk) !rst_n || (phase.start == launch_previous &&
-        (!phase.start || (phase.bit_active == launch_bit_previous &&
-        (!phase.bit_active || phase.bit_job == bit_job_previous)))));
+         held_closed[load.job] == held_passes[load.job] && !load_full &&
+         load.attempt == job_attempt[load.job]));
 
     // Every verdict is expected by the job it names
     a_load_verdict :
@@ -1499,6 +1645,7 @@ module acf_jobq_formal
     logic  [JOB_INDEX_WIDTH-1:0] soft_offer_job;
     logic                        soft_ok;
     logic                        soft_failed;
+    logic                        soft_placed;
 
     assign soft_offer = soft_done.rec;
     assign soft_offer_job = soft_offer.job;
@@ -1513,13 +1660,20 @@ module acf_jobq_formal
         bits[soft_offer_job] == COUNT_WIDTH'(kmax[soft_offer_job]) &&
         COUNT_WIDTH'(soft_offer.iterations) == bits[soft_offer_job];
 
+    always_comb begin
+      soft_placed = ring_state != RING_FREE && ring_job == soft_offer_job;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        soft_placed = soft_placed || (context_bound[index] && context_job[index] == soft_offer_job);
+      end
+    end
+
     a_soft_record :
     assert property (@(posedge clk) !rst_n || !soft_done.valid ||
         (soft_offer.bound && soft_offer.owner && held[soft_offer_job] && entered[soft_offer_job] &&
          !held_handed[soft_offer_job] && soft_offer.tag == held_tag[soft_offer_job] &&
          held_closed[soft_offer_job] == held_passes[soft_offer_job] &&
          (!loaded[soft_offer_job] || load_seen[soft_offer_job]) &&
-         verdicts[soft_offer_job] == bits[soft_offer_job] && context_places[soft_offer_job] == '0 &&
+         verdicts[soft_offer_job] == bits[soft_offer_job] && !soft_placed &&
          (soft_offer.status != STATUS_OK || soft_ok) &&
          (soft_offer.status != STATUS_UNCORRECTABLE || soft_failed)));
     a_hard_record_path :
@@ -1572,48 +1726,81 @@ module acf_jobq_formal
     // The models never overflow
     a_soft_room :
     assert property (@(posedge clk) !rst_n ||
-        (!(load_take && load_full) && !(bit_push && bit_full)));
+        (!(load_take && load_full) && !(bit_push && bit_full) &&
+         !(line_taken && line_ring_full) && !(bit_taken && bit_ring_full)));
 
-    // Invariants that make the soft properties inductive. They tie the soft order, the
-    // contexts, the slot and the verdict models to the shadow of each job.
+    // Invariants that make the soft properties inductive. They tie the soft order, the context
+    // table, the channel ring, the verdict registers and the models to the shadow of each job.
+    // The unit acts on a verdict one cycle after it arrives, and a bit phase counts its
+    // iteration and expects its verdict from its launch, a cycle before its start.
+    localparam int unsigned JOB_CLAUSES = 42;
+    localparam int unsigned CONTEXT_CLAUSES = 10;
+
     logic [SOFT_POINTER_WIDTH-1:0]      start_offset;
     logic [SOFT_POINTER_WIDTH-1:0]      load_offset;
     logic [      FLIGHT_COUNT-1:0][2:0] bit_places;
     logic [      FLIGHT_COUNT-1:0][2:0] load_places;
-    logic [     CONTEXT_COUNT-1:0]      line_running;
-    logic [     CONTEXT_COUNT-1:0]      bit_running_on;
+    logic [      FLIGHT_COUNT-1:0]      bit_now;
+    logic [      FLIGHT_COUNT-1:0]      verdict_queued;
+    logic [      FLIGHT_COUNT-1:0]      load_queued;
+    logic [      FLIGHT_COUNT-1:0]      restarting;
     logic                               soft_shape;
-    localparam int unsigned JOB_CLAUSES = 42;
-    localparam int unsigned CONTEXT_CLAUSES = 9;
-
-    logic [    JOB_CLAUSES-1:0] soft_jobs_kept;
-    logic [CONTEXT_CLAUSES-1:0] contexts_kept;
-    logic                       models_kept;
+    logic [       JOB_CLAUSES-1:0]      soft_jobs_kept;
+    logic [   CONTEXT_CLAUSES-1:0]      contexts_kept;
+    logic                               ring_kept;
+    logic                               registers_kept;
+    logic                               models_kept;
 
     assign start_offset = u_jobq.u_soft.u_order.start_pointer - soft_read;
     assign load_offset = u_jobq.u_soft.u_order.load_pointer - soft_read;
     assign soft_shape = soft_fill <= SOFT_POINTER_WIDTH'(FLIGHT_COUNT) &&
         start_offset <= soft_fill && load_offset <= start_offset;
 
-    // With flags, a job whose attempt is corrupt, or that waits for its restart or is in the
-    // restart station, is held to the restart clauses below instead of the attempt clauses
-    logic [FLIGHT_COUNT-1:0] restarting;
+    // Verdicts that arrived in the cycle before and that the unit takes now
+    logic                       verdict_previous;
+    logic [JOB_INDEX_WIDTH-1:0] verdict_previous_job;
+    logic [  ATTEMPT_WIDTH-1:0] verdict_previous_attempt;
+    logic                       verdict_previous_zero;
+    logic                       load_previous;
+    logic [JOB_INDEX_WIDTH-1:0] load_previous_job;
+    logic [  ATTEMPT_WIDTH-1:0] load_previous_attempt;
+    logic                       load_previous_zero;
 
+    always_ff @(posedge clk) begin
+      verdict_previous <= rst_n && soft_verdict.valid;
+      verdict_previous_job <= soft_verdict.job;
+      verdict_previous_attempt <= soft_verdict.attempt;
+      verdict_previous_zero <= soft_verdict.zero;
+      load_previous <= rst_n && load_verdict.valid;
+      load_previous_job <= load_verdict.job;
+      load_previous_attempt <= load_verdict.attempt;
+      load_previous_zero <= load_verdict.zero;
+    end
+
+    assign registers_kept = u_jobq.u_soft.soft_verdict_q == verdict_previous &&
+        (!verdict_previous || (u_jobq.u_soft.soft_verdict_job_q == verdict_previous_job &&
+         u_jobq.u_soft.soft_verdict_attempt_q == verdict_previous_attempt &&
+         u_jobq.u_soft.soft_verdict_zero_q == verdict_previous_zero)) &&
+        u_jobq.u_soft.load_verdict_q == load_previous &&
+        (!load_previous || (u_jobq.u_soft.load_verdict_job_q == load_previous_job &&
+         u_jobq.u_soft.load_verdict_attempt_q == load_previous_attempt &&
+         u_jobq.u_soft.load_verdict_zero_q == load_previous_zero));
+
+    // With flags, a job whose attempt is corrupt, or that waits for its restart or is in the
+    // restart station, is held to the restart clauses instead of the attempt clauses
     always_comb begin
       for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-        restarting[job] = FLAGS && (u_jobq.job_corrupt[job] || soft_state[job] == SOFT_RESTART ||
+        restarting[job] = FLAGS && (job_corrupt[job] || soft_state[job] == SOFT_RESTART ||
             u_jobq.u_soft.restart_owned[job]);
+        bit_now[job] = bit_phase.start && bit_phase.job == JOB_INDEX_WIDTH'(job);
+        verdict_queued[job] = verdict_previous && verdict_previous_job == JOB_INDEX_WIDTH'(job) &&
+            verdict_previous_attempt == job_attempt[job];
+        load_queued[job] = load_previous && load_previous_job == JOB_INDEX_WIDTH'(job) &&
+            load_previous_attempt == job_attempt[job];
       end
     end
 
     always_comb begin
-      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        line_running[index] = u_jobq.u_soft.current_running[index] && slot_active &&
-            phase.line_active && phase.line_context == CONTEXT_WIDTH'(index);
-        bit_running_on[index] = u_jobq.u_soft.current_running[index] && slot_active &&
-            phase.bit_active && phase.bit_context == CONTEXT_WIDTH'(index);
-      end
-
       bit_places  = '0;
       load_places = '0;
       for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
@@ -1633,28 +1820,42 @@ module acf_jobq_formal
       soft_jobs_kept = '1;
       for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
         logic recorded;
+        logic placed;
         recorded = (soft_done.valid && soft_done.rec.job == JOB_INDEX_WIDTH'(job)) ||
             (out_busy && out_soft && out_rec.job == JOB_INDEX_WIDTH'(job));
+        placed = ring_state != RING_FREE && ring_job == JOB_INDEX_WIDTH'(job);
+        for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+          placed = placed || (context_bound[index] &&
+              context_job[index] == JOB_INDEX_WIDTH'(job));
+        end
         if (held[job]) begin
           soft_jobs_kept[0] = soft_jobs_kept[0] && job_result[job].soft_path == entered[job];
-          soft_jobs_kept[1] = soft_jobs_kept[1] &&
+          soft_jobs_kept[1] = soft_jobs_kept[1] && job_info[job].plan.code == CODE_63_45 &&
               (!entered[job] || held_route[job] == ROUTE_SOFT ||
                (held_route[job] == ROUTE_HARD && held_hard_seen[job] && !held_hard_zero[job]));
           soft_jobs_kept[2] = soft_jobs_kept[2] &&
-              verdicts[job] + COUNT_WIDTH'(verdict_due[job]) == bits[job];
-          soft_jobs_kept[3] = soft_jobs_kept[3] && verdicts[job] <= bits[job];
+              verdicts[job] + COUNT_WIDTH'(verdict_due[job]) ==
+              bits[job] + COUNT_WIDTH'(bit_now[job]) + COUNT_WIDTH'(verdict_queued[job]);
+          soft_jobs_kept[3] = soft_jobs_kept[3] && verdicts[job] <= bits[job] &&
+              (!verdict_queued[job] || verdicts[job] != '0) &&
+              (!load_queued[job] || (loaded[job] && load_seen[job] &&
+               load_zero_seen[job] == u_jobq.u_soft.load_verdict_zero_q &&
+               load_corrected_seen[job] == u_jobq.u_soft.load_verdict_corrected_q)) &&
+              (!verdict_queued[job] || last_zero[job] == u_jobq.u_soft.soft_verdict_zero_q);
           soft_jobs_kept[4] = soft_jobs_kept[4] && (staged[job] || (bits[job] == '0 &&
               lines[job] == '0));
           soft_jobs_kept[5] = soft_jobs_kept[5] && (lines[job] == bits[job] ||
               lines[job] == bits[job] + 1'b1);
           soft_jobs_kept[6] = soft_jobs_kept[6] && (restarting[job] ||
-              iteration[job] == bits[job][ITER_WIDTH-1:0]);
-          soft_jobs_kept[7] = soft_jobs_kept[7] && bit_places[job] + 3'(phase.start &&
-              phase.bit_active && phase.bit_job == JOB_INDEX_WIDTH'(job)) == 3'(verdict_due[job]);
-          soft_jobs_kept[8] = soft_jobs_kept[8] &&
-              load_places[job] == 3'(soft_state[job] == SOFT_LOAD);
-          soft_jobs_kept[9] = soft_jobs_kept[9] && (soft_state[job] == SOFT_LOAD) == (loaded[job] &&
-              !load_seen[job]);
+              COUNT_WIDTH'(iteration[job]) == bits[job] + COUNT_WIDTH'(bit_now[job]));
+          soft_jobs_kept[7] = soft_jobs_kept[7] && bit_places[job] + 3'(bit_now[job]) +
+              3'(verdict_queued[job]) == 3'(verdict_due[job]);
+          soft_jobs_kept[8] = soft_jobs_kept[8] && load_places[job] + 3'(load_queued[job]) ==
+              3'(soft_state[job] == SOFT_LOAD);
+          soft_jobs_kept[9] = soft_jobs_kept[9] && (soft_state[job] == SOFT_LOAD) ==
+              (loaded[job] && (!load_seen[job] || load_queued[job])) &&
+              (soft_state[job] != SOFT_LOAD || (ring_state == RING_LOADING &&
+               ring_job == JOB_INDEX_WIDTH'(job)));
           soft_jobs_kept[10] = soft_jobs_kept[10] && (!loaded[job] || (staged[job] &&
               stage_ok[job]));
           soft_jobs_kept[11] = soft_jobs_kept[11] && (!staged[job] ||
@@ -1663,66 +1864,63 @@ module acf_jobq_formal
               (u_jobq.u_soft.cfg[job].kmax == kmax[job] && kmax[job] != '0 &&
               kmax[job] <= ITER_WIDTH'(MAX_ITERATIONS)));
           soft_jobs_kept[13] = soft_jobs_kept[13] && (bits[job] == '0 || (load_seen[job] &&
-              !load_zero_seen[job]));
+              !load_zero_seen[job] && !load_queued[job]));
           soft_jobs_kept[14] = soft_jobs_kept[14] && (lines[job] == '0 || (load_seen[job] &&
-              !load_zero_seen[job]));
+              !load_zero_seen[job] && !load_queued[job]));
           soft_jobs_kept[15] = soft_jobs_kept[15] && (loaded[job] || (!load_seen[job] &&
               !load_zero_seen[job]));
           soft_jobs_kept[16] = soft_jobs_kept[16] && (!staged[job] ||
-              bits[job] <= COUNT_WIDTH'(kmax[job]));
+              lines[job] <= COUNT_WIDTH'(kmax[job]));
           soft_jobs_kept[17] = soft_jobs_kept[17] && (restarting[job] ||
-              (!soft_zero_seen[job] || (bits[job] != '0 &&
-              !verdict_due[job])));
+              (!soft_zero_seen[job] || (bits[job] != '0 && !verdict_due[job])));
           soft_jobs_kept[18] = soft_jobs_kept[18] &&
               u_jobq.u_soft.outcome[job].profile_error == (staged[job] && !stage_ok[job]);
           soft_jobs_kept[19] = soft_jobs_kept[19] &&
-              (restarting[job] ||
-              u_jobq.u_soft.outcome[job].ok == ((load_seen[job] && load_zero_seen[job]) ||
-              soft_zero_seen[job]));
+              (restarting[job] || u_jobq.u_soft.outcome[job].ok ==
+              ((load_zero_seen[job] && !load_queued[job]) || soft_zero_seen[job]));
           soft_jobs_kept[20] = soft_jobs_kept[20] && (restarting[job] ||
-              (!load_zero_seen[job] || (load_seen[job] &&
-              bits[job] == '0 && u_jobq.u_soft.outcome[job].corrected == load_corrected_seen[job])));
+              (!load_zero_seen[job] || (load_seen[job] && bits[job] == '0 &&
+               (load_queued[job] ||
+                u_jobq.u_soft.outcome[job].corrected == load_corrected_seen[job]))));
           soft_jobs_kept[21] = soft_jobs_kept[21] && (restarting[job] ||
               (!soft_zero_seen[job] ||
               u_jobq.u_soft.outcome[job].corrected == soft_corrected_seen[job]));
           soft_jobs_kept[22] = soft_jobs_kept[22] && (restarting[job] ||
-              (job_result[job].aborted ||
+              job_result[job].aborted ||
               u_jobq.u_soft.outcome[job].iterations == ((soft_zero_seen[job] || (staged[job] &&
-              !verdict_due[job] &&
-              bits[job] == COUNT_WIDTH'(kmax[job]))) ? bits[job][ITER_WIDTH-1:0] : '0)));
+              !verdict_due[job] && bits[job] == COUNT_WIDTH'(kmax[job]))) ?
+              bits[job][ITER_WIDTH-1:0] : '0));
           if (!entered[job]) begin
             soft_jobs_kept[23] = soft_jobs_kept[23] && soft_state[job] == SOFT_IDLE &&
-                !staged[job] &&
-                !loaded[job] && bits[job] == '0 && lines[job] == '0 && !load_seen[job] &&
-                !soft_zero_seen[job] && !verdict_due[job];
+                !staged[job] && !loaded[job] && bits[job] == '0 && lines[job] == '0 &&
+                !load_seen[job] && !soft_zero_seen[job] && !verdict_due[job] &&
+                !bind_valid[job];
           end
           if (soft_state[job] == SOFT_HELD) begin
-            soft_jobs_kept[24] = soft_jobs_kept[24] && (restarting[job] ||
-              context_places[job] == 3'd1 &&
-                !soft_zero_seen[job]);
+            soft_jobs_kept[24] = soft_jobs_kept[24] && (restarting[job] || (!soft_zero_seen[job] &&
+                (placed || job_result[job].aborted)));
           end
           if (soft_state[job] == SOFT_FINAL) begin
             soft_jobs_kept[25] = soft_jobs_kept[25] && (restarting[job] ||
-              verdict_due[job] && loaded[job] &&
-                load_seen[job] && !soft_zero_seen[job] && context_places[job] == '0 &&
-                (job_result[job].aborted || bits[job] == COUNT_WIDTH'(kmax[job])));
+                (verdict_due[job] && loaded[job] && load_seen[job] && !soft_zero_seen[job] &&
+                 !placed && (job_result[job].aborted || bits[job] == COUNT_WIDTH'(kmax[job]))));
           end
           if (soft_state[job] == SOFT_DONE) begin
             soft_jobs_kept[26] = soft_jobs_kept[26] && (restarting[job] ||
-              !verdict_due[job] &&
-                (job_result[job].aborted || held_framing[job] || (staged[job] &&
-                (!stage_ok[job] || load_zero_seen[job] || soft_zero_seen[job] ||
-                bits[job] == COUNT_WIDTH'(kmax[job])))));
+                (!verdict_due[job] && !placed && (job_result[job].aborted ||
+                 held_framing[job] || (staged[job] && (!stage_ok[job] ||
+                 load_zero_seen[job] || soft_zero_seen[job] ||
+                 bits[job] == COUNT_WIDTH'(kmax[job]))))));
           end
           if (recorded) begin
             soft_jobs_kept[27] = soft_jobs_kept[27] && entered[job] &&
-                soft_state[job] == SOFT_DONE &&
-                held_closed[job] == held_passes[job];
+                soft_state[job] == SOFT_DONE && held_closed[job] == held_passes[job] && !placed;
           end
         end else begin
           soft_jobs_kept[28] = soft_jobs_kept[28] && !verdict_due[job] && bit_places[job] == '0 &&
-              load_places[job] == '0 && (!FLAGS || ((soft_state[job] == SOFT_IDLE ||
-              soft_state[job] == SOFT_DONE) && !u_jobq.u_soft.restart_owned[job]));
+              load_places[job] == '0 && !verdict_queued[job] && !load_queued[job] && !placed &&
+              (!FLAGS || ((soft_state[job] == SOFT_IDLE || soft_state[job] == SOFT_DONE) &&
+               !u_jobq.u_soft.restart_owned[job]));
         end
       end
 
@@ -1731,6 +1929,9 @@ module acf_jobq_formal
         if (order_valid[index] && order_entries[index].bound && !order_dropped[index]) begin
           soft_jobs_kept[29] = soft_jobs_kept[29] && !entered[order_entries[index].job];
         end
+      end
+      if (u_jobq.u_dispatch.stage_valid) begin
+        soft_jobs_kept[29] = soft_jobs_kept[29] && u_jobq.u_dispatch.stage_plan.code == CODE_63_45;
       end
 
       // Entries by segment of the soft order, and the order itself
@@ -1741,8 +1942,7 @@ module acf_jobq_formal
           soft_jobs_kept[30] = soft_jobs_kept[30] && held[job] && entered[job] && !held_handed[job];
           if (SOFT_POINTER_WIDTH'(place) >= start_offset) begin
             soft_jobs_kept[31] = soft_jobs_kept[31] && soft_state[job] == SOFT_START &&
-                !staged[job] &&
-                !loaded[job] && lines[job] == '0 && bits[job] == '0;
+                !staged[job] && !loaded[job] && lines[job] == '0 && bits[job] == '0;
           end else begin
             soft_jobs_kept[32] = soft_jobs_kept[32] && held_closed[job] == held_passes[job];
           end
@@ -1754,9 +1954,8 @@ module acf_jobq_formal
                 !stage_ok[job])));
           end else begin
             soft_jobs_kept[34] = soft_jobs_kept[34] && (restarting[job] ||
-              soft_state[job] != SOFT_START &&
-                soft_state[job] != SOFT_READY && soft_state[job] != SOFT_IDLE &&
-                (soft_state[job] == SOFT_DONE || loaded[job]));
+                (soft_state[job] != SOFT_START && soft_state[job] != SOFT_READY &&
+                 soft_state[job] != SOFT_IDLE && (soft_state[job] == SOFT_DONE || loaded[job])));
           end
           for (int unsigned later = place + 1; later < FLIGHT_COUNT; later++) begin
             if (SOFT_POINTER_WIDTH'(later) < soft_fill) begin
@@ -1788,132 +1987,151 @@ module acf_jobq_formal
       if (u_jobq.load_valid) begin
         soft_jobs_kept[41] = soft_jobs_kept[41] &&
             (u_jobq.u_soft.load_from_restart || load_offset < start_offset) &&
-            soft_state[u_jobq.load_job] == SOFT_READY &&
-            !queued_valid[u_jobq.load_context] &&
-            !(current_valid[u_jobq.load_context] && current_first[u_jobq.load_context]);
+            soft_state[u_jobq.load_job] == SOFT_READY && ring_state == RING_FREE &&
+            ring_shadow == RING_FREE && held[u_jobq.load_job] && entered[u_jobq.load_job] &&
+            staged[u_jobq.load_job] && stage_ok[u_jobq.load_job] && !loaded[u_jobq.load_job] &&
+            (u_jobq.u_soft.load_from_restart || u_jobq.load_job == u_jobq.u_soft.order_job);
       end
+    end
 
-      // Contexts and the running slot
+    // Channel ring against its shadow. The unit leaves RING_LOADING a cycle after the shadow.
+    always_comb begin
+      if (ring_state == RING_LOADING && load_queued[ring_job]) begin
+        ring_kept = ring_shadow == RING_FREE || ring_shadow == RING_WAITING;
+      end else if (ring_state == RING_READING && ring_shadow == RING_WAITING) begin
+        ring_kept = line_bind && line_phase.job == ring_owner;
+      end else begin
+        ring_kept = ring_state == ring_shadow;
+      end
+      ring_kept = ring_kept &&
+          (ring_shadow != RING_LOADING || (loaded[ring_owner] && !load_seen[ring_owner] &&
+           held[ring_owner])) &&
+          (ring_shadow != RING_WAITING || (load_seen[ring_owner] && !load_zero_seen[ring_owner] &&
+           held[ring_owner])) &&
+          (!(ring_state == RING_LOADING && load_queued[ring_job] && ring_shadow == RING_FREE) ||
+           load_zero_seen[ring_job] || aborted[ring_job]) &&
+          (ring_state == RING_FREE || (ring_job == ring_owner && held[ring_job] &&
+           entered[ring_job] && loaded[ring_job] && !held_handed[ring_job] &&
+           (!load_zero_seen[ring_job] || (ring_state == RING_LOADING &&
+            load_queued[ring_job])))) &&
+          (ring_shadow == RING_FREE || ring_state != RING_FREE) &&
+          (ring_state != RING_LOADING || soft_state[ring_job] == SOFT_LOAD) &&
+          (ring_state != RING_WAITING || (soft_state[ring_job] == SOFT_HELD &&
+           lines[ring_job] == '0 && !bind_valid[ring_job])) &&
+          (ring_state != RING_READING || (soft_state[ring_job] == SOFT_HELD &&
+           32'(ring_context) < CONTEXT_COUNT && context_bound[ring_context] &&
+           context_job[ring_context] == ring_job && bits[ring_job] == '0 &&
+           lines[ring_job] == COUNT_WIDTH'(!line_bind))) &&
+          (!line_bind || (ring_state == RING_READING && ring_shadow == RING_WAITING &&
+           ring_job == line_phase.job && ring_context == line_phase.context_id)) &&
+          (ring_state != RING_READING || (ring_context == ring_reader &&
+           32'(ring_reader) < CONTEXT_COUNT &&
+           line_flight[ring_reader] && flight_channel[ring_reader] &&
+           flight_job[ring_reader] == ring_job) || (line_bind && line_phase.job == ring_job &&
+           line_phase.context_id == ring_context));
+    end
+
+    // Contexts against the phases in flight and the bindings
+    always_comb begin
       contexts_kept = '1;
-      contexts_kept[0] = slot_active == (ring_running || phase.start) &&
-          !(phase.start && ring_running) && (slot_active || u_jobq.u_soft.current_running == '0);
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
         logic [JOB_INDEX_WIDTH-1:0] job;
-        job = current_job[index];
-        if (current_valid[index]) begin
+        logic                       line_now;
+        logic                       bit_start_now;
+        job = context_job[index];
+        line_now = line_phase.start && line_phase.context_id == CONTEXT_WIDTH'(index);
+        bit_start_now = bit_phase.start && bit_phase.context_id == CONTEXT_WIDTH'(index);
+        contexts_kept[0] = contexts_kept[0] && context_busy[index] == (line_flight[index] ||
+            bit_flight[index] || line_now || bit_start_now) &&
+            !(line_flight[index] && bit_flight[index]);
+        if (line_now || bit_start_now) begin
           contexts_kept[1] = contexts_kept[1] &&
-              u_jobq.u_soft.current_line[index] == ((lines[job] == bits[job] &&
-              !bit_running_on[index]) || (lines[job] == bits[job] + 1'b1 &&
-              line_running[index])) &&
-              current_first[index] == (lines[job] == '0 || (lines[job] == COUNT_WIDTH'(1) &&
-              line_running[index])) &&
-              (!u_jobq.u_soft.current_running[index] ||
-               (line_running[index] && lines[job] == bits[job] + 1'b1) ||
-               (bit_running_on[index] && phase.bit_job == job && lines[job] == bits[job]));
-          contexts_kept[2] = contexts_kept[2] && (bit_running_on[index] ||
-              bits[job] < COUNT_WIDTH'(kmax[job]));
-          if (slot_active && phase.bit_active && phase.bit_job == job && lines[job] != '0) begin
-            contexts_kept[3] = contexts_kept[3] && phase.bit_context == CONTEXT_WIDTH'(index) &&
-                u_jobq.u_soft.current_running[index];
+              (context_bound[index] || (line_now && finish_previous[job])) &&
+              (line_now ? line_phase.job : bit_phase.job) == job &&
+              u_jobq.u_soft.u_contexts.phase_line[index] == line_now &&
+              u_jobq.u_soft.context_want_line[index] == line_now;
+        end
+        if (line_flight[index] || bit_flight[index]) begin
+          contexts_kept[2] = contexts_kept[2] && flight_job[index] == job &&
+              u_jobq.u_soft.u_contexts.phase_line[index] == line_flight[index];
+        end
+        if (context_bound[index]) begin
+          contexts_kept[3] = contexts_kept[3] && held[job] && entered[job] && !held_handed[job] &&
+              ((bind_valid[job] && bind_context[job] == CONTEXT_WIDTH'(index) &&
+                lines[job] != '0) || (line_now && line_phase.from_channel)) &&
+              !soft_zero_seen[job] && (soft_state[job] == SOFT_HELD || restarting[job]);
+          if (!line_now && !bit_start_now) begin
+            contexts_kept[4] = contexts_kept[4] &&
+                u_jobq.u_soft.context_want_line[index] == (line_flight[index] ||
+                (lines[job] == bits[job] && !bit_flight[index])) &&
+                (!line_flight[index] || lines[job] == bits[job] + 1'b1) &&
+                (!bit_flight[index] || lines[job] == bits[job]);
           end
-        end else begin
-          contexts_kept[4] = contexts_kept[4] && !u_jobq.u_soft.current_running[index];
         end
-        if (queued_valid[index]) begin
-          contexts_kept[5] = contexts_kept[5] && !current_first[index] &&
-              bits[queued_job[index]] == '0 && !verdict_due[queued_job[index]];
+        if (line_flight[index] && context_bound[index]) begin
+          contexts_kept[5] = contexts_kept[5] &&
+              flight_channel[index] == (lines[job] == COUNT_WIDTH'(1));
         end
-        contexts_kept[6] = contexts_kept[6] && ring_loading[index] ==
-            ((current_valid[index] && current_loading[index]) ||
-             (queued_valid[index] && queued_loading[index])) &&
-            (!ring_loading[index] || (ring_loading_job[index] ==
-             (current_loading[index] && current_valid[index] ? job : queued_job[index])));
-      end
-      if (phase.start) begin
-        contexts_kept[7] = (!phase.bit_active ||
-            (current_valid[phase.bit_context] && current_job[phase.bit_context] == phase.bit_job &&
-             bit_running_on[phase.bit_context]));
-      end
-      if (slot_active && phase.line_active && phase.line_first) begin
-        contexts_kept[8] = contexts_kept[8] && current_valid[phase.line_context] &&
-            line_running[phase.line_context] && lines[current_job[phase.line_context]] ==
-            COUNT_WIDTH'(1);
-      end
-
-      // Verdict models
-      models_kept = (!bit_running || (bit_count != '0 && slot_active && phase.bit_active &&
-          !phase.start && u_bit.entries[JOB_INDEX_WIDTH'(u_bit.write_index - 1'b1)] ==
-          phase.bit_job));
-    end
-
-    // Restarts: the station holds one job that waits in SOFT_RESTART for its profile read and
-    // then in SOFT_READY for its load, with its attempt shadows cleared
-    localparam int unsigned RESTART_CLAUSES = 5;
-
-    logic [RESTART_CLAUSES-1:0] restarts_kept;
-    logic [  JOB_INDEX_WIDTH-1:0] station_job;
-    logic [                  1:0] station;
-
-    assign station_job = u_jobq.u_soft.restart_job;
-    assign station = u_jobq.u_soft.u_restart.station;
-
-    always_comb begin
-      logic fresh_attempt;
-      fresh_attempt = held[station_job] && entered[station_job] && !held_handed[station_job] &&
-          context_places[station_job] == '0 && !loaded[station_job] && lines[station_job] == '0 &&
-          bits[station_job] == '0 && !verdict_due[station_job] && staged[station_job] &&
-          !u_jobq.job_corrupt[station_job] && held_closed[station_job] == held_passes[station_job];
-      restarts_kept = '1;
-      if (station == 2'd1 || station == 2'd2) begin
-        restarts_kept[0] = fresh_attempt && soft_state[station_job] == SOFT_RESTART;
-      end
-      if (station == 2'd3) begin
-        restarts_kept[1] = fresh_attempt && soft_state[station_job] == SOFT_READY &&
-            stage_ok[station_job];
-      end
-      if (u_jobq.load_valid && u_jobq.u_soft.load_from_restart) begin
-        restarts_kept[2] = station == 2'd3 && u_jobq.load_job == station_job;
       end
       for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-        if (held[job] && soft_state[job] == SOFT_RESTART) begin
-          restarts_kept[3] = restarts_kept[3] && entered[job] && !held_handed[job] &&
-              context_places[job] == '0 && staged[job] &&
-              held_closed[job] == held_passes[job] &&
-              (u_jobq.job_corrupt[job] || u_jobq.u_soft.restart_owned[job]);
+        if (bind_live[job]) begin
+          contexts_kept[6] = contexts_kept[6] && context_bound[bind_context[job]] &&
+              context_job[bind_context[job]] == JOB_INDEX_WIDTH'(job);
         end
-        if (held[job] && u_jobq.job_corrupt[job]) begin
-          restarts_kept[4] = restarts_kept[4] && entered[job] && !held_handed[job] &&
-              loaded[job] && load_seen[job] && lines[job] != '0 &&
-              (soft_state[job] == SOFT_HELD || soft_state[job] == SOFT_FINAL ||
-               soft_state[job] == SOFT_DONE || soft_state[job] == SOFT_RESTART);
+        if (bind_valid[job] && held[job]) begin
+          contexts_kept[7] = contexts_kept[7] && lines[job] != '0 && entered[job] &&
+              32'(bind_context[job]) < CONTEXT_COUNT;
+        end
+        if (held[job] && !bind_valid[job]) begin
+          contexts_kept[8] = contexts_kept[8] && lines[job] == '0 && bits[job] == '0;
+        end
+      end
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        for (int unsigned other = index + 1; other < CONTEXT_COUNT; other++) begin
+          contexts_kept[9] = contexts_kept[9] && !(context_bound[index] &&
+              context_bound[other] && context_job[index] == context_job[other]);
         end
       end
     end
 
-    for (genvar clause = 0; clause < RESTART_CLAUSES; clause++) begin : g_restarts
-      a_restart_kept :
-      assert property (@(posedge clk) !rst_n || !FLAGS || restarts_kept[clause]);
+    // Models: the rings hold one phase per context, with the fields of its start
+    always_comb begin
+      models_kept = 1'b1;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        logic [2:0] line_entries;
+        logic [2:0] bit_entries;
+        line_entries = '0;
+        bit_entries  = '0;
+        for (int unsigned entry = 0; entry < 4; entry++) begin
+          if (2'(entry - u_line_ring.read_index) < u_line_ring.count &&
+              u_line_ring.entry_context[entry] == CONTEXT_WIDTH'(index)) begin
+            line_entries = line_entries + 1'b1;
+            models_kept = models_kept && u_line_ring.entry_job[entry] == flight_job[index] &&
+                u_line_ring.entry_attempt[entry] == flight_attempt[index] &&
+                u_line_ring.entry_channel[entry] == flight_channel[index];
+          end
+          if (2'(entry - u_bit_ring.read_index) < u_bit_ring.count &&
+              u_bit_ring.entry_context[entry] == CONTEXT_WIDTH'(index)) begin
+            bit_entries = bit_entries + 1'b1;
+            models_kept = models_kept && u_bit_ring.entry_job[entry] == flight_job[index] &&
+                u_bit_ring.entry_attempt[entry] == flight_attempt[index];
+          end
+        end
+        models_kept = models_kept && line_entries == 3'(line_flight[index]) &&
+            bit_entries == 3'(bit_flight[index]);
+      end
+      for (int unsigned entry = 0; entry < 4; entry++) begin
+        if (2'(entry - u_line_ring.read_index) < u_line_ring.count) begin
+          models_kept = models_kept && 32'(u_line_ring.entry_context[entry]) < CONTEXT_COUNT;
+        end
+        if (2'(entry - u_bit_ring.read_index) < u_bit_ring.count) begin
+          models_kept = models_kept && 32'(u_bit_ring.entry_context[entry]) < CONTEXT_COUNT;
+        end
+      end
     end
 
-    a_soft_shape :
-    assert property (@(posedge clk) !rst_n || soft_shape);
-    for (genvar clause = 0; clause < JOB_CLAUSES; clause++) begin : g_jobs
-      a_soft_jobs :
-      assert property (@(posedge clk) !rst_n || soft_jobs_kept[clause]);
-    end
-    for (genvar clause = 0; clause < CONTEXT_CLAUSES; clause++) begin : g_contexts
-      a_soft_contexts :
-      assert property (@(posedge clk) !rst_n || contexts_kept[clause]);
-    end
-    a_soft_models :
-    assert property (@(posedge clk) !rst_n || models_kept);
-
-    // Attempt numbers: the verdict models carry the current attempt of their job, and the
-    // phases carry the job and attempt of their contexts
-    logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt;
+    // The verdict models carry the current attempt of their job
     logic attempts_kept;
-
-    assign job_attempt = u_jobq.job_attempt;
 
     always_comb begin
       attempts_kept = u_load_attempt.read_index == u_load.read_index &&
@@ -1930,20 +2148,33 @@ module acf_jobq_formal
               job_attempt[u_bit.entries[index]];
         end
       end
-      if (slot_active && phase.line_active) begin
-        attempts_kept = attempts_kept && (!current_valid[phase.line_context] ||
-            !u_jobq.u_soft.current_running[phase.line_context] ||
-            (current_job[phase.line_context] == phase.line_job &&
-             job_attempt[phase.line_job] == phase.line_attempt));
-      end
-      if (slot_active && phase.bit_active && verdict_due[phase.bit_job]) begin
-        attempts_kept = attempts_kept && job_attempt[phase.bit_job] == phase.bit_attempt;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if ((line_flight[index] || bit_flight[index]) && held[flight_job[index]] &&
+            context_bound[index]) begin
+          attempts_kept = attempts_kept &&
+              flight_attempt[index] == job_attempt[flight_job[index]];
+        end
       end
     end
 
+    a_soft_shape :
+    assert property (@(posedge clk) !rst_n || soft_shape);
+    for (genvar clause = 0; clause < JOB_CLAUSES; clause++) begin : g_jobs
+      a_soft_jobs :
+      assert property (@(posedge clk) !rst_n || soft_jobs_kept[clause]);
+    end
+    for (genvar clause = 0; clause < CONTEXT_CLAUSES; clause++) begin : g_contexts
+      a_soft_contexts :
+      assert property (@(posedge clk) !rst_n || contexts_kept[clause]);
+    end
+    a_soft_ring :
+    assert property (@(posedge clk) !rst_n || ring_kept);
+    a_soft_registers :
+    assert property (@(posedge clk) !rst_n || registers_kept);
+    a_soft_models :
+    assert property (@(posedge clk) !rst_n || models_kept);
     a_soft_attempts :
     assert property (@(posedge clk) !rst_n || attempts_kept);
-
   end
 
   // Reachability of the soft cases, left to the soft cover task
@@ -1966,23 +2197,31 @@ module acf_jobq_formal
     c_after_hard :
     cover property (@(posedge clk) rst_n && soft_handover &&
         held_route[soft_offer_job] == ROUTE_HARD);
-    c_two_contexts :
-    cover property (@(posedge clk) rst_n && g_soft.slot_active && phase.line_active && phase.bit_active);
-    c_queued :
-    cover property (@(posedge clk) rst_n && g_soft.queued_valid != '0 && g_soft.current_valid == '1);
+    c_both_units :
+    cover property (@(posedge clk) rst_n && line_flight != '0 && bit_flight != '0);
+    c_three_contexts :
+    cover property (@(posedge clk) rst_n && g_soft.context_bound == '1);
+    c_waiting_loaded :
+    cover property (@(posedge clk) rst_n && g_soft.context_bound == '1 &&
+        g_soft.ring_state == RING_WAITING);
     c_soft_aborted :
     cover property (@(posedge clk) rst_n && soft_handover && soft_offer.status == STATUS_ABORTED &&
         g_soft.lines[soft_offer_job] != '0);
     c_early_verdict :
-    cover property (@(posedge clk) rst_n && soft_verdict.valid && bit_running);
+    cover property (@(posedge clk) rst_n && soft_verdict.valid && bit_flight != '0 &&
+        bit_flight[bit_head_context]);
+    c_three_in_flight :
+    cover property (@(posedge clk) rst_n && u_line_ring.count == 3'd3);
+    c_back_to_back :
+    cover property (@(posedge clk) rst_n && line_phase.start && u_line_ring.count != '0);
   end
 
-  // State parity. Flags come only from phases that ran: a line or accumulator flag names the
+  // State parity. Reports come only from phases that ran: a line or accumulator report names the
   // context, job and attempt of a line phase from the cycle after its start until PARITY_DRAIN
-  // cycles after its slot is done, and a bit flag those of a bit phase from the cycle after its
-  // start until the cycle of its verdict. Windows of old attempts stay open, so stale flags come
-  // too. We keep the windows per job index and attempt number, and mark the current attempt of
-  // each job tainted when a flag of a phase that feeds its result arrives.
+  // cycles after its done, and a bit report those of a bit phase from the cycle after its start
+  // until the cycle of its verdict. Windows of old attempts stay open, so stale reports come too.
+  // We keep the windows per job index and attempt number, and mark the current attempt of each
+  // job tainted when a report of a phase that feeds its result arrives.
   if (SOFT && FLAGS) begin : g_parity
     localparam int unsigned ATTEMPT_COUNT = 2 ** ATTEMPT_WIDTH;
     localparam int unsigned WINDOW_COUNT = FLIGHT_COUNT * ATTEMPT_COUNT;
@@ -2011,19 +2250,17 @@ module acf_jobq_formal
       end
     end
 
-    // A line phase is speculative when its job still waits for the verdict of its bit phase
-    logic                       launch_spec;
-    logic                       launch_spec_previous;
-    logic [JOB_INDEX_WIDTH-1:0] spec_job;
+    // A line phase is speculative when it starts before the verdict of its job's last bit phase
+    // has arrived. It is dropped when that verdict is zero.
+    logic [JOB_INDEX_WIDTH-1:0] start_job;
+    logic                       start_after_bit;
+    logic                       start_spec;
+    logic                       start_dropped;
 
-    assign spec_job = g_soft.line_job;
-    assign launch_spec = g_soft.launch && g_soft.launch_line && g_soft.verdict_due[spec_job] &&
-        !(soft_verdict.valid && soft_verdict.job == spec_job &&
-          soft_verdict.attempt == job_attempt[spec_job]);
-
-    always_ff @(posedge clk) begin
-      launch_spec_previous <= rst_n && launch_spec;
-    end
+    assign start_job = line_phase.job;
+    assign start_after_bit = g_soft.bits[start_job] != '0;
+    assign start_spec = start_after_bit && g_soft.verdicts[start_job] != g_soft.bits[start_job];
+    assign start_dropped = start_after_bit && !start_spec && g_soft.last_zero[start_job];
 
     parity_flag_t [2:0] flags_previous;
 
@@ -2031,14 +2268,12 @@ module acf_jobq_formal
       flags_previous <= rst_n ? {u_jobq.bit_flag, u_jobq.acc_flag, u_jobq.line_flag} : '0;
     end
 
-    // Line windows
+    // Line windows. A window stays at age 0 while its line phase runs and ages from its done.
     logic [WINDOW_COUNT-1:0][WINDOW_AGE_WIDTH-1:0] real_age;
     logic [WINDOW_COUNT-1:0][WINDOW_AGE_WIDTH-1:0] spec_age;
     logic [WINDOW_COUNT-1:0]                       spec_pending;
     logic [WINDOW_COUNT-1:0][   CONTEXT_WIDTH-1:0] window_context;
-    logic                                          line_running;
-    logic [JOB_INDEX_WIDTH-1:0]                    running_job;
-    logic [ATTEMPT_WIDTH-1:0]                      running_attempt;
+    logic [WINDOW_COUNT-1:0]                       running;
     logic [WINDOW_COUNT-1:0]                       real_open;
     logic [WINDOW_COUNT-1:0]                       spec_open;
     logic                                          verdict_now;
@@ -2047,9 +2282,16 @@ module acf_jobq_formal
 
     assign verdict_now = soft_verdict.valid;
     assign verdict_window = window(soft_verdict.job, soft_verdict.attempt);
-    assign start_window = window(phase.line_job, phase.line_attempt);
+    assign start_window = window(line_phase.job, line_phase.attempt);
 
     always_comb begin
+      running = '0;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (line_flight[index] && !(line_phase.done &&
+            line_phase.done_context == CONTEXT_WIDTH'(index))) begin
+          running[window(flight_job[index], flight_attempt[index])] = 1'b1;
+        end
+      end
       for (int unsigned index = 0; index < WINDOW_COUNT; index++) begin
         real_open[index] = real_age[index] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN);
         spec_open[index] = spec_age[index] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN);
@@ -2058,54 +2300,41 @@ module acf_jobq_formal
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        line_running <= 1'b0;
         real_age <= '{default: WINDOW_CLOSED};
         spec_age <= '{default: WINDOW_CLOSED};
         spec_pending <= '0;
       end else begin
-        // Ageing, except for the window of a line phase that still runs
         for (int unsigned index = 0; index < WINDOW_COUNT; index++) begin
-          if (!(line_running && !phase.done &&
-                index == window(running_job, running_attempt) && real_age[index] == '0) &&
-              real_age[index] != WINDOW_CLOSED) begin
+          if (!(running[index] && real_age[index] == '0) && real_age[index] != WINDOW_CLOSED) begin
             real_age[index] <= real_age[index] + 1'b1;
           end
-          if (!(line_running && !phase.done &&
-                index == window(running_job, running_attempt) && spec_age[index] == '0) &&
-              spec_age[index] != WINDOW_CLOSED) begin
+          if (!(running[index] && spec_age[index] == '0) && spec_age[index] != WINDOW_CLOSED) begin
             spec_age[index] <= spec_age[index] + 1'b1;
           end
           if (spec_age[index] == WINDOW_AGE_WIDTH'(PARITY_DRAIN)) begin
             spec_pending[index] <= 1'b0;
           end
         end
-        if (phase.done) begin
-          line_running <= 1'b0;
-        end
 
-        // A verdict settles the speculative window of its attempt: a zero excuses it, and
+        // A verdict settles the speculative window of its attempt: a zero drops the phase, and
         // anything else makes it a real one
         if (verdict_now && spec_pending[verdict_window]) begin
           spec_pending[verdict_window] <= 1'b0;
           if (!soft_verdict.zero) begin
             real_age[verdict_window] <= spec_age[verdict_window] == WINDOW_CLOSED ?
                 spec_age[verdict_window] : spec_age[verdict_window] +
-                WINDOW_AGE_WIDTH'(!(line_running && !phase.done &&
-                verdict_window == window(running_job, running_attempt)));
+                WINDOW_AGE_WIDTH'(!running[verdict_window]);
             spec_age[verdict_window] <= WINDOW_CLOSED;
           end
         end
 
         // Line phase start
-        if (phase.start && phase.line_active) begin
-          line_running <= 1'b1;
-          running_job <= phase.line_job;
-          running_attempt <= phase.line_attempt;
-          window_context[start_window] <= phase.line_context;
-          if (launch_spec_previous && !(verdict_now && verdict_window == start_window)) begin
+        if (line_phase.start) begin
+          window_context[start_window] <= line_phase.context_id;
+          if (start_spec && !(verdict_now && verdict_window == start_window)) begin
             spec_age[start_window] <= '0;
             spec_pending[start_window] <= 1'b1;
-          end else if (launch_spec_previous && soft_verdict.zero) begin
+          end else if (start_dropped || (start_spec && soft_verdict.zero)) begin
             spec_age[start_window] <= '0;
             spec_pending[start_window] <= 1'b0;
           end else begin
@@ -2144,7 +2373,7 @@ module acf_jobq_formal
       return found;
     endfunction
 
-    // Flags only from open windows
+    // Reports only from open windows
     logic line_allowed;
     logic acc_allowed;
     logic bit_allowed;
@@ -2167,8 +2396,14 @@ module acf_jobq_formal
       end
     end
 
-    // Taint of the current attempt of each job. A flag of a speculative line phase is held
-    // until its verdict, and a flag that either line phase may have sent counts as a real one.
+    // The line phase before a bit phase has drained before that bit phase's verdict, which is
+    // what lets an OK completion skip the drain of its last line phase
+    a_line_drained :
+    assert property (@(posedge clk) !rst_n || !g_soft.line_verdict ||
+        !real_open[verdict_window]);
+
+    // Taint of the current attempt of each job. A report of a speculative line phase is held
+    // until its verdict, and a report that either line phase may have sent counts as a real one.
     logic [FLIGHT_COUNT-1:0] tainted;
     logic [FLIGHT_COUNT-1:0] flag_held;
     logic [FLIGHT_COUNT-1:0] hit_real;
@@ -2246,7 +2481,7 @@ module acf_jobq_formal
     end
 
     // A corrupt attempt never completes OK: an OK record needs an untainted attempt with no
-    // flag held and no window left open that feeds its result
+    // report held and no window left open that feeds its result
     done_t                       rec;
     logic  [JOB_INDEX_WIDTH-1:0] rec_job;
     int unsigned                 rec_window;
@@ -2272,111 +2507,6 @@ module acf_jobq_formal
     a_restart_count :
     assert property (@(posedge clk) !rst_n || !soft_done.valid ||
         COUNT_WIDTH'(rec.restarts) == restarts[rec_job]);
-    // The unit's own counts against the shadows
-    logic counts_kept;
-
-    always_comb begin
-      counts_kept = 1'b1;
-      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-        counts_kept = counts_kept &&
-            u_jobq.u_soft.u_restart.drain[job] <= DRAIN_WIDTH'(DRAIN_START);
-        if (held[job]) begin
-          counts_kept = counts_kept && u_jobq.job_limit[job] == latched[job] &&
-              COUNT_WIDTH'(u_jobq.job_restarts[job]) == restarts[job] &&
-              restarts[job] <= COUNT_WIDTH'(latched[job]);
-          if (!g_soft.entered[job]) begin
-            counts_kept = counts_kept && restarts[job] == '0;
-          end
-        end
-      end
-    end
-
-    a_parity_counts :
-    assert property (@(posedge clk) !rst_n || counts_kept);
-
-    // The unit sees what the shadow sees, a cycle later
-    logic taint_kept;
-
-    always_comb begin
-      taint_kept = 1'b1;
-      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-        if (held[job]) begin
-          taint_kept = taint_kept &&
-              (!tainted[job] || u_jobq.job_corrupt[job] || u_jobq.u_soft.job_corrupt_now[job]) &&
-              (!u_jobq.job_held[job] || flag_held[job]) &&
-              (!flag_held[job] || u_jobq.job_held[job] || u_jobq.u_soft.u_restart.line_spec[job] ||
-               u_jobq.job_corrupt[job] || u_jobq.u_soft.job_corrupt_now[job]) &&
-              (!flag_held[job] || (g_soft.verdict_due[job] &&
-               spec_pending[window(JOB_INDEX_WIDTH'(job), job_attempt[job])]));
-        end
-      end
-    end
-
-    a_parity_taint :
-    assert property (@(posedge clk) !rst_n || taint_kept);
-
-    // Windows against the slot and the unit's drain count: a speculative window waits for a
-    // verdict of the current attempt, only the running line phase has age 0, and the drain of a
-    // job stays above zero until a cycle after the real window of its current attempt closes
-    localparam int unsigned WINDOW_CLAUSES = 6;
-
-    logic [WINDOW_CLAUSES-1:0] windows_kept;
-
-    always_comb begin
-      windows_kept = '1;
-      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-        int unsigned current;
-        current = window(JOB_INDEX_WIDTH'(job), job_attempt[job]);
-        if (held[job] && !g_soft.loaded[job]) begin
-          windows_kept[4] = windows_kept[4] && !real_open[current] && !spec_open[current] &&
-              !bit_window_any(JOB_INDEX_WIDTH'(job), job_attempt[job]);
-          for (int unsigned source = 0; source < 3; source++) begin
-            windows_kept[4] = windows_kept[4] && !(flags_previous[source].valid &&
-                flags_previous[source].job == JOB_INDEX_WIDTH'(job) &&
-                flags_previous[source].attempt == job_attempt[job]);
-          end
-        end
-      end
-      // A registered line or accumulator flag names a window that was open a cycle before
-      for (int unsigned source = 0; source < 2; source++) begin
-        int unsigned flagged;
-        flagged = window(flags_previous[source].job, flags_previous[source].attempt);
-        if (flags_previous[source].valid) begin
-          windows_kept[5] = windows_kept[5] &&
-              (real_age[flagged] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1) ||
-               spec_age[flagged] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1)) &&
-              window_context[flagged] == flags_previous[source].context_id;
-        end
-      end
-      windows_kept[0] = !line_running || (g_soft.slot_active && phase.line_active &&
-          phase.line_job == running_job && phase.line_attempt == running_attempt);
-      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-        for (int unsigned attempt = 0; attempt < ATTEMPT_COUNT; attempt++) begin
-          int unsigned index;
-          logic        running;
-          index = job * ATTEMPT_COUNT + attempt;
-          running = line_running && running_job == JOB_INDEX_WIDTH'(job) &&
-              running_attempt == ATTEMPT_WIDTH'(attempt);
-          windows_kept[1] = windows_kept[1] && (!spec_pending[index] || (spec_open[index] &&
-              held[job] && g_soft.verdict_due[job] &&
-              job_attempt[job] == ATTEMPT_WIDTH'(attempt)));
-          windows_kept[2] = windows_kept[2] && real_age[index] <= WINDOW_CLOSED &&
-              spec_age[index] <= WINDOW_CLOSED && (real_age[index] != '0 || running) &&
-              (spec_age[index] != '0 || running) &&
-              !(real_age[index] == '0 && spec_age[index] == '0);
-          if (held[job] && job_attempt[job] == ATTEMPT_WIDTH'(attempt) &&
-              real_age[index] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1) && real_age[index] != '0) begin
-            windows_kept[3] = windows_kept[3] && 32'(u_jobq.u_soft.u_restart.drain[job]) +
-                32'(real_age[index]) >= PARITY_DRAIN + 2;
-          end
-        end
-      end
-    end
-
-    for (genvar clause = 0; clause < WINDOW_CLAUSES; clause++) begin : g_windows
-      a_parity_windows :
-      assert property (@(posedge clk) !rst_n || windows_kept[clause]);
-    end
     a_hard_restarts :
     assert property (@(posedge clk) !rst_n || !hard_done.valid || hard_done.rec.restarts == '0);
 
@@ -2387,7 +2517,7 @@ module acf_jobq_formal
         restarts[rec_job] >= COUNT_WIDTH'(latched[rec_job]) && rec.stage == STAGE_NONE &&
         rec.iterations == '0 && rec.corrected == '0 && !rec.retry));
 
-    // A new attempt never takes a number whose windows are still open, so no late flag of an
+    // A new attempt never takes a number whose windows are still open, so no late report of an
     // older attempt can be taken for one of the new attempt
     logic [FLIGHT_COUNT-1:0] number_free;
 
@@ -2405,19 +2535,24 @@ module acf_jobq_formal
     a_attempt_fresh :
     assert property (@(posedge clk) !rst_n || (fresh & ~number_free) == '0);
 
-    // A flag that names an older attempt, or that arrives after a restart has started a new
-    // one, never makes the current attempt corrupt
+    // A report that names an older attempt, or that arrives after a restart has started a new
+    // one, never makes the current attempt corrupt. The unit matches reports and takes verdicts
+    // a cycle after they arrive.
     logic [FLIGHT_COUNT-1:0] cause_previous;
+    logic [FLIGHT_COUNT-1:0] held_bad_previous;
 
     always_ff @(posedge clk) begin
       cause_previous <= rst_n ? hit_any & ~fresh : '0;
+      held_bad_previous <= rst_n ? (flag_held | hit_spec) & verdict_bad & ~fresh : '0;
     end
 
     a_flags_registered :
     assert property (@(posedge clk) !rst_n || u_jobq.u_soft.u_flags.flags == flags_previous);
     a_stale_dropped :
     assert property (@(posedge clk) !rst_n ||
-        (u_jobq.u_soft.job_corrupt_now & ~cause_previous & ~(flag_held & verdict_bad)) == '0);
+        (u_jobq.u_soft.job_corrupt_now & ~cause_previous & ~held_bad_previous) == '0);
+
+    // Invariants for the induction
 
     // Reachability
     c_restart :
@@ -2453,34 +2588,34 @@ module acf_jobq_formal
     assert property (@(posedge clk) !rst_n || quiet);
   end
 
-  // Soft progress. The loader takes a request, gives a load verdict, the ring controller ends a
-  // slot and the remainder engine gives a due verdict, each within FAIR_LIMIT idle cycles.
+  // Soft progress. The loader takes a request and gives a load verdict, each ring controller
+  // reports done and the remainder engine gives a due verdict, each within FAIR_LIMIT idle cycles.
   if (SOFT && PROGRESS) begin : g_soft_progress
     localparam int unsigned STAGE_BOUND = 1;
     localparam int unsigned LOAD_BOUND = 1 + FAIR_LIMIT;
-    localparam int unsigned SLOT_BOUND = SOFT_SLOT_BOUND;
     localparam int unsigned SOFT_RECORD_BOUND = OFFER_BOUND;
     localparam int unsigned SOFT_OFFER_BOUND = SOFT_OFFER_LIMIT;
+    localparam int unsigned COUNT_WIDTH = ITER_WIDTH + 1;
 
     logic [FAIR_WIDTH-1:0] load_wait;
     logic [FAIR_WIDTH-1:0] load_verdict_wait;
-    logic [FAIR_WIDTH-1:0] ring_wait;
+    logic [FAIR_WIDTH-1:0] line_done_wait;
+    logic [FAIR_WIDTH-1:0] bit_done_wait;
     logic [FAIR_WIDTH-1:0] soft_wait;
-    logic                  soft_due;
-
-    assign soft_due = bit_count > ($clog2(FLIGHT_COUNT) + 1)'(bit_running);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         load_wait <= '0;
         load_verdict_wait <= '0;
-        ring_wait <= '0;
+        line_done_wait <= '0;
+        bit_done_wait <= '0;
         soft_wait <= '0;
       end else begin
         load_wait <= load.valid && !load_go ? load_wait + 1'b1 : '0;
         load_verdict_wait <= !load_empty && !load_verdict_go ? load_verdict_wait + 1'b1 : '0;
-        ring_wait <= ring_running && !ring_go ? ring_wait + 1'b1 : '0;
-        soft_wait <= soft_due && !soft_go ? soft_wait + 1'b1 : '0;
+        line_done_wait <= u_line_ring.head_ready && !line_done_go ? line_done_wait + 1'b1 : '0;
+        bit_done_wait <= u_bit_ring.head_ready && !bit_done_go ? bit_done_wait + 1'b1 : '0;
+        soft_wait <= bit_verdict_ready && !soft_go ? soft_wait + 1'b1 : '0;
       end
     end
 
@@ -2488,59 +2623,74 @@ module acf_jobq_formal
       if (rst_n) begin
         assume (load_wait < FAIR_LIMIT || load_go);
         assume (load_verdict_wait < FAIR_LIMIT || load_verdict_go);
-        assume (ring_wait < FAIR_LIMIT || ring_go);
+        assume (line_done_wait < FAIR_LIMIT || line_done_go);
+        assume (bit_done_wait < FAIR_LIMIT || bit_done_go);
         assume (soft_wait < FAIR_LIMIT || soft_go);
       end
     end
 
     // Each soft station answers within a bound: the stage start of a closed job, the load
-    // request of a ready job while a channel ring is free, a phase for every context that
-    // holds a runnable job, the record of a finished head and the hand-over of that record
+    // request of a ready job while the channel ring is free, a phase for every bound context
+    // whose job has one to run, the binding of a waiting job while a context may be taken, the
+    // record of a finished head and the hand-over of that record
     logic                      stage_due;
     logic                      load_due;
     logic [ CONTEXT_COUNT-1:0] runnable;
     logic [ CONTEXT_COUNT-1:0] served;
+    logic                      bind_due;
     logic                      record_due;
     logic [SOFT_AGE_WIDTH-1:0] stage_age;
     logic [SOFT_AGE_WIDTH-1:0] load_age;
-    logic [SOFT_AGE_WIDTH-1:0] slot_age        [CONTEXT_COUNT];
+    logic [SOFT_AGE_WIDTH-1:0] phase_age        [CONTEXT_COUNT];
+    logic [SOFT_AGE_WIDTH-1:0] bind_age;
     logic [SOFT_AGE_WIDTH-1:0] soft_record_age;
     logic [SOFT_AGE_WIDTH-1:0] soft_offer_age;
+    logic [ CONTEXTS_WIDTH:0]  occupied;
 
     assign stage_due = u_jobq.u_soft.start_valid &&
         job_closed[u_jobq.u_soft.start_job] &&
         u_jobq.soft_state[u_jobq.u_soft.start_job] == SOFT_START;
     assign load_due = u_jobq.u_soft.load_entry &&
-        u_jobq.soft_state[u_jobq.load_job] == SOFT_READY &&
-        !job_result[u_jobq.load_job].aborted && u_jobq.ring_free != '0;
+        u_jobq.soft_state[u_jobq.u_soft.order_job] == SOFT_READY &&
+        !job_result[u_jobq.u_soft.order_job].aborted && g_soft.ring_state == RING_FREE;
     assign record_due = u_jobq.u_soft.head_ready;
 
     always_comb begin
+      occupied = '0;
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        runnable[index] = u_jobq.u_soft.current_valid[index] &&
-            !u_jobq.u_soft.current_loading[index] &&
-            !job_result[u_jobq.u_soft.current_job[index]].aborted;
-        served[index] = u_jobq.u_soft.launch &&
-            ((u_jobq.u_soft.launch_line &&
-              u_jobq.u_soft.launch_line_context == CONTEXT_WIDTH'(index)) ||
-             (u_jobq.u_soft.launch_bit &&
-              u_jobq.u_soft.launch_bit_context == CONTEXT_WIDTH'(index)));
+        logic [JOB_INDEX_WIDTH-1:0] job;
+        job = g_soft.context_job[index];
+        runnable[index] = g_soft.context_bound[index] && !line_flight[index] &&
+            !bit_flight[index] && held[job] && !g_soft.aborted[job] &&
+            !g_soft.job_corrupt[job] && !g_soft.soft_zero_seen[job] &&
+            ((g_soft.lines[job] == g_soft.bits[job] &&
+              g_soft.bits[job] < COUNT_WIDTH'(g_soft.kmax[job])) ||
+             (g_soft.lines[job] == g_soft.bits[job] + 1'b1 && !g_soft.verdict_due[job]));
+        served[index] = (line_phase.start && line_phase.context_id == CONTEXT_WIDTH'(index)) ||
+            (bit_phase.start && bit_phase.context_id == CONTEXT_WIDTH'(index));
+        occupied = occupied + (CONTEXTS_WIDTH + 1)'(g_soft.context_bound[index] ||
+            g_soft.context_busy[index]);
       end
     end
+
+    assign bind_due = g_soft.ring_state == RING_WAITING && !g_soft.aborted[g_soft.ring_job] &&
+        occupied < {1'b0, admit.contexts};
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         stage_age <= '0;
         load_age <= '0;
-        slot_age <= '{default: '0};
+        phase_age <= '{default: '0};
+        bind_age <= '0;
         soft_record_age <= '0;
         soft_offer_age <= '0;
       end else begin
         stage_age <= stage_due && !u_jobq.u_soft.start_advance ? stage_age + 1'b1 : '0;
         load_age  <= load_due && !load_take ? load_age + 1'b1 : '0;
         for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-          slot_age[index] <= runnable[index] && !served[index] ? slot_age[index] + 1'b1 : '0;
+          phase_age[index] <= runnable[index] && !served[index] ? phase_age[index] + 1'b1 : '0;
         end
+        bind_age <= bind_due && !g_soft.line_bind ? bind_age + 1'b1 : '0;
         soft_record_age <= record_due && !u_jobq.u_soft.head_advance ? soft_record_age + 1'b1 : '0;
         soft_offer_age  <= soft_done.valid && !soft_done.ready ? soft_offer_age + 1'b1 : '0;
       end
@@ -2550,10 +2700,13 @@ module acf_jobq_formal
     assert property (@(posedge clk) !rst_n || stage_age <= SOFT_AGE_WIDTH'(STAGE_BOUND));
     a_load_progress :
     assert property (@(posedge clk) !rst_n || load_age <= SOFT_AGE_WIDTH'(LOAD_BOUND));
-    for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_slot
-      a_slot_progress :
-      assert property (@(posedge clk) !rst_n || slot_age[index] <= SOFT_AGE_WIDTH'(SLOT_BOUND));
+    for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_phase
+      a_phase_progress :
+      assert property (@(posedge clk) !rst_n ||
+          phase_age[index] <= SOFT_AGE_WIDTH'(SOFT_PHASE_BOUND));
     end
+    a_bind_progress :
+    assert property (@(posedge clk) !rst_n || bind_age <= SOFT_AGE_WIDTH'(SOFT_BIND_BOUND));
     a_soft_record_progress :
     assert property (@(posedge clk) !rst_n ||
         soft_record_age <= SOFT_AGE_WIDTH'(SOFT_RECORD_BOUND));
@@ -2563,9 +2716,9 @@ module acf_jobq_formal
 
   // Restart progress. A corrupt job that is not aborted has the load request of its next attempt
   // taken, or ends as STATE_ERROR or PROFILE_ERROR, within SOFT_RESTART_BOUND cycles. Cycles with
-  // no channel ring free are not counted, as for a_load_progress.
+  // the channel ring taken are not counted, as for a_load_progress.
   if (SOFT && FLAGS && PROGRESS) begin : g_restart_progress
-    logic [FLIGHT_COUNT-1:0]                      waiting;
+    logic [FLIGHT_COUNT-1:0]                     waiting;
     logic [FLIGHT_COUNT-1:0][SOFT_AGE_WIDTH-1:0] restart_age;
 
     always_comb begin
@@ -2587,7 +2740,7 @@ module acf_jobq_formal
         for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
           if (!waiting[job]) begin
             restart_age[job] <= '0;
-          end else if (u_jobq.ring_free != '0) begin
+          end else if (g_soft.ring_state == RING_FREE) begin
             restart_age[job] <= restart_age[job] + 1'b1;
           end
         end

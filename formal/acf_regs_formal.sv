@@ -4,8 +4,8 @@
 // tracking admits into the admission bank the unit shows, never into a held slot, and releases only
 // jobs it holds, which we count per slot and bank in a shadow. Commits are seen on the APB pins.
 // Every profile write carries the (63,45) code. We check the drain rules against the shadow, so the
-// live counters themselves are checked too. RESTART_LIMIT and STATE_INJECT are checked from the
-// bus as well.
+// live counters themselves are checked too. RESTART_LIMIT, CONTEXTS and STATE_INJECT are checked
+// from the bus as well.
 module acf_regs_formal
   import acf_pkg::*;
   import acf_regs_pkg::*;
@@ -299,8 +299,12 @@ module acf_regs_formal
     end
   end
 
-  // Restart limit and state injection, both taken from the bus
+  // Restart limit, context count and state injection, all taken from the bus
   logic limit_accepted;
+  logic contexts_write;
+  logic contexts_valid;
+  logic contexts_accepted;
+  logic [CONTEXTS_WIDTH-1:0] contexts_shadow;
   logic inject_accepted;
   logic inject_accepted_previous;
   logic [WORD_WIDTH-1:0] inject_data_previous;
@@ -310,16 +314,25 @@ module acf_regs_formal
   assign limit_accepted = apb_done && pwrite && paddr == REG_RESTART_LIMIT && pstrb[0] &&
       !pslverr;
   assign inject_accepted = apb_done && pwrite && paddr == REG_STATE_INJECT && !pslverr;
+  assign contexts_write = apb_done && pwrite && paddr == REG_CONTEXTS && pstrb[0];
+  assign contexts_valid = pwdata[CONTEXTS_WIDTH-1:0] >= CONTEXTS_MIN &&
+      (pwdata & {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, 8'hFF} &
+       ~WORD_WIDTH'((1 << CONTEXTS_WIDTH) - 1)) == '0;
+  assign contexts_accepted = contexts_write && contexts_valid;
   assign inject_in_range = inject.store == STORE_BUNDLE ? inject.index <= POS_WIDTH'(MAX_Q) :
       inject.index < POS_WIDTH'(MAX_N);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limit_shadow <= RESTART_LIMIT_RESET;
+      contexts_shadow <= CONTEXTS_RESET;
       inject_accepted_previous <= 1'b0;
     end else begin
       if (limit_accepted) begin
         limit_shadow <= pwdata[RESTART_WIDTH-1:0];
+      end
+      if (contexts_accepted) begin
+        contexts_shadow <= pwdata[CONTEXTS_WIDTH-1:0];
       end
       inject_accepted_previous <= inject_accepted;
     end
@@ -328,12 +341,18 @@ module acf_regs_formal
 
   a_limit_register :
   assert property (@(posedge clk) !rst_n || admit.restart_limit == limit_shadow);
+  a_contexts_register :
+  assert property (@(posedge clk) !rst_n || (admit.contexts == contexts_shadow &&
+      admit.contexts >= CONTEXTS_MIN && 32'(admit.contexts) <= CONTEXT_COUNT));
+  a_contexts_refused :
+  assert property (@(posedge clk) !rst_n || !contexts_write || pslverr == !contexts_valid);
   a_inject_pulse :
   assert property (@(posedge clk) !rst_n || inject.valid == inject_accepted_previous);
   a_inject_fields :
   assert property (@(posedge clk) !rst_n || !inject.valid || (inject_in_range &&
       inject.at_once == !inject_data_previous[INJECT_MODE_BIT] &&
-      inject.context_id == inject_data_previous[INJECT_CONTEXT_BIT+:CONTEXT_WIDTH] &&
+      32'(inject.context_id) < CONTEXT_COUNT &&
+      inject.context_id == inject_data_previous[INJECT_CONTEXT_LSB+:CONTEXT_WIDTH] &&
       inject.store == store_e'(inject_data_previous[INJECT_STORE_LSB+:STORE_WIDTH]) &&
       inject.index == inject_data_previous[INJECT_INDEX_LSB+:POS_WIDTH]));
 
@@ -343,6 +362,10 @@ module acf_regs_formal
       !inject.at_once);
   c_restart_limit :
   cover property (@(posedge clk) rst_n && admit.restart_limit == RESTART_WIDTH'(3));
+  c_contexts_two :
+  cover property (@(posedge clk) rst_n && admit.contexts == CONTEXTS_MIN);
+  c_inject_context_two :
+  cover property (@(posedge clk) rst_n && inject.valid && inject.context_id == CONTEXT_WIDTH'(2));
   c_bank_copied :
   cover property (@(posedge clk) rst_n && apb_running && g_slot[0].g_bank[1].words !=
       g_slot[0].g_bank[1].words_previous);
