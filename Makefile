@@ -50,10 +50,12 @@ throughput:
 	$(MAKE) sim-test TESTS=top_throughput
 	@grep -h "THROUGHPUT" build/test/top_throughput/sim.log
 
-# Iterative path: cycles per (1023,813) codeword over back-to-back SOFT1 jobs at Kmax 5
+# Iterative path: cycles per (1023,813) codeword over back-to-back SOFT1 jobs at Kmax 5, with CONTEXTS
+# at 3 and at 2
 iterative-throughput:
-	@$(MAKE) sim-test TESTS=top_iterative_throughput; status=$$?; \
-	  grep -h "ITERATIVE_THROUGHPUT" build/test/top_iterative_throughput/sim.log; exit $$status
+	@$(MAKE) sim-test TESTS="top_iterative_throughput top_iterative_throughput_two"; status=$$?; \
+	  grep -h "ITERATIVE_THROUGHPUT" build/test/top_iterative_throughput/sim.log \
+	    build/test/top_iterative_throughput_two/sim.log; exit $$status
 
 # Lone (1023,813) codeword, last input beat to completion, under each policy at Kmax 5 and 8
 lone-latency:
