@@ -751,7 +751,8 @@ class RandomRun:
                 lead_slot = self.other_slot(slot)
                 lead_code = int(self.rng.integers(0, code))
                 policy = SOFT1 | (HARD if self.rng.random() < 0.5 else 0)
-                self.program(lead_slot, lead_code, self.shortening(lead_code), policy, kmax=int(self.rng.integers(4, 9)))
+                shortening = self.shortening(lead_code)
+                self.program(lead_slot, lead_code, shortening, policy, kmax=int(self.rng.integers(4, 9)))
                 leads = [lead_slot]
             if leads:
                 lead_slot = int(self.rng.choice(leads))
@@ -866,7 +867,8 @@ class RandomRun:
             self.events["CONTEXTS refused, reserved bit"] += 1
         elif roll < 0.9:
             # Bytes without strobe are not looked at
-            value = int(self.rng.integers(k.CONTEXTS_MIN, k.CONTEXT_COUNT + 1)) | int(self.rng.integers(1, 1 << 24)) << 8
+            value = int(self.rng.integers(k.CONTEXTS_MIN, k.CONTEXT_COUNT + 1))
+            value |= int(self.rng.integers(1, 1 << 24)) << 8
             sc.contexts(value, strb=0x1, expect=0)
             self.events["CONTEXTS with reserved bits in bytes without strobe"] += 1
         else:
@@ -1013,8 +1015,8 @@ def main():
     sc.finish()
     sizes = acftxn.write(sc, args.out, part_jobs=args.part_jobs)
     print("\n".join(mix_lines(sc, run)))
-    print(f"{args.test}: {sizes['jobs']} jobs, {sizes['items']} passes, {sizes['steps']} steps in {sizes['parts']} parts"
-          f" -> {args.out}")
+    print(f"{args.test}: {sizes['jobs']} jobs, {sizes['items']} passes, {sizes['steps']} steps "
+          f"in {sizes['parts']} parts -> {args.out}")
     return 0
 
 
