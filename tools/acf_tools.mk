@@ -18,9 +18,13 @@ SYNTH_BUILD := build/synth
 
 # Simulation tests, SIM_JOBS of them at once (one per CPU by default)
 .PHONY: sim-test
+# A test gets SIM_TIMEOUT seconds of wall time. The longest test takes about 18 minutes on a loaded machine.
+SIM_TIMEOUT ?= 2400
+
 sim-test:
 	$(PYTHON) tools/run_tests.py --list dv/tests/testlist.py --build build/test $(if $(TESTS),--only $(TESTS)) \
-	  $(if $(GROUP),--group $(GROUP)) $(if $(SIM_JOBS),--jobs $(SIM_JOBS)) --order $(TEST_TIMES)
+	  $(if $(GROUP),--group $(GROUP)) $(if $(SIM_JOBS),--jobs $(SIM_JOBS)) --order $(TEST_TIMES) \
+	  --timeout $(SIM_TIMEOUT)
 
 # Elaboration check: no latch, loop, undriven or multiply driven net. The SRAM macro is declared
 # by its ports only and stays a black box.
