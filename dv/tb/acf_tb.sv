@@ -38,6 +38,7 @@ module acf_tb;
   localparam int STEP_POLL = 'h1D;
   localparam int STEP_STATE_INJECT_AT = 'h1E;
   localparam int STEP_WRITE_AT = 'h1F;
+  localparam int STEP_NEXT_PART = 'h20;
   localparam int STEP_END = 'hFF;
 
   // Input windows of the commit measurement
@@ -339,6 +340,7 @@ module acf_tb;
   int window_kind[$];
   int window_first[$];
   int window_last[$];
+  logic part_loaded = 1'b0;
 
   function automatic void fail(input string message);
     errors++;
@@ -356,6 +358,7 @@ module acf_tb;
     string name;
     fd = $fopen({dir, "/script.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/script.txt", dir);
+    step_count = 0;
     while ($fscanf(
         fd, "%h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5]
     ) == 6) begin
@@ -853,6 +856,17 @@ module acf_tb;
     check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
   endtask
 
+  // The next part of a long case, which the sequencer runs from its first step
+  function automatic void next_part(input int part);
+    string dir = $sformatf("%s/part%0d", case_dir, part);
+    check(u_cmd.idle() && u_flash.idle() && u_sb.all_done(), $sformatf(
+          "part %0d of the case starts while jobs are outstanding", part));
+    load_script(dir);
+    u_sb.load(dir);
+    u_flash.load(dir);
+    part_loaded = 1'b1;
+  endfunction
+
   task automatic run_step(input int index, output logic done);
     logic error;
     int   a = step_arg[index][0];
@@ -932,6 +946,7 @@ module acf_tb;
       STEP_POLL: do_poll(a, b, c, d, e);
       STEP_STATE_INJECT_AT: do_state_inject_at(a, b, c, d);
       STEP_WRITE_AT: do_write_at(a, b, c, d, e);
+      STEP_NEXT_PART: next_part(a);
       STEP_CHECK_ADMITTED: begin
         settle();
         check(u_sb.job_admitted(a) == (b != 0), $sformatf(
@@ -968,7 +983,13 @@ module acf_tb;
     @(posedge clk);
 
     done = 1'b0;
-    for (int index = 0; index < step_count && !done; index++) run_step(index, done);
+    for (int index = 0; index < step_count && !done; index++) begin
+      run_step(index, done);
+      if (part_loaded) begin
+        part_loaded = 1'b0;
+        index = -1;
+      end
+    end
     if (!done) fail("the script has no END step");
 
     total_checks = checks + u_sb.checks + u_apb.checks;

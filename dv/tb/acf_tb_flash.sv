@@ -53,6 +53,9 @@ module acf_tb_flash #(
     int fd;
     int count;
     int fields[11];
+    released = 0;
+    next_item = 0;
+    next_beat = 0;
     fd = $fopen({dir, "/items.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/items.txt", dir);
     count = 0;
