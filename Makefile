@@ -63,7 +63,7 @@ lone-latency:
 	  grep -h "LONE_LATENCY" build/test/top_lone_latency/sim.log; exit $$status
 
 # Long random run over every scenario kind, outside the regression, for example
-# make random-long SEED=7 JOBS=3500. The testbench holds at most 4,096 jobs.
+# make random-long SEED=7 JOBS=10000. A run longer than the testbench's tables is written in parts.
 SEED ?= 1
 JOBS ?= 4000
 

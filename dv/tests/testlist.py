@@ -103,10 +103,11 @@ def dict_literal(path, name):
     return found
 
 
-def random_run(seed, jobs):
+def random_run(seed, jobs, part_jobs=0):
     """The random run of random_cases.py, which takes its length as a job count."""
     test = top("random_long", seed)
-    test["gen"] = [f"{PY} dv/tests/random_cases.py --test random_long --seed {seed} --jobs {jobs} --out {{build}}"]
+    test["gen"] = [f"{PY} dv/tests/random_cases.py --test random_long --seed {seed} --jobs {jobs} "
+                   f"--part-jobs {part_jobs} --out {{build}}"]
     return test
 
 
@@ -147,12 +148,16 @@ GENERATED_TESTS = TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS + CON
 TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS
 ] + [
-    random_run(seed=1, jobs=500),
+    # Two parts, so that every run loads a second part into the testbench's tables
+    random_run(seed=1, jobs=500, part_jobs=250),
     unit("unit_regs", "regs", "acf_regs_tb", "acf_regs"),
     # The held speculative error and the stale flag are driven by the unit bench, because the top
     # level never produces them (see the coverage notes)
     unit("unit_jobq", "jobq", "jobq_tb", "jobq_tb",
-         extra=["+CHECKER_COVER=spec_error_dropped,stale_flag_dropped,restart_taken,abort_meets_error"]),
+         extra=["+CHECKER_COVER=spec_error_dropped,stale_flag_dropped,restart_taken,abort_meets_error,"
+                "line_pick_plain,line_pick_speculative,bind_freed_context,three_iterating,"
+                "line_start_draining,bit_start_draining,release_parked,bind_contexts_lowered,"
+                "bind_contexts_raised"]),
     unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed2", "soft", "soft_tb", "soft_tb", seed=2, vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed4", "soft", "soft_tb", "soft_tb", seed=4, vectors={"load_vectors": "load_vectors.txt"}),
