@@ -148,7 +148,7 @@ GENERATED_TESTS = TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS + CON
 TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS
 ] + [
-    # Two parts, so that every run loads a second part into the testbench's tables
+    # Parts of about 250 jobs, so that every run loads later parts into the testbench's tables
     random_run(seed=1, jobs=500, part_jobs=250),
     unit("unit_regs", "regs", "acf_regs_tb", "acf_regs"),
     # The held speculative error and the stale flag are driven by the unit bench, because the top
