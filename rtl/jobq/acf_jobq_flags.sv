@@ -53,27 +53,33 @@ module acf_jobq_flags
     tail_store = '{default: STORE_CHAN};
 
     for (int unsigned source = 0; source < FLAG_SOURCES; source++) begin
-      logic        tail_match;
-      logic        job_match;
-      error_info_t info;
+      logic        [CONTEXT_COUNT-1:0] context_select;
+      logic        [CONTEXT_COUNT-1:0] tail_select;
+      logic                            tail_match;
+      logic                            job_match;
+      error_info_t                     info;
 
       info.context_id = flags[source].context_id;
       info.store = flags[source].store;
       info.bit_phase = flags[source].bit_phase;
-      tail_match = flags[source].valid && !flags[source].bit_phase &&
-          flags[source].context_id < CONTEXT_WIDTH'(CONTEXT_COUNT) &&
-          tail_armed[flags[source].context_id] &&
-          tail_job[flags[source].context_id] == flags[source].job &&
-          tail_attempt[flags[source].context_id] == flags[source].attempt;
+
+      // Context 3 selects no tail
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        context_select[index] = flags[source].context_id == CONTEXT_WIDTH'(index);
+        tail_select[index] = context_select[index] && tail_armed[index] &&
+            tail_job[index] == flags[source].job && tail_attempt[index] == flags[source].attempt;
+      end
+      tail_match = flags[source].valid && !flags[source].bit_phase && tail_select != '0;
       job_match = flags[source].valid && !tail_match &&
           job_attempt[flags[source].job] == flags[source].attempt;
 
-      if (tail_match) begin
-        if (!tail_hit[flags[source].context_id] ||
-            flags[source].store < tail_store[flags[source].context_id]) begin
-          tail_store[flags[source].context_id] = flags[source].store;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (tail_match && context_select[index]) begin
+          if (!tail_hit[index] || flags[source].store < tail_store[index]) begin
+            tail_store[index] = flags[source].store;
+          end
+          tail_hit[index] = 1'b1;
         end
-        tail_hit[flags[source].context_id] = 1'b1;
       end
 
       if (job_match && flags[source].bit_phase) begin

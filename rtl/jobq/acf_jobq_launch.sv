@@ -70,12 +70,16 @@ module acf_jobq_launch
 
   always_comb begin
     launch_context = '0;
+    launch_job = '0;
+    launch_from_channel = 1'b0;
     for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-      if (win[index]) launch_context = CONTEXT_WIDTH'(index);
+      if (win[index]) begin
+        launch_context = CONTEXT_WIDTH'(index);
+        launch_job = context_job[index];
+        launch_from_channel = from_channel[index];
+      end
     end
     launch = open && win != '0;
-    launch_job = context_job[launch_context];
-    launch_from_channel = from_channel[launch_context];
   end
 
   // Start pulse and fields

@@ -141,6 +141,10 @@ module acf_jobq_restart
   logic                                                   event_tail;
   logic        [JOB_INDEX_WIDTH-1:0]                      event_job;
   logic        [  CONTEXT_WIDTH-1:0]                      event_context;
+  logic        [  CONTEXT_COUNT-1:0]                      event_select;
+  logic        [      TAG_WIDTH-1:0]                      event_tail_tag;
+  logic        [     SLOT_WIDTH-1:0]                      event_tail_slot;
+  store_e                                                 event_tail_store;
 
   for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_tail_out
     assign tail_armed[index] = tail_valid[index] && tail_prior[index] == '0;
@@ -217,11 +221,14 @@ module acf_jobq_restart
         held_next[job] = 1'b0;
         if (!launch_now) spec_line_next[job] = 1'b0;
         if (verdict_zero && (spec_line[job] || (launch_now && verdict_due[job]))) begin
-          tail_create[context_index] = 1'b1;
-          tail_create_job[context_index] = JOB_INDEX_WIDTH'(job);
-          tail_create_counted[context_index] = job_counted[job] || count[job];
-          tail_create_live[context_index] = launch_now ||
-              (line_busy[context_index] && !line_done[context_index]);
+          for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+            if (context_index == CONTEXT_WIDTH'(index)) begin
+              tail_create[index] = 1'b1;
+              tail_create_job[index] = JOB_INDEX_WIDTH'(job);
+              tail_create_counted[index] = job_counted[job] || count[job];
+              tail_create_live[index] = launch_now || (line_busy[index] && !line_done[index]);
+            end
+          end
         end
       end
 
@@ -347,6 +354,7 @@ module acf_jobq_restart
     event_tail = 1'b0;
     event_job = '0;
     event_context = '0;
+    event_select = '0;
     for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
       if (!event_found && event_pending[job]) begin
         event_found = 1'b1;
@@ -358,6 +366,21 @@ module acf_jobq_restart
         event_found = 1'b1;
         event_tail = 1'b1;
         event_context = CONTEXT_WIDTH'(index);
+        event_select[index] = 1'b1;
+      end
+    end
+  end
+
+  // Tail record of the event, one-hot
+  always_comb begin
+    event_tail_tag   = '0;
+    event_tail_slot  = '0;
+    event_tail_store = STORE_CHAN;
+    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+      if (event_select[index]) begin
+        event_tail_tag   = tail_pending_tag[index];
+        event_tail_slot  = tail_pending_slot[index];
+        event_tail_store = tail_pending_store[index];
       end
     end
   end
@@ -372,10 +395,10 @@ module acf_jobq_restart
 
   always_ff @(posedge clk) begin
     if (event_tail) begin
-      state_error_tag <= tail_pending_tag[event_context];
-      state_error_slot <= tail_pending_slot[event_context];
+      state_error_tag <= event_tail_tag;
+      state_error_slot <= event_tail_slot;
       state_error_context <= event_context;
-      state_error_store <= tail_pending_store[event_context];
+      state_error_store <= event_tail_store;
       state_error_bit_phase <= 1'b0;
     end else begin
       state_error_tag <= job_info[event_job].tag;

@@ -202,6 +202,7 @@ module acf_jobq_soft
   logic          [  CONTEXT_COUNT-1:0]                      line_busy;
   logic          [  CONTEXT_COUNT-1:0]                      line_end;
   logic          [  CONTEXT_COUNT-1:0]                      line_done_now;
+  logic          [JOB_INDEX_WIDTH-1:0]                      line_end_job;
   logic          [  CONTEXT_WIDTH-1:0]                      line_launch_context;
   logic          [JOB_INDEX_WIDTH-1:0]                      line_launch_job;
   logic                                                     line_launch_from_channel;
@@ -469,6 +470,13 @@ module acf_jobq_soft
     assign line_done_now[index] = line_done && line_done_context == CONTEXT_WIDTH'(index);
   end
 
+  always_comb begin
+    line_end_job = '0;
+    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+      if (line_done_now[index]) line_end_job = context_job[index];
+    end
+  end
+
   acf_jobq_flags u_flags (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -513,7 +521,7 @@ module acf_jobq_soft
       .line_launch_job      (line_launch_job),
       .line_launch_context  (line_launch_context),
       .line_end             (line_end != '0),
-      .line_end_job         (context_job[line_done_context]),
+      .line_end_job         (line_end_job),
       .line_busy            (line_busy),
       .line_done            (line_done_now),
       .stage_rsp_parity_ok  (stage_rsp_parity_ok),
