@@ -188,8 +188,8 @@ module jobq_tb;
   int                       load_latency_max;
   int                       verdict_after_min;
   int                       verdict_after_max;
-  int                       drain_min;
-  int                       drain_max;
+  int                       drain_min                  [2];
+  int                       drain_max                  [2];
   int                       step_scale;
   int                       random_flag_pct;
   int                       random_contexts_pct;
@@ -712,7 +712,7 @@ module jobq_tb;
     steps = phase_steps(code);
     issue_first[unit] = cycle + 1;
     issue_end[unit] = cycle + steps;
-    done_cycle = cycle + steps + $urandom_range(drain_max, drain_min);
+    done_cycle = cycle + steps + $urandom_range(drain_max[unit], drain_min[unit]);
     if (done_cycle <= last_done[unit]) done_cycle = last_done[unit] + 1;
     last_done[unit] = done_cycle;
     drains[unit].push_back('{id: id, due: done_cycle, context_id: context_index, line: line,
@@ -1402,6 +1402,14 @@ module jobq_tb;
     profile_cfg[slot][bank][CFG_LAMBDA_LSB+:SCALE_WIDTH] = SCALE_WIDTH'(lambda8);
   endtask
 
+  // Cycles from a phase's last group to its done, the same for both units
+  task automatic set_drain(int low, int high);
+    for (int unit = 0; unit < 2; unit++) begin
+      drain_min[unit] = low;
+      drain_max[unit] = high;
+    end
+  endtask
+
   task automatic default_knobs();
     random_mode = 1'b0;
     ingress_pause = 1'b0;
@@ -1419,8 +1427,7 @@ module jobq_tb;
     load_latency_max = 8;
     verdict_after_min = -2;
     verdict_after_max = 6;
-    drain_min = 2;
-    drain_max = 10;
+    set_drain(2, 10);
     step_scale = 4;
     random_flag_pct = 0;
     random_contexts_pct = 0;
@@ -2078,8 +2085,7 @@ module jobq_tb;
     default_profiles();
     set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
     step_scale = 1;
-    drain_min = 8;
-    drain_max = 8;
+    set_drain(8, 8);
     verdict_after_min = 12;
     verdict_after_max = 12;
     speculative_before = speculative_lines;
@@ -2190,8 +2196,7 @@ module jobq_tb;
     set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
     set_soft_fields(1, 0, 8, 4, 4);
     step_scale = 1;
-    drain_min = 8;
-    drain_max = 8;
+    set_drain(8, 8);
     verdict_after_min = 12;
     verdict_after_max = 12;
     soft_script(1'b0, 0, 0);
@@ -2267,8 +2272,7 @@ module jobq_tb;
     default_profiles();
     set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
     step_scale = 1;
-    drain_min = 8;
-    drain_max = 8;
+    set_drain(8, 8);
     verdict_after_min = 12;
     verdict_after_max = 12;
     soft_script(1'b0, 3, 4);
@@ -2296,16 +2300,25 @@ module jobq_tb;
     seq_restart_limit = RESTART_LIMIT_RESET;
   endtask
 
-  // Back-to-back (1023,813) codewords at Kmax 5 with the ring controller's timing: 64 groups, the
-  // done 8 cycles after the last one, the verdict 4 cycles after the done and loads of 70 cycles
+  // Back-to-back (1023,813) codewords at Kmax 5 with the design's own timing, S = 64 groups a
+  // phase. The iterative core bench reports S + 6 cycles from a line phase's start to its done and
+  // S + 9 for a bit phase (Iterative core unit test, "Phase length"), counting the start and done
+  // cycles both, so the done comes 5 and 8 cycles after the last group. The remainder engine gives
+  // its verdict three cycles after the last word, which acf_vnu sends with the last group's LLRs,
+  // one cycle before the done, so the bit verdict comes 2 cycles after the done. The loader needs
+  // S + 6 cycles from the request to its last group (design notes, "Loading") and its verdict
+  // follows three cycles later, 72 cycles after the take. A top-level run at CONTEXTS = 2 shows
+  // these same four figures on every phase and load.
   task automatic soft_timing();
     step_scale = 1;
-    drain_min = 8;
-    drain_max = 8;
-    verdict_after_min = 4;
-    verdict_after_max = 4;
-    load_latency_min = 70;
-    load_latency_max = 70;
+    drain_min[0] = 5;
+    drain_max[0] = 5;
+    drain_min[1] = 8;
+    drain_max[1] = 8;
+    verdict_after_min = 2;
+    verdict_after_max = 2;
+    load_latency_min = 72;
+    load_latency_max = 72;
   endtask
 
   task automatic run_back_to_back(int contexts, int count, real budget);
@@ -2455,8 +2468,7 @@ module jobq_tb;
     set_profile(2, 0, CODE_1023_813, 0, 3'b010, 1'b1);
     set_soft_fields(2, 0, 8, 4, 4);
     step_scale = 1;
-    drain_min = 2;
-    drain_max = 30;
+    set_drain(2, 30);
     load_latency_min = 10;
     load_latency_max = 10;
     soft_script(1'b0, 0, 0);
@@ -2489,8 +2501,7 @@ module jobq_tb;
     set_profile(2, 0, CODE_1023_813, 0, 3'b010, 1'b1);
     set_soft_fields(2, 0, 6, 4, 4);
     step_scale = 1;
-    drain_min = 2;
-    drain_max = 30;
+    set_drain(2, 30);
     load_latency_min = 10;
     load_latency_max = 10;
     seq_restart_limit = 2'd1;
@@ -2575,8 +2586,7 @@ module jobq_tb;
     load_latency_min = 4;
     load_latency_max = 70;
     step_scale = 4;
-    drain_min = 1;
-    drain_max = 14;
+    set_drain(1, 14);
     verdict_after_min = -3;
     verdict_after_max = 10;
     random_flag_pct = 6;
