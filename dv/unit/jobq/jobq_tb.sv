@@ -2306,9 +2306,9 @@ module jobq_tb;
   // cycles both, so the done comes 5 and 8 cycles after the last group. The remainder engine gives
   // its verdict three cycles after the last word, which acf_vnu sends with the last group's LLRs,
   // one cycle before the done, so the bit verdict comes 2 cycles after the done. The loader needs
-  // S + 6 cycles from the request to its last group (design notes, "Loading") and its verdict
-  // follows three cycles later, 72 cycles after the take. A top-level run at CONTEXTS = 2 shows
-  // these same four figures on every phase and load.
+  // S + 6 cycles from the request to its last group, counted the same way (Acanthus-FEC design,
+  // "Iterative path", Loading), and its verdict follows three cycles later, 72 cycles after the
+  // take. A top-level run at CONTEXTS = 2 shows these four figures on every phase and load.
   task automatic soft_timing();
     step_scale = 1;
     drain_min[0] = 5;
