@@ -21,9 +21,10 @@ progress: depth 17
 soft: mode prove
 soft: depth 2
 soft_progress: mode prove
-soft_progress: depth 20
+soft_progress: depth 22
+soft_progress: vcd off
 soft_cover: mode cover
-soft_cover: depth 26
+soft_cover: depth 40
 soft_cover: vcd off
 parity: mode prove
 parity: depth 3
@@ -33,7 +34,7 @@ parity_progress: mode prove
 parity_progress: depth 20
 parity_progress: vcd off
 parity_cover: mode cover
-parity_cover: depth 24
+parity_cover: depth 40
 parity_cover: vcd off
 parity_late: mode bmc
 parity_late: depth 20
@@ -68,10 +69,10 @@ progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* %d
 soft_progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* acf_jobq_formal/g_soft_progress.* %u %d
 parity_progress: chformal -assert -remove acf_jobq_formal/g_progress.* acf_jobq_formal/g_soft_progress.* %u
 parity_progress: chformal -assert2assume t:$check acf_jobq_formal/g_restart_progress.* %d
-parity_bmc: chformal -assert -remove t:$check acf_jobq_formal/a_tag_single acf_jobq_formal/a_handover_once acf_jobq_formal/a_complete_once acf_jobq_formal/a_index_free acf_jobq_formal/g_parity.a_corrupt_not_ok acf_jobq_formal/g_parity.a_restart_limit acf_jobq_formal/g_parity.a_restart_count acf_jobq_formal/g_parity.a_hard_restarts acf_jobq_formal/g_parity.a_state_error_record acf_jobq_formal/g_parity.a_attempt_fresh acf_jobq_formal/g_parity.a_stale_dropped %u %u %u %u %u %u %u %u %u %u %d
+parity_bmc: chformal -assert -remove t:$check acf_jobq_formal/a_tag_single acf_jobq_formal/a_handover_once acf_jobq_formal/a_complete_once acf_jobq_formal/a_index_free acf_jobq_formal/g_parity.a_corrupt_not_ok acf_jobq_formal/g_parity.a_restart_limit acf_jobq_formal/g_parity.a_restart_count acf_jobq_formal/g_parity.a_hard_restarts acf_jobq_formal/g_parity.a_state_error_record acf_jobq_formal/g_parity.a_attempt_fresh acf_jobq_formal/g_parity.a_stale_dropped acf_jobq_formal/g_parity.a_line_drained %u %u %u %u %u %u %u %u %u %u %u %d
 soft_cover: chformal -assert -remove
 parity_cover: chformal -assert -remove
-parity_late: chformal -assert -remove t:$check acf_jobq_formal/g_parity.a_corrupt_not_ok %d
+parity_late: chformal -assert -remove t:$check acf_jobq_formal/g_parity.a_corrupt_not_ok acf_jobq_formal/g_parity.a_line_drained acf_jobq_formal/g_soft.a_bit_after_line %u %u %d
 
 [file jobq.f]
 acf_pkg.sv

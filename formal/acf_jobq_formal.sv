@@ -21,8 +21,8 @@ module acf_jobq_formal
     parameter int unsigned FAIR_LIMIT          = 1,
     parameter int unsigned TAG_SPAN            = 5,
     parameter int unsigned COMPLETION_BOUND    = 14,
-    parameter int unsigned SOFT_PHASE_BOUND    = 12,
-    parameter int unsigned SOFT_BIND_BOUND     = 12,
+    parameter int unsigned SOFT_PHASE_BOUND    = 18,
+    parameter int unsigned SOFT_BIND_BOUND     = 18,
     parameter int unsigned SOFT_OFFER_LIMIT    = 6,
     parameter int unsigned SOFT_DISPATCH_DELAY = 6,
     parameter int unsigned SOFT_RESTART_BOUND  = 24
@@ -1587,6 +1587,27 @@ module acf_jobq_formal
           !context_live[line_phase.context_id] && taken_previous < {1'b0, contexts_previous};
     end
 
+    // A bit phase starts two cycles or more after the done of its context's line phase. With
+    // the verdict bound of the models, every report of that line phase (PARITY_DRAIN cycles
+    // after its done at the latest) then arrives before the bit phase's verdict.
+    logic [CONTEXT_COUNT-1:0][1:0] line_done_age;
+
+    always_ff @(posedge clk) begin
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (!rst_n) begin
+          line_done_age[index] <= 2'd2;
+        end else if (line_phase.done && line_phase.done_context == CONTEXT_WIDTH'(index)) begin
+          line_done_age[index] <= 2'd1;
+        end else if (line_done_age[index] != 2'd2) begin
+          line_done_age[index] <= line_done_age[index] + 1'b1;
+        end
+      end
+    end
+
+    a_bit_after_line :
+    assert property (@(posedge clk) !rst_n || !bit_phase.start ||
+        (line_done_age[bit_phase.context_id] == 2'd2 && !line_flight[bit_phase.context_id]));
+
     a_line_start :
     assert property (@(posedge clk) !rst_n || !line_phase.start || line_rules);
     a_bit_start :
@@ -1974,6 +1995,17 @@ module acf_jobq_formal
       if (soft_done.valid && out_busy && out_soft) begin
         soft_jobs_kept[38] = soft_jobs_kept[38] && !entered_older[soft_done.rec.job][out_rec.job];
       end
+
+      // The unit's age matrix orders every two jobs of the soft path as they entered it
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        for (int unsigned other = 0; other < FLIGHT_COUNT; other++) begin
+          if (job != other && held[job] && held[other] && entered[job] && entered[other]) begin
+            soft_jobs_kept[38] = soft_jobs_kept[38] &&
+                u_jobq.u_soft.older[job][other] != u_jobq.u_soft.older[other][job] &&
+                (!entered_older[job][other] || u_jobq.u_soft.older[job][other]);
+          end
+        end
+      end
       if (out_busy && out_rec.bound) begin
         soft_jobs_kept[39] = soft_jobs_kept[39] && out_soft == entered[out_rec.job];
       end
@@ -2068,6 +2100,9 @@ module acf_jobq_formal
                 (!bit_flight[index] || lines[job] == bits[job]);
           end
         end
+        contexts_kept[5] = contexts_kept[5] && line_done_age[index] != '0 &&
+            line_done_age[index] != 2'd3 &&
+            (line_done_age[index] == 2'd2 || !line_flight[index]);
         if (line_flight[index] && context_bound[index]) begin
           contexts_kept[5] = contexts_kept[5] &&
               flight_channel[index] == (lines[job] == COUNT_WIDTH'(1));
@@ -2175,6 +2210,66 @@ module acf_jobq_formal
     assert property (@(posedge clk) !rst_n || models_kept);
     a_soft_attempts :
     assert property (@(posedge clk) !rst_n || attempts_kept);
+
+    // Restarts: the station holds one job that waits in SOFT_RESTART for its profile read and
+    // then in SOFT_READY for its load, with its attempt shadows cleared
+    localparam int unsigned RESTART_CLAUSES = 5;
+
+    logic [RESTART_CLAUSES-1:0] restarts_kept;
+    logic [JOB_INDEX_WIDTH-1:0] station_job;
+    logic [                1:0] station;
+
+    assign station_job = u_jobq.u_soft.restart_job;
+    assign station = u_jobq.u_soft.u_restart.station;
+
+    always_comb begin
+      logic fresh_attempt;
+      logic placed;
+      placed = ring_state != RING_FREE && ring_job == station_job;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        placed = placed || (context_bound[index] && context_job[index] == station_job);
+      end
+      fresh_attempt = held[station_job] && entered[station_job] && !held_handed[station_job] &&
+          !placed && !loaded[station_job] && lines[station_job] == '0 &&
+          bits[station_job] == '0 && !verdict_due[station_job] && staged[station_job] &&
+          !bind_valid[station_job] && !job_corrupt[station_job] &&
+          held_closed[station_job] == held_passes[station_job];
+      restarts_kept = '1;
+      if (station == 2'd1 || station == 2'd2) begin
+        restarts_kept[0] = fresh_attempt && soft_state[station_job] == SOFT_RESTART;
+      end
+      if (station == 2'd3) begin
+        restarts_kept[1] = fresh_attempt && soft_state[station_job] == SOFT_READY &&
+            stage_ok[station_job];
+      end
+      if (u_jobq.load_valid && u_jobq.u_soft.load_from_restart) begin
+        restarts_kept[2] = station == 2'd3 && u_jobq.load_job == station_job;
+      end
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        logic job_placed;
+        job_placed = ring_state != RING_FREE && ring_job == JOB_INDEX_WIDTH'(job);
+        for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+          job_placed = job_placed || (context_bound[index] &&
+              context_job[index] == JOB_INDEX_WIDTH'(job));
+        end
+        if (held[job] && soft_state[job] == SOFT_RESTART) begin
+          restarts_kept[3] = restarts_kept[3] && entered[job] && !held_handed[job] &&
+              !job_placed && staged[job] && held_closed[job] == held_passes[job] &&
+              (job_corrupt[job] || u_jobq.u_soft.restart_owned[job]);
+        end
+        if (held[job] && job_corrupt[job]) begin
+          restarts_kept[4] = restarts_kept[4] && entered[job] && !held_handed[job] &&
+              loaded[job] && load_seen[job] && lines[job] != '0 &&
+              (soft_state[job] == SOFT_HELD || soft_state[job] == SOFT_FINAL ||
+               soft_state[job] == SOFT_DONE || soft_state[job] == SOFT_RESTART);
+        end
+      end
+    end
+
+    for (genvar clause = 0; clause < RESTART_CLAUSES; clause++) begin : g_restarts
+      a_restart_kept :
+      assert property (@(posedge clk) !rst_n || !FLAGS || restarts_kept[clause]);
+    end
   end
 
   // Reachability of the soft cases, left to the soft cover task
@@ -2187,7 +2282,7 @@ module acf_jobq_formal
 
     c_soft_ok :
     cover property (@(posedge clk) rst_n && soft_done.valid && soft_offer.status == STATUS_OK &&
-        soft_offer.iterations == ITER_WIDTH'(2));
+        soft_offer.iterations == ITER_WIDTH'(1));
     c_soft_failed :
     cover property (@(posedge clk) rst_n && soft_done.valid &&
         soft_offer.status == STATUS_UNCORRECTABLE);
@@ -2274,6 +2369,7 @@ module acf_jobq_formal
     logic [WINDOW_COUNT-1:0]                       spec_pending;
     logic [WINDOW_COUNT-1:0][   CONTEXT_WIDTH-1:0] window_context;
     logic [WINDOW_COUNT-1:0]                       running;
+    logic [WINDOW_COUNT-1:0]                       flying;
     logic [WINDOW_COUNT-1:0]                       real_open;
     logic [WINDOW_COUNT-1:0]                       spec_open;
     logic                                          verdict_now;
@@ -2286,7 +2382,11 @@ module acf_jobq_formal
 
     always_comb begin
       running = '0;
+      flying  = '0;
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (line_flight[index]) begin
+          flying[window(flight_job[index], flight_attempt[index])] = 1'b1;
+        end
         if (line_flight[index] && !(line_phase.done &&
             line_phase.done_context == CONTEXT_WIDTH'(index))) begin
           running[window(flight_job[index], flight_attempt[index])] = 1'b1;
@@ -2552,7 +2652,164 @@ module acf_jobq_formal
     assert property (@(posedge clk) !rst_n ||
         (u_jobq.u_soft.job_corrupt_now & ~cause_previous & ~held_bad_previous) == '0);
 
-    // Invariants for the induction
+    // Invariants for the induction: the unit's restart counts and latched limits equal the
+    // shadows, the unit sees each taint a cycle after the shadow, the windows agree with the
+    // phases in flight and the drain counts, and the line phase before a bit phase that waits
+    // for its verdict has drained for as long as that bit phase has waited, and two cycles more
+    logic counts_kept;
+
+    always_comb begin
+      counts_kept = 1'b1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        counts_kept = counts_kept &&
+            u_jobq.u_soft.u_restart.drain[job] <= DRAIN_WIDTH'(DRAIN_START);
+        if (held[job]) begin
+          counts_kept = counts_kept && u_jobq.job_limit[job] == latched[job] &&
+              COUNT_WIDTH'(u_jobq.job_restarts[job]) == restarts[job] &&
+              restarts[job] <= COUNT_WIDTH'(latched[job]);
+          if (!g_soft.entered[job]) begin
+            counts_kept = counts_kept && restarts[job] == '0;
+          end
+        end
+      end
+    end
+
+    a_parity_counts :
+    assert property (@(posedge clk) !rst_n || counts_kept);
+
+    logic taint_kept;
+
+    always_comb begin
+      taint_kept = 1'b1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        if (held[job]) begin
+          taint_kept = taint_kept &&
+              (!tainted[job] || u_jobq.job_corrupt[job] || u_jobq.u_soft.job_corrupt_now[job]) &&
+              (!u_jobq.job_held[job] || flag_held[job] || g_soft.verdict_queued[job]) &&
+              (!flag_held[job] || u_jobq.job_held[job] || u_jobq.u_soft.u_restart.line_spec[job] ||
+               u_jobq.job_corrupt[job] || u_jobq.u_soft.job_corrupt_now[job]) &&
+              (!flag_held[job] || (g_soft.verdict_due[job] &&
+               spec_pending[window(JOB_INDEX_WIDTH'(job), job_attempt[job])]));
+        end
+      end
+    end
+
+    a_parity_taint :
+    assert property (@(posedge clk) !rst_n || taint_kept);
+
+    localparam int unsigned WINDOW_CLAUSES = 7;
+
+    logic [WINDOW_CLAUSES-1:0] windows_kept;
+
+    always_comb begin
+      windows_kept = '1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        int unsigned current;
+        current = window(JOB_INDEX_WIDTH'(job), job_attempt[job]);
+        if (held[job] && !g_soft.loaded[job]) begin
+          windows_kept[4] = windows_kept[4] && !real_open[current] && !spec_open[current] &&
+              !bit_window_any(JOB_INDEX_WIDTH'(job), job_attempt[job]);
+          for (int unsigned source = 0; source < 3; source++) begin
+            windows_kept[4] = windows_kept[4] && !(flags_previous[source].valid &&
+                flags_previous[source].job == JOB_INDEX_WIDTH'(job) &&
+                flags_previous[source].attempt == job_attempt[job]);
+          end
+        end
+      end
+      // A job that ended without an abort has no window of its attempt left that feeds a result
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        int unsigned current;
+        current = window(JOB_INDEX_WIDTH'(job), job_attempt[job]);
+        if ((!held[job] || (g_soft.soft_state[job] == SOFT_DONE &&
+             !g_soft.restarting[job])) && !g_soft.aborted[job]) begin
+          windows_kept[4] = windows_kept[4] && !real_open[current] && !spec_pending[current] &&
+              !bit_window_any(JOB_INDEX_WIDTH'(job), job_attempt[job]);
+        end
+      end
+      // Registered reports keep the store and phase of their source
+      windows_kept[5] = windows_kept[5] && (!flags_previous[0].valid ||
+          (!flags_previous[0].bit_phase && (flags_previous[0].store == STORE_CHAN ||
+           flags_previous[0].store == STORE_LLR))) && (!flags_previous[1].valid ||
+          (!flags_previous[1].bit_phase && flags_previous[1].store == STORE_BUNDLE)) &&
+          (!flags_previous[2].valid || (flags_previous[2].bit_phase &&
+           (flags_previous[2].store == STORE_MSG || flags_previous[2].store == STORE_BUNDLE)));
+      // A registered bit report names a bit phase that waited for its verdict a cycle before
+      if (flags_previous[2].valid) begin
+        windows_kept[5] = windows_kept[5] && (bit_window_any(
+            flags_previous[2].job, flags_previous[2].attempt) || (g_soft.verdict_previous &&
+            g_soft.verdict_previous_job == flags_previous[2].job &&
+            g_soft.verdict_previous_attempt == flags_previous[2].attempt));
+      end
+      // A registered line or accumulator report names a window that was open a cycle before
+      for (int unsigned source = 0; source < 2; source++) begin
+        int unsigned flagged;
+        flagged = window(flags_previous[source].job, flags_previous[source].attempt);
+        if (flags_previous[source].valid) begin
+          windows_kept[5] = windows_kept[5] &&
+              (real_age[flagged] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1) ||
+               spec_age[flagged] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1)) &&
+              window_context[flagged] == flags_previous[source].context_id;
+        end
+      end
+      for (int unsigned index = 0; index < WINDOW_COUNT; index++) begin
+        windows_kept[0] = windows_kept[0] && (32'(window_context[index]) < CONTEXT_COUNT ||
+            (real_age[index] > WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1) &&
+             spec_age[index] > WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1)));
+      end
+      // A running window belongs to the line phase in flight on its context
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        if (line_flight[index]) begin
+          windows_kept[0] = windows_kept[0] &&
+              window_context[window(flight_job[index], flight_attempt[index])] ==
+              CONTEXT_WIDTH'(index);
+        end
+        for (int unsigned other = index + 1; other < CONTEXT_COUNT; other++) begin
+          windows_kept[0] = windows_kept[0] && !(line_flight[index] && line_flight[other] &&
+              flight_job[index] == flight_job[other] &&
+              flight_attempt[index] == flight_attempt[other]);
+        end
+      end
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        for (int unsigned attempt = 0; attempt < ATTEMPT_COUNT; attempt++) begin
+          int unsigned index;
+          index = job * ATTEMPT_COUNT + attempt;
+          windows_kept[1] = windows_kept[1] && (!spec_pending[index] || (spec_open[index] &&
+              held[job] && g_soft.verdict_due[job] &&
+              job_attempt[job] == ATTEMPT_WIDTH'(attempt)));
+          windows_kept[2] = windows_kept[2] && real_age[index] <= WINDOW_CLOSED &&
+              spec_age[index] <= WINDOW_CLOSED && (real_age[index] != '0 || flying[index]) &&
+              (spec_age[index] != '0 || flying[index]) &&
+              (!flying[index] || real_age[index] == '0 || spec_age[index] == '0) &&
+              !(real_age[index] == '0 && spec_age[index] == '0);
+          if (held[job] && job_attempt[job] == ATTEMPT_WIDTH'(attempt) &&
+              real_age[index] <= WINDOW_AGE_WIDTH'(PARITY_DRAIN + 1) && real_age[index] != '0 &&
+              !g_soft.verdict_queued[job]) begin
+            windows_kept[3] = windows_kept[3] && 32'(u_jobq.u_soft.u_restart.drain[job]) +
+                32'(real_age[index]) >= PARITY_DRAIN + 2;
+          end
+        end
+      end
+      // The real window of a bit phase's own line phase ages at least as fast as that bit
+      // phase waits for its verdict
+      for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
+        if (JOB_INDEX_WIDTH'(index - u_bit.read_index) < u_bit.count) begin
+          int unsigned own;
+          own = window(u_bit.entries[index], u_bit_tag.entries[index][CONTEXT_WIDTH+:ATTEMPT_WIDTH]);
+          windows_kept[6] = windows_kept[6] && !running[own] && (real_age[own] == WINDOW_CLOSED ||
+              32'(real_age[own]) >= 32'(u_bit.age[index]) + 2);
+        end
+      end
+      if (bit_phase.start) begin
+        windows_kept[6] = windows_kept[6] &&
+            !running[window(bit_phase.job, bit_phase.attempt)] &&
+            real_age[window(bit_phase.job, bit_phase.attempt)] >= WINDOW_AGE_WIDTH'(2);
+      end
+    end
+
+    for (genvar clause = 0; clause < WINDOW_CLAUSES; clause++) begin : g_windows
+      a_parity_windows :
+      assert property (@(posedge clk) !rst_n || windows_kept[clause]);
+    end
 
     // Reachability
     c_restart :

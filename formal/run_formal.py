@@ -37,20 +37,16 @@ TASKS = [
 # the induction step alone failed, so a counterexample from reset or a run that cannot finish is
 # still a failure.
 KNOWN_ISSUES = {
-    "acf_jobq_parity": "induction does not close at depth 3, and a_corrupt_not_ok fails from reset "
-                       "at step 19 when a line report comes after the verdict",
+    "acf_jobq_parity": "induction does not close at depth 3: a_attempt_fresh fails on a state where "
+                       "a line phase of an older job on the same index still runs after four "
+                       "dispatches, because the ring controller models may hold done for ever",
     "acf_jobq_parity_progress": "induction does not close at depth 20",
 }
 
 # Bounded runs with a known counterexample of the harness's neighbour model. Such a task still runs,
 # and it counts as a known issue only when it ends on a failed assertion named here, so a crash, a
 # time-out or any other failed assertion is still a failure.
-KNOWN_COUNTEREXAMPLES = {
-    "acf_jobq_parity_late": ("a_corrupt_not_ok",
-                             "the harness lets a bit phase give its verdict three cycles after the "
-                             "line phase before it ended, ahead of that phase's last accumulator "
-                             "report, which the design's own bit phases cannot do"),
-}
+KNOWN_COUNTEREXAMPLES = {}
 
 
 def task_depth(sby, task):
