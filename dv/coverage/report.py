@@ -19,6 +19,10 @@ NOT_MEASURED = re.compile(r"^rtl/(chk|mem/sim)/")
 # Outcome bins that the testbench prints at the end of every run, and the bins that must be seen
 OUTCOME_LINES = ("COMPLETIONS", "COMPLETION_STAGES", "SOFT_ITERATIONS")
 
+# Script steps of the case files that lead to the END mask
+STEP_NEXT_PART = 0x20
+STEP_END = 0xFF
+
 # Checker cover points that only the unit bench of job tracking reaches, where it demands them
 UNIT_ONLY_COVERS = {
     "spec_error_dropped": "demanded by unit_jobq: at the top level the bit phase's verdict always comes "
@@ -177,20 +181,36 @@ def scoreboard_points(sources):
 
 def end_mask(run):
     """Mask of the END step in the run's script, which the testbench fails on when unmet. A run
-    that took the simulator run's cases names their folder in its log."""
-    script = run / "script.txt"
+    that took the simulator run's cases names their folder in its log. A case in parts has its
+    END step in the last part, which we reach through the NEXT_PART steps."""
+    case = run
     log = run / "run.log"
-    if not script.exists() and log.exists():
+    if not (case / "script.txt").exists() and log.exists():
         shared = re.search(r"^# cases from (\S+)$", log.read_text(errors="replace"), re.MULTILINE)
         if shared:
-            script = Path(shared.group(1)) / "script.txt"
+            case = Path(shared.group(1))
+    script = case / "script.txt"
     if not script.exists():
         return 0
-    for line in script.read_text().splitlines():
-        words = line.split()
-        if len(words) >= 2 and int(words[0], 16) == 0xFF:
-            return int(words[1], 16)
-    return 0
+    seen = set()
+    while True:
+        seen.add(script)
+        following = None
+        for line in script.read_text().splitlines():
+            words = line.split()
+            if len(words) < 2:
+                continue
+            code = int(words[0], 16)
+            if code == STEP_END:
+                return int(words[1], 16)
+            if code == STEP_NEXT_PART:
+                following = case / f"part{int(words[1], 16)}" / "script.txt"
+                break
+        if following is None:
+            return 0
+        if following in seen or not following.exists():
+            raise Failure(f"{relative(script)}: NEXT_PART names a missing or earlier part ({relative(following)})")
+        script = following
 
 
 def checker_hits(log_text):
@@ -208,17 +228,27 @@ def checker_hits(log_text):
 
 
 def sva_hits(path):
-    """Hit counts of the bound checkers' cover properties in one run's coverage file, by label.
-    Verilator merges the instances of a generate loop into one point."""
+    """Hit counts of the bound checkers' cover properties in one run's coverage file, by checker,
+    label and instance. Verilator merges the instances of a generate loop into one point, but a
+    checker bound to several units keeps one point per unit."""
     hits = {}
     for line in path.read_text(errors="replace").splitlines():
         if "t\x02user" not in line:
             continue
         for fields, count in read_points_text(line):
             if fields["f"].startswith("rtl/chk/"):
-                label = fields.get("o", "")
-                hits[label] = hits.get(label, 0) + count
+                key = (Path(fields["f"]).stem, fields.get("o", ""), fields.get("h", ""))
+                hits[key] = hits.get(key, 0) + count
     return hits
+
+
+def property_names(keys):
+    """Name of each cover property as a test demands it: the label, or checker.label where the
+    label occurs in more than one checker."""
+    checkers = defaultdict(set)
+    for checker, label, _ in keys:
+        checkers[label].add(checker)
+    return {key: key[1] if len(checkers[key[1]]) == 1 else f"{key[0]}.{key[1]}" for key in keys}
 
 
 def run_outcomes(log_text):
@@ -376,7 +406,7 @@ def main():
         demanding = sorted(run for run, mask in masks.items() if mask >> bit & 1)
         reached = [run for run in demanding if run in passed]
         state = "hit" if reached else "MISSED"
-        print(f"cover {name:<22} {state:<7} demanded by {', '.join(demanding) or 'no test'}")
+        print(f"cover {name:<24} {state:<7} demanded by {', '.join(demanding) or 'no test'}")
         if not reached:
             failures.append(f"cover point {name} is not reached by a passing test that demands it")
 
@@ -387,27 +417,50 @@ def main():
     for test, listed in load_list(ROOT / args.list).CHECKER_COVER.items():
         for name in listed.split(","):
             checker_demands[name].append(f"top_{test}")
-    run_hits = {}
-    for run in runs:
-        hits = checker_hits((run / "run.log").read_text(errors="replace"))
-        if run.name in passed:
-            hits.update(sva_hits(run / "coverage.dat"))
-        run_hits[run.name] = hits
-    properties = set().union(*(sva_hits(path) for path in data[:1]))
-    if not properties:
+    property_runs = {run.name: sva_hits(run / "coverage.dat") for run in runs if run.name in passed}
+    property_name = property_names(set().union(*property_runs.values()))
+    if not property_name:
         failures.append("the coverage files hold no cover property of the bound checkers "
                         "(the testbench must be built with --coverage-user)")
-    reported = set().union(*run_hits.values())
-    for name in sorted(reported | set(checker_demands)):
+    instances = defaultdict(set)
+    for key, name in property_name.items():
+        instances[name].add(key[2])
+    ambiguous = {key[1] for key, name in property_name.items() if name != key[1]}
+
+    # Per run: the jobq checker's points by name, and the instances of each cover property reached
+    run_hits = {}
+    for run in runs:
+        log_text = (run / "run.log").read_text(errors="replace")
+        hits = {name: {"": count} for name, count in checker_hits(log_text).items()}
+        for key, count in property_runs.get(run.name, {}).items():
+            hits.setdefault(property_name[key], {})[key[2]] = count
+        run_hits[run.name] = hits
+    for name in set().union(*run_hits.values()) - set(instances):
+        instances[name] = {""}
+
+    for name in sorted(set(instances) | set(checker_demands)):
         if name in UNIT_ONLY_COVERS:
-            print(f"cover {name:<22} unit    {UNIT_ONLY_COVERS[name]} (checker)")
+            print(f"cover {name:<24} unit    {UNIT_ONLY_COVERS[name]} (checker)")
             continue
         demanding = sorted(checker_demands.get(name, []))
-        reached = [run for run in demanding if run in passed and run_hits.get(run, {}).get(name, 0) > 0]
-        state = "hit" if reached else "MISSED"
-        print(f"cover {name:<22} {state:<7} demanded by {', '.join(demanding) or 'no test'} (checker)")
+        if name in ambiguous:
+            failures.append(f"checker cover point {name} is demanded by {', '.join(demanding)} but names points "
+                            f"of several checkers, so it must be named as checker.{name}")
+            continue
+        reached = [run for run in demanding if run in passed
+                   and any(count > 0 for count in run_hits.get(run, {}).get(name, {}).values())]
+        # A point of a checker bound to several units counts once every unit's instance is reached
+        places = {place for run in reached for place, count in run_hits[run][name].items() if count > 0}
+        missing = instances.get(name, {""}) - places
+        others = sum(any(count > 0 for count in run_hits[run].get(name, {}).values()) for run in passed)
+        state = "hit" if reached and not missing else "MISSED"
+        print(f"cover {name:<24} {state:<7} demanded by {', '.join(demanding) or 'no test'}, "
+              f"reached in {others} runs (checker)")
         if not reached:
             failures.append(f"checker cover point {name} is not reached by a passing test that demands it")
+        elif missing:
+            failures.append(f"checker cover point {name} is not reached in {', '.join(sorted(missing))} "
+                            f"by a passing test that demands it")
 
     # Outcome bins of the completion port over every passing run
     outcomes = defaultdict(int)
