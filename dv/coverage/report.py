@@ -23,14 +23,34 @@ OUTCOME_LINES = ("COMPLETIONS", "COMPLETION_STAGES", "SOFT_ITERATIONS")
 STEP_NEXT_PART = 0x20
 STEP_END = 0xFF
 
-# Checker cover points that only the unit bench of job tracking reaches, where it demands them
+# Checker cover points that only a unit bench reaches, the bench that demands each, and why the top
+# level never reaches it
 UNIT_ONLY_COVERS = {
-    "spec_error_dropped": "demanded by unit_jobq: at the top level the bit phase's verdict always comes "
-                          "before the first report of the speculative line phase after it, so its "
-                          "errors reach the tail record instead of the hold",
-    "stale_flag_dropped": "demanded by unit_jobq: at the top level a restart waits until its old "
-                          "attempt's reports have drained, so no report names an old attempt",
+    "spec_error_dropped": ("unit_jobq", "at the top level the bit phase's verdict always comes before the first "
+                                        "report of the speculative line phase after it, so its errors reach the "
+                                        "tail record instead of the hold"),
+    "stale_flag_dropped": ("unit_jobq", "at the top level a restart waits until its old attempt's reports have "
+                                        "drained, so no report names an old attempt"),
 }
+
+# The top level's launchers register their start pulse, so a unit's next phase starts in the cycle after
+# issue_last and its first group leaves one cycle after the last group of the phase before. Points of a
+# phase right behind another with no gap are reached in the unit benches, which start a phase in the
+# issue_last cycle.
+NO_GAP = "at the top level a phase's first group follows the last group of the phase before after one idle cycle"
+UNIT_ONLY_COVERS.update({
+    "acf_mem_rings_chk.c_back_to_back": ("unit_line", NO_GAP),
+    "c_back_to_back_context": ("unit_line", NO_GAP),
+    "c_back_to_back_code": ("unit_line", NO_GAP),
+    "c_line_back_to_back": ("unit_vnu", NO_GAP),
+    "c_bit_back_to_back": ("unit_vnu", NO_GAP),
+    "c_back_to_back_job": ("unit_vnu", NO_GAP),
+    "c_back_to_back_scale": ("unit_vnu", NO_GAP),
+    "c_vnu_pack_next_job": ("unit_mem", NO_GAP),
+    "acf_syn_chk.c_back_to_back": ("unit_syn", NO_GAP + " (the hard engine's instance is reached at the top "
+                                               "level, the iterative engines' is not)"),
+})
+
 OUTCOME_BINS = (
     [("COMPLETIONS", status) for status in ("OK", "UNCORRECTABLE", "PROFILE_ERROR", "FRAMING_ERROR", "INVALID",
                                             "ABORTED", "STATE_ERROR")]
@@ -236,8 +256,10 @@ def sva_hits(path):
         if "t\x02user" not in line:
             continue
         for fields, count in read_points_text(line):
-            if fields["f"].startswith("rtl/chk/"):
-                key = (Path(fields["f"]).stem, fields.get("o", ""), fields.get("h", ""))
+            # A unit bench's build names its files from the bench's folder
+            file = re.sub(r"^(\.\./)+", "", fields["f"])
+            if file.startswith("rtl/chk/"):
+                key = (Path(file).stem, fields.get("o", ""), fields.get("h", ""))
                 hits[key] = hits.get(key, 0) + count
     return hits
 
@@ -303,8 +325,9 @@ def main():
         raise Failure(f"no test runs in {args.tests}")
     passed = {run.name for run in runs if (run / "coverage.dat").exists()
               and "TEST PASSED" in (run / "run.log").read_text(errors="replace")}
-    data = [run / "coverage.dat" for run in runs if run.name in passed]
-    print(f"test runs: {len(runs)}, credited: {len(data)}")
+    # Line and branch points come from the top-level runs, cover properties also from the unit benches
+    data = [run / "coverage.dat" for run in runs if run.name in passed and not run.name.startswith("unit_")]
+    print(f"test runs: {len(runs)}, credited: {len(passed)}, of which top-level: {len(data)}")
     for run in runs:
         if run.name not in passed:
             print(f"not credited: {run.name} (failed, or run without coverage)")
@@ -413,18 +436,26 @@ def main():
     # Cover points of the bound checkers: those of acf_jobq_chk from the CHECKER_COVER lines of the
     # runs, and the cover properties of the others from each run's coverage file. Each must be named
     # in the CHECKER_COVER entry of some test and reached in a passing run of such a test.
+    test_list = load_list(ROOT / args.list)
     checker_demands = defaultdict(list)
-    for test, listed in load_list(ROOT / args.list).CHECKER_COVER.items():
+    for test, listed in test_list.CHECKER_COVER.items():
         for name in listed.split(","):
             checker_demands[name].append(f"top_{test}")
+    unit_demands = {}
+    for test in test_list.TESTS:
+        for plusarg in test.get("plusargs", []):
+            if test.get("group") == "unit" and plusarg.startswith("+CHECKER_COVER="):
+                unit_demands[test["name"]] = set(plusarg.partition("=")[2].split(","))
     property_runs = {run.name: sva_hits(run / "coverage.dat") for run in runs if run.name in passed}
     property_name = property_names(set().union(*property_runs.values()))
     if not property_name:
         failures.append("the coverage files hold no cover property of the bound checkers "
                         "(the testbench must be built with --coverage-user)")
     instances = defaultdict(set)
-    for key, name in property_name.items():
-        instances[name].add(key[2])
+    for run, hits in property_runs.items():
+        if not run.startswith("unit_"):
+            for key in hits:
+                instances[property_name[key]].add(key[2])
     ambiguous = {key[1] for key, name in property_name.items() if name != key[1]}
 
     # Per run: the jobq checker's points by name, and the instances of each cover property reached
@@ -440,7 +471,22 @@ def main():
 
     for name in sorted(set(instances) | set(checker_demands)):
         if name in UNIT_ONLY_COVERS:
-            print(f"cover {name:<24} unit    {UNIT_ONLY_COVERS[name]} (checker)")
+            # The job tracking checker fails the bench's own run on a missed demand. A cover property
+            # must be reached in every instance that the bench binds, in its passing run here.
+            bench, reason = UNIT_ONLY_COVERS[name]
+            places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
+            measured = name in set(property_name.values())
+            state = "unit" if not measured or (places and all(places.values())) else "MISSED"
+            print(f"cover {name:<24} {state:<7} demanded by {bench}: {reason} (checker)")
+            if name not in unit_demands.get(bench, set()):
+                failures.append(f"checker cover point {name} is listed as reached by {bench}, "
+                                f"whose entry in the test list does not demand it")
+            elif measured and bench not in passed:
+                failures.append(f"checker cover point {name} is listed as reached by {bench}, "
+                                f"which has no passing run here")
+            elif measured and state != "unit":
+                failures.append(f"checker cover point {name} is not reached in every instance by {bench}, "
+                                f"which demands it")
             continue
         demanding = sorted(checker_demands.get(name, []))
         if name in ambiguous:

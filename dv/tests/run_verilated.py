@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Runs the top-level tests on the Verilator build of the testbench and prints the closing count."""
+"""Runs the top-level tests on the Verilator build of the testbench, and optionally the unit benches that
+demand checker cover points, and prints the closing count."""
 
 import argparse
 import importlib.util
@@ -10,18 +11,52 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parents[2]
 CASES_DONE = "cases.done"
 CASES_FAILED = "cases.failed"
 
+# A unit bench's build takes several minutes on a loaded machine
+BUILD_TIMEOUT = 1800
 
-def load_tests(list_path, only):
+
+def demands_property(test):
+    """Whether a unit bench demands a cover property of a bound checker (labelled c_ and named
+    with its checker where two checkers share the label). The job tracking checker counts its own
+    points and fails the bench's run on a missed one, so its benches need no build here."""
+    for arg in test["plusargs"]:
+        if arg.startswith("+CHECKER_COVER="):
+            if any(name.split(".")[-1].startswith("c_") for name in arg.partition("=")[2].split(",")):
+                return True
+    return False
+
+
+def load_tests(list_path, only, units):
     spec = importlib.util.spec_from_file_location("testlist", list_path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     tests = [test for test in module.TESTS if test.get("group") == "top" and not test.get("two_state")]
+    if units:
+        tests += [test for test in module.TESTS if test.get("group") == "unit" and demands_property(test)]
     if only:
         tests = [test for test in tests if test["name"] in only]
     return tests
+
+
+def build_unit(test, obj_root, verilator, jobs, timeout):
+    """A Verilator build of the unit bench with the checkers' cover properties counted. Benches
+    that share a file list share the build."""
+    bench = ROOT / test["lists"][0]
+    obj = obj_root / bench.parent.name
+    obj.mkdir(parents=True, exist_ok=True)
+    command = [verilator, "--binary", "--timing", "--assert", "--coverage-user", "-Wno-fatal", "-j", str(jobs),
+               "--top-module", test["top"], "-Mdir", str(obj), "-F", bench.name]
+    with open(obj / "build.log", "w") as log:
+        try:
+            done = subprocess.run(command, cwd=bench.parent, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return None
+    binary = obj / f"V{test['top']}"
+    return binary if done.returncode == 0 and binary.exists() else None
 
 
 def shared_cases(test, cases_root, deadline):
@@ -115,9 +150,13 @@ def main():
                         help="seconds from the start to wait for cases that the simulator run is still writing")
     parser.add_argument("--order", help="run times of an earlier run (name and seconds a line), to start the "
                                         "longest tests first")
+    parser.add_argument("--units", help="build folder for the unit benches whose entries demand checker cover "
+                                        "points, each built with its cover properties counted and run beside "
+                                        "the top-level tests")
+    parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     args = parser.parse_args()
 
-    tests = load_tests(args.list, args.only)
+    tests = load_tests(args.list, args.only, args.units)
     binary = Path(args.binary).resolve()
     if not binary.exists():
         print(f"no testbench binary at {binary}")
@@ -132,9 +171,27 @@ def main():
     deadline = time.monotonic() + args.cases_wait
     jobs = args.jobs if args.jobs > 0 else (os.cpu_count() or 1)
 
+    # Unit benches first, one build each, with the job count shared out among the builds
+    binaries = {}
     passed = failed = 0
+    units = [test for test in tests if test["group"] == "unit"]
+    if units:
+        unit_root = Path(args.units).resolve()
+        benches = {ROOT / test["lists"][0]: test for test in units}
+        with ThreadPoolExecutor(max_workers=min(jobs, len(benches))) as pool:
+            built = {bench: pool.submit(build_unit, test, unit_root, args.verilator,
+                                        max(1, jobs // len(benches)), max(args.timeout, BUILD_TIMEOUT))
+                     for bench, test in benches.items()}
+        for test in units:
+            binaries[test["name"]] = built[ROOT / test["lists"][0]].result()
+            if binaries[test["name"]] is None:
+                print(f"FAIL verilator_{test['name']} (build in {unit_root})", flush=True)
+                failed += 1
+        tests = [test for test in tests if binaries.get(test["name"], binary) is not None]
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        runs = [pool.submit(run_test, test, binary, build_root, args.timeout, args.coverage, cases_root, deadline)
+        runs = [pool.submit(run_test, test, binaries.get(test["name"], binary), build_root, args.timeout,
+                            args.coverage, None if test["group"] == "unit" else cases_root, deadline)
                 for test in longest_first(tests, args.order)]
         for run in as_completed(runs):
             test, ok, seconds, log_path = run.result()
