@@ -508,11 +508,11 @@ COVER = {
 }
 
 
-# Cover points of the job tracking checker that a test must reach, handed to its run as
-# +CHECKER_COVER
+# Cover points of the bound checkers that a test must reach, handed to its run as +CHECKER_COVER
 CHECKER_COVER = {
-    "context_three_codes": "three_iterating,line_pick_speculative,line_start_draining,bit_start_draining",
-    "context_four_jobs": "bind_freed_context,line_pick_plain,three_iterating",
+    "context_three_codes": "three_iterating,line_pick_speculative,line_start_draining,bit_start_draining,"
+                           "c_context_in_use,c_issue_while_draining,c_three_contexts,c_line_beside_bit",
+    "context_four_jobs": "bind_freed_context,line_pick_plain,three_iterating,c_three_contexts",
     "context_abort": "release_parked,bind_freed_context",
     "context_parked_abort": "release_parked",
     "context_parked_parity": "release_parked,restart_taken,state_error_done",

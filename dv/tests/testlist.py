@@ -161,16 +161,22 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed2", "soft", "soft_tb", "soft_tb", seed=2, vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed4", "soft", "soft_tb", "soft_tb", seed=4, vectors={"load_vectors": "load_vectors.txt"}),
-    unit("unit_mem", "mem", "mem_tb", "mem_tb", vectors={"load_vectors": "load_vectors.txt"}),
+    # These benches start a phase right behind another with no idle cycle, which the top level never does,
+    # and demand the checker points of it
+    unit("unit_mem", "mem", "mem_tb", "mem_tb", vectors={"load_vectors": "load_vectors.txt"},
+         extra=["+CHECKER_COVER=c_vnu_pack_next_job"]),
     unit("unit_rings", "rings", "rings_tb", "rings"),
-    unit("unit_line", "line", "line_tb", "line", vectors={"vectors": "vectors.txt"}),
-    unit("unit_vnu", "vnu", "vnu_tb", "vnu", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt"),
+    unit("unit_line", "line", "line_tb", "line", vectors={"vectors": "vectors.txt"},
+         extra=["+CHECKER_COVER=acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,c_back_to_back_code"]),
+    unit("unit_vnu", "vnu", "vnu_tb", "vnu", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt",
+         extra=["+CHECKER_COVER=c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,c_back_to_back_scale"]),
     unit("unit_core", "core", "core_tb", "core", vectors={"vectors": "core_vectors.txt"}),
     unit("unit_out", "out", "acf_out_tb", "out"),
     unit("unit_mlgd", "mlgd", "acf_mlgd_tb", "mlgd",
          vectors={"vectors": "vectors.txt", "throughput": "throughput.txt"}),
     unit("unit_enc", "enc", "enc_tb", "enc_tb", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt"),
-    unit("unit_syn", "syn", "syn_tb", "syn_tb", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt"),
+    unit("unit_syn", "syn", "syn_tb", "syn_tb", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt",
+         extra=["+CHECKER_COVER=acf_syn_chk.c_back_to_back"]),
 ]
 
 # make random-long sets these, and the list then holds that long run alone
