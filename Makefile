@@ -89,13 +89,13 @@ verilator-build:
 
 # The top-level tests on that build, each leaving its coverage beside its log. CASES=build/test takes
 # the cases that a simulator run of the same list writes, waiting up to CASES_WAIT seconds for those
-# it has not finished.
+# it has not finished. The unit benches that demand a checker cover property build and run there too.
 CASES_WAIT ?= 0
 
 verilator-run:
 	rm -rf $(COVERAGE_BUILD)/test
 	$(PYTHON) dv/tests/run_verilated.py --binary $(COVERAGE_BUILD)/obj/Vacf_tb --build $(COVERAGE_BUILD)/test \
-	  --coverage --jobs $(COVERAGE_JOBS) --order $(TEST_TIMES) \
+	  --coverage --jobs $(COVERAGE_JOBS) --order $(TEST_TIMES) --units $(COVERAGE_BUILD)/units \
 	  $(if $(CASES),--cases $(CASES) --cases-wait $(CASES_WAIT))
 
 verilator-test: verilator-build
