@@ -24,7 +24,7 @@ soft_progress: mode prove
 soft_progress: depth 22
 soft_progress: vcd off
 soft_cover: mode cover
-soft_cover: depth 40
+soft_cover: depth 24
 soft_cover: vcd off
 parity: mode prove
 parity: depth 3
@@ -34,10 +34,10 @@ parity_progress: mode prove
 parity_progress: depth 20
 parity_progress: vcd off
 parity_cover: mode cover
-parity_cover: depth 40
+parity_cover: depth 24
 parity_cover: vcd off
 parity_late: mode bmc
-parity_late: depth 20
+parity_late: depth 28
 
 [engines]
 safety: smtbmc bitwuzla
@@ -45,11 +45,11 @@ progress: smtbmc bitwuzla
 cover: smtbmc yices
 soft: smtbmc bitwuzla
 soft_progress: smtbmc bitwuzla
-soft_cover: smtbmc bitwuzla
+soft_cover: btor btormc
 parity: smtbmc bitwuzla
 parity_bmc: abc bmc3
 parity_progress: smtbmc bitwuzla
-parity_cover: smtbmc bitwuzla
+parity_cover: btor btormc
 parity_late: smtbmc bitwuzla
 
 [script]

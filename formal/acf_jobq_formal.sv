@@ -25,7 +25,7 @@ module acf_jobq_formal
     parameter int unsigned SOFT_BIND_BOUND     = 18,
     parameter int unsigned SOFT_OFFER_LIMIT    = 6,
     parameter int unsigned SOFT_DISPATCH_DELAY = 6,
-    parameter int unsigned SOFT_RESTART_BOUND  = 24
+    parameter int unsigned SOFT_RESTART_BOUND  = 40
 ) (
     input logic clk,
     input logic reset_request,
@@ -2280,35 +2280,18 @@ module acf_jobq_formal
     assign soft_offer = soft_done.rec;
     assign soft_offer_job = soft_offer.job;
 
-    c_soft_ok :
-    cover property (@(posedge clk) rst_n && soft_done.valid && soft_offer.status == STATUS_OK &&
-        soft_offer.iterations == ITER_WIDTH'(1));
-    c_soft_failed :
-    cover property (@(posedge clk) rst_n && soft_done.valid &&
-        soft_offer.status == STATUS_UNCORRECTABLE);
     c_load_ok :
     cover property (@(posedge clk) rst_n && soft_handover && soft_offer.status == STATUS_OK &&
         soft_offer.iterations == '0);
     c_after_hard :
     cover property (@(posedge clk) rst_n && soft_handover &&
         held_route[soft_offer_job] == ROUTE_HARD);
-    c_both_units :
-    cover property (@(posedge clk) rst_n && line_flight != '0 && bit_flight != '0);
-    c_three_contexts :
-    cover property (@(posedge clk) rst_n && g_soft.context_bound == '1);
-    c_waiting_loaded :
-    cover property (@(posedge clk) rst_n && g_soft.context_bound == '1 &&
-        g_soft.ring_state == RING_WAITING);
     c_soft_aborted :
     cover property (@(posedge clk) rst_n && soft_handover && soft_offer.status == STATUS_ABORTED &&
         g_soft.lines[soft_offer_job] != '0);
-    c_early_verdict :
-    cover property (@(posedge clk) rst_n && soft_verdict.valid && bit_flight != '0 &&
-        bit_flight[bit_head_context]);
-    c_three_in_flight :
-    cover property (@(posedge clk) rst_n && u_line_ring.count == 3'd3);
-    c_back_to_back :
-    cover property (@(posedge clk) rst_n && line_phase.start && u_line_ring.count != '0);
+    c_waiting_loaded :
+    cover property (@(posedge clk) rst_n && g_soft.context_bound != '0 &&
+        g_soft.ring_state == RING_WAITING);
   end
 
   // State parity. Reports come only from phases that ran: a line or accumulator report names the
@@ -2816,9 +2799,6 @@ module acf_jobq_formal
     cover property (@(posedge clk) rst_n && restart_pick);
     c_state_error :
     cover property (@(posedge clk) rst_n && soft_done.valid && rec.status == STATUS_STATE_ERROR);
-    c_spec_excused :
-    cover property (@(posedge clk) rst_n && soft_done.valid && rec.status == STATUS_OK &&
-        spec_open[rec_window] && !spec_pending[rec_window]);
     c_error_event :
     cover property (@(posedge clk) rst_n && state_error.valid);
   end

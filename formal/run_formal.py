@@ -17,16 +17,16 @@ FORMAL = Path(__file__).resolve().parent
 # (sby file, task, kind), longest first. A proof must end in a k-induction proof, a bounded run
 # must hold to its depth, a cover run must reach every cover statement.
 TASKS = [
+    ("acf_jobq.sby", "parity_cover", "cover"),
+    ("acf_jobq.sby", "soft_cover", "cover"),
     ("acf_jobq.sby", "parity_progress", "prove"),
+    ("acf_jobq.sby", "soft_progress", "prove"),
+    ("acf_jobq.sby", "parity_late", "bmc"),
     ("acf_jobq.sby", "soft", "prove"),
     ("acf_jobq.sby", "safety", "prove"),
-    ("acf_jobq.sby", "soft_progress", "prove"),
-    ("acf_jobq.sby", "soft_cover", "cover"),
-    ("acf_jobq.sby", "parity_cover", "cover"),
     ("acf_jobq.sby", "progress", "prove"),
     ("acf_jobq.sby", "parity", "prove"),
     ("acf_jobq.sby", "parity_bmc", "bmc"),
-    ("acf_jobq.sby", "parity_late", "bmc"),
     ("acf_jobq.sby", "cover", "cover"),
     ("acf_regs.sby", "prove", "prove"),
     ("acf_regs.sby", "cover", "cover"),
@@ -40,7 +40,9 @@ KNOWN_ISSUES = {
     "acf_jobq_parity": "induction does not close at depth 3: a_attempt_fresh fails on a state where "
                        "a line phase of an older job on the same index still runs after four "
                        "dispatches, because the ring controller models may hold done for ever",
-    "acf_jobq_parity_progress": "induction does not close at depth 20",
+    "acf_jobq_parity_progress": "induction does not close at depth 20: it starts from a corrupt "
+                                "job that has waited close to the bound with its verdict still due, "
+                                "and no invariant ties the wait to that verdict and the drain",
 }
 
 # Bounded runs with a known counterexample of the harness's neighbour model. Such a task still runs,
@@ -57,7 +59,7 @@ def task_depth(sby, task):
 
 def count_checks(workdir, kind):
     cell = "$cover" if kind == "cover" else "$assert"
-    for model in ("design_smt2.log", "design_aiger.log"):
+    for model in ("design_smt2.log", "design_aiger.log", "design_btor.log"):
         log = workdir / "model" / model
         if log.exists():
             counts = re.findall(r"^\s+(\d+)\s+" + re.escape(cell) + r"\s*$", log.read_text(),
