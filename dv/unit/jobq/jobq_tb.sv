@@ -72,6 +72,7 @@ module jobq_tb;
   logic clk;
   logic rst_n;
   int   cycle;
+  bit   reset_edge;
 
   initial begin
     clk = 1'b0;
@@ -1089,6 +1090,16 @@ module jobq_tb;
     done_t rec;
     cycle = cycle + 1;
 
+    // Registered outputs show the reset only from the edge after the first reset edge, which may
+    // already be the first cycle out of a one-cycle reset
+    if (reset_edge) begin
+      check(load.valid !== 1'b1 && line_phase.start !== 1'b1 && bit_phase.start !== 1'b1 &&
+                soft_done.valid !== 1'b1,
+            $sformatf("soft path active in reset (load %b, line start %b, bit start %b, done %b)",
+                      load.valid, line_phase.start, bit_phase.start, soft_done.valid));
+    end
+    reset_edge = !rst_n;
+
     if (!rst_n) begin
       clear_model();
       check(!cmd_ready, "cmd_ready high in reset");
@@ -1112,10 +1123,6 @@ module jobq_tb;
       bit_phase.issuing <= 1'b0;
       bit_phase.issue_last <= 1'b0;
       env_flag_valid <= 1'b0;
-      if (cycle > 2) begin
-        check(load.valid !== 1'b1 && line_phase.start !== 1'b1 && bit_phase.start !== 1'b1 &&
-                  soft_done.valid !== 1'b1, "soft path active in reset");
-      end
     end else begin
       check_state();
       on_done(1'b0);
@@ -2263,7 +2270,8 @@ module jobq_tb;
   endtask
 
   // The speculative line phase runs on after the zero verdict, so a second flag of the same
-  // attempt reaches the tail record, which must not count it again
+  // attempt reaches the tail record, which must not count it again, and a first one is counted
+  // there once
   task automatic test_parity_tail();
     int id;
     int events_before;
@@ -2297,6 +2305,29 @@ module jobq_tb;
               state_error_last_tag == 8'h66,
           $sformatf("held and tail flags: %0d state errors, %0d restarts",
                     state_error_count - events_before, commands[id].accepted.restarts));
+
+    // A lone tail flag well past the drain window of the verdict. The tail must stay open until
+    // the phase is done, or the flag reaches the ended job and restarts it.
+    events_before = state_error_count;
+    decode(8'h67, 1, 2'd1, id);
+    wait_speculative_line(id, 3);
+    while (commands[id].verdict_wait) @(negedge clk);
+    idle(2 * PARITY_DRAIN + 2);
+    check(context_phase[commands[id].context_id] == 0 &&
+              cycle + 1 - commands[id].leave_cycle > PARITY_DRAIN + 1,
+          "speculative line phase ended before its late tail flag");
+    send_held_flag(id, STORE_LLR);
+
+    // The job has ended already, so we wait for the tail's done and its event
+    while (context_phase[commands[id].context_id] >= 0) @(negedge clk);
+    idle(PARITY_DRAIN + 4);
+    wait_idle();
+    expect_outcome(id, STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(commands[id].accepted.restarts == 2'd0 && commands[id].line_phases == 4 &&
+              state_error_count == events_before + 1 && state_error_last_tag == 8'h67,
+          $sformatf("late tail flag: %0d state errors, %0d restarts, %0d line phases",
+                    state_error_count - events_before, commands[id].accepted.restarts,
+                    commands[id].line_phases));
     seq_restart_limit = RESTART_LIMIT_RESET;
   endtask
 
