@@ -766,22 +766,26 @@ module core_tb;
               "line taps job %0d: group %p, expected step %0d", job, line_taps.group, step));
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int line = group_base_of(code, step) + lane;
-          if (line >= code_n[code]) continue;
-          for (int k = 0; k < MAX_Q; k++) begin
-            automatic logic signed [LLR_WIDTH-1:0] expected;
-            expected = k < code_q[code] ?
-                LLR_WIDTH'(llr_in_of(job, entry.phase, wrap(code, line + code_base[code][k]))) : '0;
-            check(line_taps.taps[lane][k] == expected, $sformatf(
-                  "%s tap %0d: %0d, expected %0d",
-                  where(
-                      "line taps", entry, step, lane
-                  ),
-                  k,
-                  $signed(
-                      line_taps.taps[lane][k]
-                  ),
-                  expected
-                  ));
+          if (line < code_n[code]) begin
+            for (int k = 0; k < MAX_Q; k++) begin
+              automatic logic signed [LLR_WIDTH-1:0] expected;
+              expected = '0;
+              if (k < code_q[code]) begin
+                expected =
+                    LLR_WIDTH'(llr_in_of(job, entry.phase, wrap(code, line + code_base[code][k])));
+              end
+              check(line_taps.taps[lane][k] == expected, $sformatf(
+                    "%s tap %0d: %0d, expected %0d",
+                    where(
+                        "line taps", entry, step, lane
+                    ),
+                    k,
+                    $signed(
+                        line_taps.taps[lane][k]
+                    ),
+                    expected
+                    ));
+            end
           end
         end
         if (step == steps_of(code) - 1) begin
@@ -809,18 +813,20 @@ module core_tb;
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int line = group_base_of(code, step) + lane;
           automatic line_msg_t expected;
-          if (line >= code_n[code]) continue;
-          expected = message_of(job, entry.phase, line);
-          check(line_msg.msg[lane] == expected, $sformatf(
-                "%s: %p, expected %p",
-                where(
-                    "line message", entry, step, lane
-                ),
-                line_msg.msg[lane],
-                expected
-                ));
-          check(line_msg.parity[lane] == ^line_msg.msg[lane], $sformatf(
-                "%s: parity %b", where("line message", entry, step, lane), line_msg.parity[lane]));
+          if (line < code_n[code]) begin
+            expected = message_of(job, entry.phase, line);
+            check(line_msg.msg[lane] == expected, $sformatf(
+                  "%s: %p, expected %p",
+                  where(
+                      "line message", entry, step, lane
+                  ),
+                  line_msg.msg[lane],
+                  expected
+                  ));
+            check(line_msg.parity[lane] == ^line_msg.msg[lane], $sformatf(
+                  "%s: parity %b", where("line message", entry, step, lane), line_msg.parity[lane]
+                  ));
+          end
         end
         if (step == steps_of(code) - 1) begin
           void'(line_msg_queue.pop_front());
@@ -846,20 +852,21 @@ module core_tb;
               "message taps job %0d: group %p, expected step %0d", job, bit_taps.group, step));
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int position = group_base_of(code, step) + lane;
-          if (position >= code_n[code]) continue;
-          for (int k = 0; k < MAX_Q; k++) begin
-            automatic line_msg_t expected;
-            expected = k < code_q[code] ?
-                message_of(job, entry.phase, wrap(code, position - code_base[code][k])) : '0;
-            check(bit_taps.taps[lane][k] == expected, $sformatf(
-                  "%s tap %0d: %p, expected %p",
-                  where(
-                      "message taps", entry, step, lane
-                  ),
-                  k,
-                  bit_taps.taps[lane][k],
-                  expected
-                  ));
+          if (position < code_n[code]) begin
+            for (int k = 0; k < MAX_Q; k++) begin
+              automatic line_msg_t expected;
+              expected = k < code_q[code] ?
+                  message_of(job, entry.phase, wrap(code, position - code_base[code][k])) : '0;
+              check(bit_taps.taps[lane][k] == expected, $sformatf(
+                    "%s tap %0d: %p, expected %p",
+                    where(
+                        "message taps", entry, step, lane
+                    ),
+                    k,
+                    bit_taps.taps[lane][k],
+                    expected
+                    ));
+            end
           end
         end
         if (step == steps_of(code) - 1) begin
@@ -886,27 +893,28 @@ module core_tb;
               "super values job %0d: group %p, expected step %0d", job, svar.group, step));
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int position = group_base_of(code, step) + lane;
-          if (position >= code_n[code]) continue;
-          check(svar.own_sign[lane] == (line_of(job, entry.phase, position, FIELD_OWN) != 0),
-                $sformatf("%s own sign", where("super values", entry, step, lane)));
-          for (int k = 0; k < code_q[code]; k++) begin
-            automatic int line = wrap(code, position - code_base[code][k]);
-            automatic svar_t expected;
-            expected.sign = line_of(job, entry.phase, line, FIELD_SIGN) != 0;
-            expected.min1 = MSG_MAG_WIDTH'(line_of(job, entry.phase, line, FIELD_MIN1));
-            expected.min2 = MSG_MAG_WIDTH'(line_of(job, entry.phase, line, FIELD_MIN2));
-            expected.at_minimum = line_of(job, entry.phase, line, FIELD_INDEX) == k;
-            expected.super_value = SVN_WIDTH'(line_of(job, entry.phase, line, FIELD_SUPER));
-            check(svar.svar[lane][k] == expected, $sformatf(
-                  "%s line %0d (tap %0d): %p, expected %p",
-                  where(
-                      "super values", entry, step, lane
-                  ),
-                  line,
-                  k,
-                  svar.svar[lane][k],
-                  expected
-                  ));
+          if (position < code_n[code]) begin
+            check(svar.own_sign[lane] == (line_of(job, entry.phase, position, FIELD_OWN) != 0),
+                  $sformatf("%s own sign", where("super values", entry, step, lane)));
+            for (int k = 0; k < code_q[code]; k++) begin
+              automatic int line = wrap(code, position - code_base[code][k]);
+              automatic svar_t expected;
+              expected.sign = line_of(job, entry.phase, line, FIELD_SIGN) != 0;
+              expected.min1 = MSG_MAG_WIDTH'(line_of(job, entry.phase, line, FIELD_MIN1));
+              expected.min2 = MSG_MAG_WIDTH'(line_of(job, entry.phase, line, FIELD_MIN2));
+              expected.at_minimum = line_of(job, entry.phase, line, FIELD_INDEX) == k;
+              expected.super_value = SVN_WIDTH'(line_of(job, entry.phase, line, FIELD_SUPER));
+              check(svar.svar[lane][k] == expected, $sformatf(
+                    "%s line %0d (tap %0d): %p, expected %p",
+                    where(
+                        "super values", entry, step, lane
+                    ),
+                    line,
+                    k,
+                    svar.svar[lane][k],
+                    expected
+                    ));
+            end
           end
         end
         if (step == steps_of(code) - 1) begin
@@ -1006,27 +1014,28 @@ module core_tb;
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           automatic int position = group_base_of(code, step) + lane;
           automatic logic signed [LLR_WIDTH-1:0] expected;
-          if (position >= code_n[code]) continue;
-          expected = LLR_WIDTH'(llr_out_of(job, entry.phase, position));
-          check(vnu_llr.llr[lane] == expected, $sformatf(
-                "%s position %0d: LLR %0d, expected %0d",
-                where(
-                    "LLR", entry, step, lane
-                ),
-                position,
-                $signed(
-                    vnu_llr.llr[lane]
-                ),
-                expected
-                ));
-          check(vnu_llr.hard[lane] == (expected < 0), $sformatf(
-                "%s position %0d: hard decision %0b",
-                where(
-                    "LLR", entry, step, lane
-                ),
-                position,
-                vnu_llr.hard[lane]
-                ));
+          if (position < code_n[code]) begin
+            expected = LLR_WIDTH'(llr_out_of(job, entry.phase, position));
+            check(vnu_llr.llr[lane] == expected, $sformatf(
+                  "%s position %0d: LLR %0d, expected %0d",
+                  where(
+                      "LLR", entry, step, lane
+                  ),
+                  position,
+                  $signed(
+                      vnu_llr.llr[lane]
+                  ),
+                  expected
+                  ));
+            check(vnu_llr.hard[lane] == (expected < 0), $sformatf(
+                  "%s position %0d: hard decision %0b",
+                  where(
+                      "LLR", entry, step, lane
+                  ),
+                  position,
+                  vnu_llr.hard[lane]
+                  ));
+          end
         end
         if (step == steps_of(code) - 1) begin
           void'(llr_queue.pop_front());
