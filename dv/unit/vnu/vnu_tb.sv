@@ -251,10 +251,12 @@ module vnu_tb;
   entry_t          line_running     [CONTEXT_COUNT];
   entry_t          bit_running      [CONTEXT_COUNT];
   entry_t          line_tap_queue   [            $];
+  entry_t          answer_queue     [            $];
   entry_t          line_msg_queue   [            $];
   entry_t          chan_queue       [            $];
   entry_t          llr_queue        [            $];
   int              line_tap_step;
+  int              answer_step;
   int              line_msg_step;
   int              chan_step;
   int              llr_step;
@@ -299,7 +301,9 @@ module vnu_tb;
   endfunction
 
   // Line unit: answers every issued line group after line_latency cycles with the model's
-  // messages. The latency changes only while no group is in its pipe.
+  // messages. The latency changes only while no group is in its pipe. The unit keeps its own
+  // queue of phases, because the tap check pops its queue on the same clock edge, and which of
+  // the two blocks runs first is up to the simulator.
   int unsigned                  line_latency;
   logic                         line_pipe_valid[MAX_LINE_LATENCY];
   group_t                       line_pipe_group[MAX_LINE_LATENCY];
@@ -310,9 +314,17 @@ module vnu_tb;
     bit empty;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       answer[lane] = line_msg_t'($urandom());
-      if (line_taps.valid && line_taps.group.lane_valid[lane] && line_tap_queue.size() != 0) begin
-        answer[lane] = msgs_data[msgs_base[jobs[line_tap_queue[0].job].phase_base+
-            line_tap_queue[0].phase]+line_taps.group.group_base+lane];
+      if (line_taps.valid && line_taps.group.lane_valid[lane] && answer_queue.size() != 0) begin
+        answer[lane] = msgs_data[msgs_base[jobs[answer_queue[0].job].phase_base+
+            answer_queue[0].phase]+line_taps.group.group_base+lane];
+      end
+    end
+    if (rst_n && line_taps.valid && answer_queue.size() != 0) begin
+      if (answer_step + 1 == steps_of(jobs[answer_queue[0].job].code)) begin
+        void'(answer_queue.pop_front());
+        answer_step = 0;
+      end else begin
+        answer_step++;
       end
     end
     empty = !line_taps.valid;
@@ -668,6 +680,7 @@ module vnu_tb;
         end
       end
       line_tap_queue.push_back(entry);
+      answer_queue.push_back(entry);
       line_msg_queue.push_back(entry);
       line_running[context_id] = entry;
       line_phase.start <= 1'b1;
@@ -826,10 +839,12 @@ module vnu_tb;
       loaded_from[job] = 0;
     end
     line_tap_queue.delete();
+    answer_queue.delete();
     line_msg_queue.delete();
     chan_queue.delete();
     llr_queue.delete();
     line_tap_step = 0;
+    answer_step = 0;
     line_msg_step = 0;
     chan_step = 0;
     llr_step = 0;
