@@ -108,7 +108,8 @@ module line_tb;
     forever #5 clk = ~clk;
   end
 
-  always @(posedge clk) cycle++;
+  // Counted on the falling edge, so that every block on the rising edge reads the same value
+  always @(negedge clk) cycle++;
 
   function automatic void fail(string what);
     errors++;
