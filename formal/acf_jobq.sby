@@ -10,6 +10,8 @@ parity_bmc
 parity_progress
 parity_cover
 parity_late
+soft_cover_deep
+parity_cover_deep
 
 [options]
 safety: mode prove
@@ -24,7 +26,7 @@ soft_progress: mode prove
 soft_progress: depth 22
 soft_progress: vcd off
 soft_cover: mode cover
-soft_cover: depth 24
+soft_cover: depth 15
 soft_cover: vcd off
 parity: mode prove
 parity: depth 3
@@ -34,9 +36,15 @@ parity_progress: mode prove
 parity_progress: depth 20
 parity_progress: vcd off
 parity_cover: mode cover
-parity_cover: depth 24
+parity_cover: depth 19
 parity_cover: vcd off
 parity_late: mode bmc
+soft_cover_deep: mode cover
+soft_cover_deep: depth 36
+soft_cover_deep: vcd off
+parity_cover_deep: mode cover
+parity_cover_deep: depth 36
+parity_cover_deep: vcd off
 parity_late: depth 28
 
 [engines]
@@ -51,6 +59,8 @@ parity_bmc: abc bmc3
 parity_progress: smtbmc bitwuzla
 parity_cover: btor btormc
 parity_late: smtbmc bitwuzla
+soft_cover_deep: btor btormc
+parity_cover_deep: btor btormc
 
 [script]
 safety: read_slang --top acf_jobq_formal -F jobq.f
@@ -64,6 +74,8 @@ parity_bmc: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
 parity_progress: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -G PROGRESS=1 -F jobq.f
 parity_cover: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
 parity_late: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
+soft_cover_deep: read_slang --top acf_jobq_formal -G SOFT=1 -G DEEP_COVER=1 -F jobq.f
+parity_cover_deep: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -G DEEP_COVER=1 -F jobq.f
 prep -top acf_jobq_formal
 progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* %d
 soft_progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* acf_jobq_formal/g_soft_progress.* %u %d
@@ -72,6 +84,8 @@ parity_progress: chformal -assert2assume t:$check acf_jobq_formal/g_restart_prog
 parity_bmc: chformal -assert -remove t:$check acf_jobq_formal/a_tag_single acf_jobq_formal/a_handover_once acf_jobq_formal/a_complete_once acf_jobq_formal/a_index_free acf_jobq_formal/g_parity.a_corrupt_not_ok acf_jobq_formal/g_parity.a_restart_limit acf_jobq_formal/g_parity.a_restart_count acf_jobq_formal/g_parity.a_hard_restarts acf_jobq_formal/g_parity.a_state_error_record acf_jobq_formal/g_parity.a_attempt_fresh acf_jobq_formal/g_parity.a_stale_dropped acf_jobq_formal/g_parity.a_line_drained %u %u %u %u %u %u %u %u %u %u %u %d
 soft_cover: chformal -assert -remove
 parity_cover: chformal -assert -remove
+soft_cover_deep: chformal -assert -remove
+parity_cover_deep: chformal -assert -remove
 parity_late: chformal -assert -remove t:$check acf_jobq_formal/g_parity.a_corrupt_not_ok acf_jobq_formal/g_parity.a_line_drained acf_jobq_formal/g_soft.a_bit_after_line %u %u %d
 
 [file jobq.f]

@@ -18,6 +18,7 @@ module acf_jobq_formal
     parameter bit          PROGRESS            = 1'b0,
     parameter bit          SOFT                = 1'b0,
     parameter bit          FLAGS               = 1'b0,
+    parameter bit          DEEP_COVER          = 1'b0,
     parameter int unsigned FAIR_LIMIT          = 1,
     parameter int unsigned TAG_SPAN            = 5,
     parameter int unsigned COMPLETION_BOUND    = 14,
@@ -2232,6 +2233,8 @@ module acf_jobq_formal
       fresh_attempt = held[station_job] && entered[station_job] && !held_handed[station_job] &&
           !placed && !loaded[station_job] && lines[station_job] == '0 &&
           bits[station_job] == '0 && !verdict_due[station_job] && staged[station_job] &&
+          !load_seen[station_job] && !load_zero_seen[station_job] &&
+          !soft_zero_seen[station_job] &&
           !bind_valid[station_job] && !job_corrupt[station_job] &&
           held_closed[station_job] == held_passes[station_job];
       restarts_kept = '1;
@@ -2272,7 +2275,8 @@ module acf_jobq_formal
     end
   end
 
-  // Reachability of the soft cases, left to the soft cover task
+  // Reachability of the soft cases, left to the soft cover tasks. The deep cases need 25 to 40
+  // cycles from reset and have a task of their own.
   if (SOFT && !FLAGS) begin : g_soft_cover
     done_t                       soft_offer;
     logic  [JOB_INDEX_WIDTH-1:0] soft_offer_job;
@@ -2280,18 +2284,39 @@ module acf_jobq_formal
     assign soft_offer = soft_done.rec;
     assign soft_offer_job = soft_offer.job;
 
-    c_load_ok :
-    cover property (@(posedge clk) rst_n && soft_handover && soft_offer.status == STATUS_OK &&
-        soft_offer.iterations == '0);
-    c_after_hard :
-    cover property (@(posedge clk) rst_n && soft_handover &&
-        held_route[soft_offer_job] == ROUTE_HARD);
-    c_soft_aborted :
-    cover property (@(posedge clk) rst_n && soft_handover && soft_offer.status == STATUS_ABORTED &&
-        g_soft.lines[soft_offer_job] != '0);
-    c_waiting_loaded :
-    cover property (@(posedge clk) rst_n && g_soft.context_bound != '0 &&
-        g_soft.ring_state == RING_WAITING);
+    if (!DEEP_COVER) begin : g_shallow
+      c_load_ok :
+      cover property (@(posedge clk) rst_n && soft_handover && soft_offer.status == STATUS_OK &&
+          soft_offer.iterations == '0);
+      c_after_hard :
+      cover property (@(posedge clk) rst_n && soft_handover &&
+          held_route[soft_offer_job] == ROUTE_HARD);
+    end else begin : g_deep
+      c_soft_ok :
+      cover property (@(posedge clk) rst_n && soft_done.valid && soft_offer.status == STATUS_OK &&
+          soft_offer.iterations == ITER_WIDTH'(1));
+      c_soft_failed :
+      cover property (@(posedge clk) rst_n && soft_done.valid &&
+          soft_offer.status == STATUS_UNCORRECTABLE);
+      c_soft_aborted :
+      cover property (@(posedge clk) rst_n && soft_handover &&
+          soft_offer.status == STATUS_ABORTED && g_soft.lines[soft_offer_job] != '0);
+      c_waiting_loaded :
+      cover property (@(posedge clk) rst_n && g_soft.context_bound != '0 &&
+          g_soft.ring_state == RING_WAITING);
+      c_both_units :
+      cover property (@(posedge clk) rst_n && line_flight != '0 && bit_flight != '0);
+      c_two_contexts :
+      cover property (@(posedge clk) rst_n && g_soft.context_bound != '0 &&
+          (g_soft.context_bound & (g_soft.context_bound - 1'b1)) != '0);
+      c_early_verdict :
+      cover property (@(posedge clk) rst_n && soft_verdict.valid && bit_flight != '0 &&
+          bit_flight[bit_head_context]);
+      c_back_to_back :
+      cover property (@(posedge clk) rst_n && line_phase.start && u_line_ring.count != '0);
+      c_three_in_flight :
+      cover property (@(posedge clk) rst_n && u_line_ring.count == 3'd3);
+    end
   end
 
   // State parity. Reports come only from phases that ran: a line or accumulator report names the
@@ -2795,12 +2820,18 @@ module acf_jobq_formal
     end
 
     // Reachability
-    c_restart :
-    cover property (@(posedge clk) rst_n && restart_pick);
-    c_state_error :
-    cover property (@(posedge clk) rst_n && soft_done.valid && rec.status == STATUS_STATE_ERROR);
-    c_error_event :
-    cover property (@(posedge clk) rst_n && state_error.valid);
+    if (!DEEP_COVER) begin : g_shallow
+      c_error_event :
+      cover property (@(posedge clk) rst_n && state_error.valid);
+    end else begin : g_deep
+      c_restart :
+      cover property (@(posedge clk) rst_n && restart_pick);
+      c_state_error :
+      cover property (@(posedge clk) rst_n && soft_done.valid &&
+          rec.status == STATUS_STATE_ERROR);
+      c_spec_held :
+      cover property (@(posedge clk) rst_n && flag_held != '0);
+    end
   end
 
   // Without flags nothing turns corrupt, restarts or counts an error

@@ -37,9 +37,9 @@ TASKS = [
 # the induction step alone failed, so a counterexample from reset or a run that cannot finish is
 # still a failure.
 KNOWN_ISSUES = {
-    "acf_jobq_parity": "induction does not close at depth 3: a_attempt_fresh fails on a state where "
-                       "a line phase of an older job on the same index still runs after four "
-                       "dispatches, because the ring controller models may hold done for ever",
+    "acf_jobq_parity": "induction does not close at depth 3: the failing clause changes from run "
+                       "to run (report windows, soft clauses, a_attempt_fresh), and a_attempt_fresh "
+                       "needs a bound on done that the ring controller models do not give",
     "acf_jobq_parity_progress": "induction does not close at depth 20: it starts from a corrupt "
                                 "job that has waited close to the bound with its verdict still due, "
                                 "and no invariant ties the wait to that verdict and the drain",
