@@ -1024,6 +1024,31 @@ module acf_jobq_chk
     else failed("a_restart_count");
   end
 
+  // A restart holds the channel ring from its pick until its load is taken or the job ends, so
+  // no job of the soft order is loaded meanwhile
+  logic [FLIGHT_COUNT-1:0] restart_held;
+  logic [FLIGHT_COUNT-1:0] restart_held_now;
+
+  always_comb begin
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      restart_held_now[job] = (restart_held[job] || restarted[job]) && soft_state[job] != SOFT_DONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_held <= '0;
+    end else begin
+      restart_held <= restart_held_now;
+      if (load_take) restart_held[load_job] <= 1'b0;
+    end
+  end
+
+  a_restart_loads_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_take && restart_held_now != '0 |-> restart_held_now[load_job])
+  else failed("a_restart_loads_first");
+
   a_soft_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_done_valid |-> soft_done_rec.restarts == restarts_seen[soft_done_rec.job])

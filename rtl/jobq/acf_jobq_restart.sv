@@ -58,6 +58,7 @@ module acf_jobq_restart
     output logic                       restart_load_ready,
     output logic [JOB_INDEX_WIDTH-1:0] restart_job,
     output logic                       restart_drop,
+    output logic                       restart_claim,
     output logic [   FLIGHT_COUNT-1:0] restart_owned,
     output logic [   FLIGHT_COUNT-1:0] expire,
 
@@ -67,6 +68,7 @@ module acf_jobq_restart
     output logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_limit,
     output logic [FLIGHT_COUNT-1:0]                    job_corrupt,
     output logic [FLIGHT_COUNT-1:0]                    job_corrupt_now,
+    output logic [FLIGHT_COUNT-1:0]                    job_draining,
     output logic [FLIGHT_COUNT-1:0]                    job_held,
     output logic [FLIGHT_COUNT-1:0]                    job_counted,
     output logic [FLIGHT_COUNT-1:0]                    event_pending,
@@ -136,6 +138,7 @@ module acf_jobq_restart
   logic        [   FLIGHT_COUNT-1:0]                      ready;
   logic                                                   restart_pick;
   logic                                                   pick_found;
+  logic                                                   pick_due;
   logic        [JOB_INDEX_WIDTH-1:0]                      pick_job;
   logic                                                   event_found;
   logic                                                   event_tail;
@@ -152,6 +155,7 @@ module acf_jobq_restart
 
   for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_job_out
     assign restart_owned[job] = station != STATION_IDLE && restart_job == JOB_INDEX_WIDTH'(job);
+    assign job_draining[job]  = drain[job] != '0;
   end
 
   // Errors found this cycle. A line flag is held only once the line phase before the
@@ -424,8 +428,21 @@ module acf_jobq_restart
     end
   end
 
-  // Restart station: profile read, then the load request
-  assign restart_pick = station == STATION_IDLE && pick_found;
+  // Restart station: profile read, then the load request. The station claims the channel ring
+  // from the cycle after a restart is first found ready until its load is taken or dropped, and
+  // picks only once a soft-order load is neither offered nor pending, so the restart takes the
+  // ring next. The claim comes from registers to keep the load offer path short.
+  assign restart_pick  = station == STATION_IDLE && pick_found && pick_due && !load_busy;
+  assign restart_claim = station != STATION_IDLE || pick_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_due <= 1'b0;
+    end else begin
+      pick_due <= station == STATION_IDLE && pick_found && !restart_pick;
+    end
+  end
+
   assign restart_read = station == STATION_READ && !aborted[restart_job];
   assign restart_read_pending = station == STATION_WAIT;
   assign restart_load_ready = station == STATION_LOAD;

@@ -18,6 +18,7 @@ module acf_jobq_ring
     input logic                       order_ready,
     input logic                       order_done,
     input logic                       order_aborted,
+    input logic                       restart_claim,
     input logic                       restart_pending,
     input logic                       restart_aborted,
     input logic [JOB_INDEX_WIDTH-1:0] restart_job,
@@ -61,11 +62,13 @@ module acf_jobq_ring
   assign ring_drop = ring_waiting && aborted[ring_job];
 
   // Offers. A job that waits in the ring keeps it, so a restart waits for the ring like any job.
+  // The soft order gets no offer while the restart station claims the ring, which covers the
+  // station's profile read, so a job of the soft order cannot take the ring ahead of a restart.
   assign load_skip = order_valid && order_done;
   assign load_drop = order_valid && order_ready && order_aborted && !load_valid;
   assign restart_offer = restart_pending && !restart_aborted && ring_free;
   assign load_offer = restart_offer ||
-      (order_valid && order_ready && !order_aborted && ring_free && !restart_pending);
+      (order_valid && order_ready && !order_aborted && ring_free && !restart_claim);
   assign load_take = load_valid && load_ready;
   assign load_advance = load_skip || load_drop || (load_take && !load_from_restart);
 

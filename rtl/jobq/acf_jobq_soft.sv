@@ -227,9 +227,11 @@ module acf_jobq_soft
   logic                                                     restart_load_ready;
   logic          [JOB_INDEX_WIDTH-1:0]                      restart_job;
   logic                                                     restart_drop;
+  logic                                                     restart_claim;
   logic          [   FLIGHT_COUNT-1:0]                      restart_owned;
   logic          [   FLIGHT_COUNT-1:0]                      expire;
   logic          [   FLIGHT_COUNT-1:0]                      job_corrupt_now;
+  logic          [   FLIGHT_COUNT-1:0]                      job_draining;
   logic          [   FLIGHT_COUNT-1:0]                      event_pending;
 
   // Job conditions, from registers and the matched flags
@@ -334,6 +336,7 @@ module acf_jobq_soft
       .order_ready      (soft_state[order_job] == SOFT_READY),
       .order_done       (soft_state[order_job] == SOFT_DONE),
       .order_aborted    (aborted[order_job]),
+      .restart_claim    (restart_claim),
       .restart_pending  (restart_load_ready),
       .restart_aborted  (aborted[restart_job]),
       .restart_job      (restart_job),
@@ -532,6 +535,7 @@ module acf_jobq_soft
       .restart_load_ready   (restart_load_ready),
       .restart_job          (restart_job),
       .restart_drop         (restart_drop),
+      .restart_claim        (restart_claim),
       .restart_owned        (restart_owned),
       .expire               (expire),
       .job_attempt          (job_attempt),
@@ -539,6 +543,7 @@ module acf_jobq_soft
       .job_limit            (job_limit),
       .job_corrupt          (job_corrupt),
       .job_corrupt_now      (job_corrupt_now),
+      .job_draining         (job_draining),
       .job_held             (job_held),
       .job_counted          (job_counted),
       .event_pending        (event_pending),
@@ -714,8 +719,11 @@ module acf_jobq_soft
   // A record waits for its job's error count, and for a flag that came with or after the verdict
   // to take effect. We do not wait out the line flags of the job's last line phase, because
   // that would move completions of short codes, so those flags must arrive before the verdict.
+  // An aborted job has no verdict after its last line phase, so its record waits out that
+  // phase's drain instead, or a late flag would find the record gone and never be counted.
   assign head_abort = abort_valid && job_info[head_job].tag == abort_tag;
   assign head_block = event_pending[head_job] || job_corrupt_now[head_job] ||
+      (aborted[head_job] && job_draining[head_job]) ||
       (job_corrupt[head_job] && !aborted[head_job] && !outcome[head_job].state_error &&
        !outcome[head_job].profile_error);
   assign head_ready = head_valid && soft_state[head_job] == SOFT_DONE && !head_block;

@@ -2560,6 +2560,107 @@ module jobq_tb;
     seq_restart_limit = RESTART_LIMIT_RESET;
   endtask
 
+  // An aborted job gets no verdict after its last line phase, so an accumulator flag that comes
+  // PARITY_DRAIN cycles after that phase's done must still be counted ahead of the ABORTED record
+  task automatic test_parity_abort_late();
+    int id;
+    int events_before;
+    int events_at_record;
+    int lines;
+    $display("[%0d] late accumulator flag of an aborted job's last line phase", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    set_soft_fields(1, 0, 8, 4, 4);
+    step_scale = 1;
+    set_drain(2, 2);
+    complete_delay_max = 0;
+    soft_script(1'b0, 0, 0);
+    seq_restart_limit = 2'd1;
+
+    for (int phase = 1; phase <= 2; phase++) begin
+      events_before = state_error_count;
+      decode(8'h6A + 8'(phase), 1, 2'd1, id);
+      while (!(commands[id].line_phases == phase && commands[id].context_id >= 0 &&
+               context_phase[commands[id].context_id] == 0)) begin
+        @(negedge clk);
+      end
+      abort_now(8'h6A + 8'(phase));
+      lines = commands[id].lines_done;
+      while (commands[id].lines_done == lines) @(negedge clk);
+      idle(PARITY_DRAIN - 1);
+      send_flag(id, 2'd1, STORE_BUNDLE, 1'b0);
+      while (commands[id].handed_cycle == 0) @(negedge clk);
+      events_at_record = state_error_count;
+      wait_idle();
+      expect_outcome(id, STATUS_ABORTED, STAGE_NONE, 1'b0);
+      check(events_at_record == events_before + 1 && state_error_count == events_before + 1 &&
+                state_error_last_tag == 8'h6A + 8'(phase),
+            $sformatf("late flag after line phase %0d: %0d state errors by the record, %0d after",
+                      phase, events_at_record - events_before, state_error_count - events_before));
+    end
+    seq_restart_limit = RESTART_LIMIT_RESET;
+  endtask
+
+  // A restart picked while its station reads the profile again, with the channel ring freed and a
+  // job of the soft order ready to load. We sweep the verdict delay of the flagged job so that the
+  // waiting job's first line phase ends at the station's read, and the restart must load first.
+  bit restart_overlap;
+  int overlap_job;
+
+  always @(negedge clk) begin
+    if (overlap_job >= 0 && dut.u_soft.u_restart.station inside {2'd1, 2'd2} &&
+        dut.u_soft.ring_state == acf_jobq_pkg::RING_FREE && !dut.u_soft.load_valid &&
+        dut.u_soft.soft_state[overlap_job] == acf_jobq_pkg::SOFT_READY) begin
+      restart_overlap = 1'b1;
+    end
+  end
+
+  task automatic test_restart_first();
+    int four[4];
+    int overlaps = 0;
+    $display("[%0d] restart station read beside a free channel ring and a ready job", cycle);
+    for (int delay = 0; delay <= 40 && overlaps < 3; delay++) begin
+      default_knobs();
+      default_profiles();
+      set_profile(2, 0, CODE_255_191, 0, 3'b010, 1'b1);
+      set_soft_fields(2, 0, 4, 4, 4);
+      set_drain(4, 4);
+      load_latency_min = 4;
+      load_latency_max = 4;
+      seq_contexts = CONTEXTS_WIDTH'(2);
+      seq_restart_limit = 2'd1;
+      soft_script(1'b0, 0, 0);
+      for (int index = 0; index < 4; index++) decode(8'h70 + 8'(index), 2, 2'd1, four[index]);
+      while (!(commands[four[0]].context_id >= 0 && commands[four[1]].context_id >= 0 &&
+               ring_owner == four[2] && commands[four[2]].loaded)) begin
+        @(negedge clk);
+      end
+      verdict_after_min = delay;
+      verdict_after_max = delay;
+      wait_bit_phase(four[0]);
+      restart_overlap = 1'b0;
+      overlap_job = commands[four[3]].job;
+      send_flag(four[0], 2'd2, STORE_MSG, 1'b0);
+      wait_idle();
+      overlap_job = -1;
+      for (int index = 0; index < 4; index++) begin
+        expect_outcome(four[index], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+      end
+      check(commands[four[0]].accepted.restarts == 2'd1, "flagged job did not restart");
+      if (restart_overlap) begin
+        $display("restart read beside a free channel ring at verdict delay %0d", delay);
+        overlaps++;
+        check(commands[four[0]].load_cycle < commands[four[3]].load_cycle, $sformatf(
+              "job of the soft order loaded at %0d ahead of the restart at %0d (delay %0d)",
+              commands[four[3]].load_cycle, commands[four[0]].load_cycle, delay));
+      end
+    end
+    check(overlaps > 0, "no restart read overlapped a free channel ring with a ready job");
+    seq_contexts = CONTEXTS_RESET;
+    seq_restart_limit = RESTART_LIMIT_RESET;
+  endtask
+
   task automatic test_soft_profile_error();
     int ids[4];
     $display("[%0d] parity failure at the soft stage start", cycle);
@@ -2687,6 +2788,8 @@ module jobq_tb;
     seq_flag_attempt = '0;
     seq_flag_store = STORE_CHAN;
     state_error_count = 0;
+    overlap_job = -1;
+    restart_overlap = 1'b0;
     default_knobs();
     default_profiles();
     clear_model();
@@ -2718,6 +2821,8 @@ module jobq_tb;
     test_parity_abort();
     test_parity_tail();
     test_parity_parked();
+    test_parity_abort_late();
+    test_restart_first();
     random_traffic(1500, -1);
     random_traffic(800, 400, 1);
 
