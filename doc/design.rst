@@ -399,8 +399,10 @@ Restarts in the scheduler
   station. The station reads the bound bank again through the stage-start port, completes the job as
   PROFILE_ERROR when its parity fails, and otherwise offers the job to the loader ahead of the load station, so the
   restart goes before every soft job not loaded yet, though a job already waiting in the channel ring keeps its
-  place. The soft order's head does not move while the job restarts,
-  so younger jobs that finish keep their results in staging.
+  place. The station claims the channel ring from its pick to its load, and no soft-order job is offered to the
+  loader meanwhile, because the bank read takes two cycles in which the ring could otherwise go to a younger job. The
+  pick itself waits until no soft-order offer is out, since an offer cannot be taken back. The soft order's head does
+  not move while the job restarts, so younger jobs that finish keep their results in staging.
 
   A line phase that starts while the verdict of its job's previous bit phase is still due is speculative, and its
   flags are held. A nonzero verdict turns a held error into a corrupt attempt, and a zero verdict completes the job
@@ -408,7 +410,9 @@ Restarts in the scheduler
   record of the context, which keeps the job's tag, slot and attempt until ``PARITY_DRAIN`` cycles after the phase
   ends, so those errors are counted too. Every counted error waits in a pending bit of its job (or tail) until it
   leaves as a state error event to acf_out, one per cycle, and a job's completion waits for its own pending event,
-  so the counter already holds the error when the completion is presented.
+  so the counter already holds the error when the completion is presented. An aborted job's completion also waits until
+  ``PARITY_DRAIN`` cycles after its last line phase is done, as a corrupt attempt's does, because its context is
+  released the cycle after that done and a late accumulator report would otherwise come after the record.
 
 Cost
   Without errors nothing changes in throughput or latency, cycle for cycle. A restart costs its job a stage start,
