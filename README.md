@@ -120,8 +120,8 @@ OpenROAD-flow-scripts.
 | Fixed-point loss at FER 1e-2, (1023,813), 5 iterations | at most 0.15 dB | 0.058 dB | `make fixed-point-study` |
 | Cost of one restart on a lone (1023,813) codeword at Kmax 5 running every iteration, error in the channel ring found by the first line phase (reported beside the targets) | | 991 cycles from the last input beat against 837 without the error, so 154 cycles | `make sim-test TESTS=top_parity_restart_latency` |
 | State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts | data equal to the model and the restart count, status and error counters the interface specification allows | all 22 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values | `make sim-test GROUP=top` (the `top_parity_*` tests) |
-| Flip-flops, cells and area of the third context, whole block at the slow corner | | +25,438 flip-flops, +117,565 cells, +2.10 mm2 against state parity's release | `make synth` |
-| Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | the verdict now ends at job tracking's own register (+11.6 ns from the remainder engine), and the worst path from that register into the scheduler's state has +5.01 ns, against -3.475 ns before repair in the last release | `make synth`, then a timing query on its netlist |
+| Flip-flops, cells and area of the third context, whole block at the slow corner | | +25,439 flip-flops, +118,187 cells, +2.10 mm2 against state parity's release | `make synth` |
+| Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | the verdict now ends at job tracking's own register (+11.6 ns from the remainder engine), and the worst path from that register into the scheduler's state (the restart logic's tail record) has +4.82 ns, against -3.475 ns before repair in the last release | `make synth`, then a timing query on its netlist |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 763,529 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | COVERAGE_FIGURES | `make coverage` |
@@ -130,7 +130,7 @@ OpenROAD-flow-scripts.
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included | `make equiv-unit UNIT=name` for each unit |
-| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short` and `context_short` | pass | all pass (10,149, 699, 587 and 293 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"` |
+| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short` and `context_short` | pass | all pass (10,149, 699, 588 and 293 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,402 edges checked), `cpl_restarts` watched | `make gate-x` |
 
 CI (`bash .ci/run`) passed with 367 passed and 0 failed in 1,288 s (21 minutes) of its own wall time, from a fresh
@@ -144,8 +144,8 @@ without which the loss exceeds 0.4 dB.
 
 ## Layout
 
-Synthesis of the whole block gives 909,344 cells with the nine macros, 145,473 flip-flops and 15.10 mm2 at the slow
-corner (`make synth`). The third context added 117,565 cells, 25,438 flip-flops and 2.10 mm2 to the state-parity
+Synthesis of the whole block gives 909,966 cells with the nine macros, 145,474 flip-flops and 15.10 mm2 at the slow
+corner (`make synth`). The third context added 118,187 cells, 25,439 flip-flops and 2.10 mm2 to the state-parity
 release (791,779 cells, 120,035 flip-flops and 13.00 mm2), most of them the third context's working LLR and message
 rings with their parity, less the second channel ring, and the wider tap and move muxes of acf_mem. That is past
 the size at which the block is laid out whole, so each unit is laid out on its own at full size from one
@@ -163,7 +163,7 @@ work, so they are longer than on an idle machine.
 | Unit | Die (um) | Cells | Util. (%) | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Unrouted nets | Router DRC | Run time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|
 | acf_regs | 820 x 820 | 20,780 | 50.6 | +3.393 | +0.291 | +5.181 | +0.189 | 0 | 0 | 3.5 |
-| acf_jobq | 661 x 661 | 14,446 | 50.6 | +3.785 | +0.248 | +5.078 | +0.182 | 0 | 0 | 1.4 |
+| acf_jobq | 660 x 660 | 14,507 | 50.7 | +3.765 | +0.230 | +5.079 | +0.190 | 0 | 0 | 0.3 |
 | acf_soft | 620 x 620 | 13,092 | 51.6 | +4.388 | +0.229 | +5.339 | +0.189 | 0 | 0 | 2.1 |
 | acf_enc (last release) | 488 x 488 | 7,379 | 47.1 | +5.809 | +0.240 | +7.736 | +0.193 | 0 | 0 | 1.5 |
 | acf_syn (last release) | 565 x 565 | 9,637 | 48.7 | +8.020 | +0.237 | +8.685 | +0.192 | 0 | 0 | 1.4 |
@@ -205,7 +205,7 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 | Unit | Cells | Result | Time (s) |
 |---|---|---|---|
 | acf_regs | 20,780 | equal | 65 |
-| acf_jobq | 14,444 | equal | 13 |
+| acf_jobq | 14,506 | equal | 5 |
 | acf_soft | 13,092 | equal | 37 |
 | acf_enc (last release) | 7,379 | equal | 70 |
 | acf_syn (last release) | 9,637 | equal | 49 |
@@ -218,7 +218,7 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 
 The times were taken on a machine shared with other work. The direct proof of acf_vnu, which gave no answer in the
 last two releases, now passes on its own. The synthesized netlist of the whole block passes `hard_decode_1023`
-(10,149 cycles), `awgn_short` (699 cycles), `parity_restart_short` (587 cycles, one (63,45) job that restarts once
+(10,149 cycles), `awgn_short` (699 cycles), `parity_restart_short` (588 cycles, one (63,45) job that restarts once
 and completes OK) and `context_short` (293 cycles, three (63,45) jobs iterating in the three contexts) with
 `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"`.
 
@@ -237,7 +237,7 @@ None of these is data corruption or a hang.
 | The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 12 gcell edges one track over capacity. | Detailed routing of 1.1 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
 | Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.153 ns (acf_mem, fast). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 1.91 ns of clock skew lies between the macros and the flip-flops. |
-| Before repair, with ideal clocks, the worst paths of the synthesized block are the bit update's term stage (`tau8_q` into a partial sum of acf_vnu, -3.719 ns over 46 cells) and the restart logic's tail record in acf_jobq (-2.601 ns). The synthesis estimate with wires and repair has +0.010 ns, and acf_vnu and acf_jobq laid out alone have +4.136 ns and +3.785 ns. | The tau product moved one stage later when tau came with each group, and that stage now sums four scaled terms instead of eight. A register inside the term stage would take the path off, at one more cycle of bit-phase drain, which the `CONTEXTS` = 2 figure above is sensitive to, so it was not added. |
+| Before repair, with ideal clocks, the worst paths of the synthesized block are the bit update's term stage (`tau8_q` into a partial sum of acf_vnu, over 46 cells) and the restart logic's tail record in acf_jobq (-3.396 ns and -3.303 ns). The synthesis estimate with wires and repair has +0.010 ns, and acf_vnu and acf_jobq laid out alone have +4.136 ns and +3.765 ns. | The tau product moved one stage later when tau came with each group, and that stage now sums four scaled terms instead of eight. A register inside the term stage would take the path off, at one more cycle of bit-phase drain, which the `CONTEXTS` = 2 figure above is sensitive to, so it was not added. |
 | acf_bund is laid out alone at 30% utilisation. | Its 22,481 interface pins need a die that large. This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
