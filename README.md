@@ -183,6 +183,8 @@ the configuration keeps its settings.
 The whole `acf_top` was run once at full size with its macros through placement, clock tree and global route
 (`make pnr-top`), and timed on the global routes at both corners. It had 1,107,243 cells after the clock tree and
 repair on a 6,179 um square die at 44.4% utilisation, and the flow took 20 minutes after synthesis. Nothing fails.
+It ran on the RTL before the last change to job tracking (the restart's claim on the channel ring and the drain
+before an aborted job's completion), which acf_jobq's own layout above includes.
 Its global route leaves 12 gcell edges one track over capacity. Its worst paths:
 
 | Corner and check | Path | Slack |
