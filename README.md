@@ -118,13 +118,13 @@ OpenROAD-flow-scripts.
 | Three-read jobs with read noise between the reads, every map3 entry in use on every code with no, odd and maximum shortening | equal to the model | equal on all 137 jobs, and each of 68 wrong maps changes the model's result of some job | `make sim-test TESTS=top_soft_map3_entries` |
 | Fixed-point loss at FER 1e-2, (255,191), 5 iterations | at most 0.15 dB | 0.029 dB | `make fixed-point-study` |
 | Fixed-point loss at FER 1e-2, (1023,813), 5 iterations | at most 0.15 dB | 0.058 dB | `make fixed-point-study` |
-| Cost of one restart on a lone (1023,813) codeword at Kmax 5 running every iteration, error in the channel ring found by the first line phase (reported beside the targets) | | 991 cycles from the last input beat against 837 without the error, so 154 cycles | `make sim-test TESTS=top_parity_restart_latency` |
+| Cost of one restart on a lone (1023,813) codeword at Kmax 5 running every iteration, error in the channel ring found by the first line phase (reported beside the targets) | | 992 cycles from the last input beat against 837 without the error, so 155 cycles | `make sim-test TESTS=top_parity_restart_latency` |
 | State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts | data equal to the model and the restart count, status and error counters the interface specification allows | all 22 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values | `make sim-test GROUP=top` (the `top_parity_*` tests) |
 | Flip-flops, cells and area of the third context, whole block at the slow corner | | +25,439 flip-flops, +118,187 cells, +2.10 mm2 against state parity's release | `make synth` |
 | Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | the verdict now ends at job tracking's own register (+11.6 ns from the remainder engine), and the worst path from that register into the scheduler's state (the restart logic's tail record) has +4.82 ns, against -3.475 ns before repair in the last release | `make synth`, then a timing query on its netlist |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
-| Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 763,529 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
-| Line and branch coverage of the RTL | at least 90% each | COVERAGE_FIGURES | `make coverage` |
+| Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
+| Line and branch coverage of the RTL | at least 90% each | 99.65% of lines (576 of 578) and 98.81% of branches (829 of 839), every cover point reached by a test that demands it, eleven checker points demanded by unit benches alone (see the known issues) | `make coverage` |
 | Formal properties | proved | 320 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles) and the bank-drain tasks, covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
 | Planted faults | every row killed or proved, at most two waived | 75 rows: 62 killed by their tests, 12 proved equivalent, 1 waived (M17). Seven rows left the table because the third context rewrote their lines, and twelve new rows (M72 to M83, six in control logic) are on its lines, all killed | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
@@ -133,10 +133,10 @@ OpenROAD-flow-scripts.
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short` and `context_short` | pass | all pass (10,149, 699, 588 and 293 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,402 edges checked), `cpl_restarts` watched | `make gate-x` |
 
-CI (`bash .ci/run`) passed with 367 passed and 0 failed in 1,288 s (21 minutes) of its own wall time, from a fresh
-clone with an empty HOME on our 8-core machine while other work kept the load at about 35, against an aim of half an
-hour. It prints that wall time before the closing count. The package installation before it took about eight
-minutes more on that run.
+CI (`bash .ci/run`) passed with 426 passed and 0 failed in 1,436 s (24 minutes) of its own wall time, from a fresh
+clone with an empty HOME on our 8-core machine while other work kept the load at about 40, against an aim of half an
+hour. It prints that wall time before the closing count. The longest lane is the simulation tests, whose longest test
+(`top_soft_abort_interleaved`) alone takes 16 minutes there. The package installation before it is not counted.
 
 The fixed-point study ran 8,000 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
@@ -251,6 +251,6 @@ None of these is data corruption or a hang.
 | One planted fault (M17) is waived rather than killed or proved. | It appears equivalent: bundle slot 17 takes an unused sum during (255,191) words and is never read before the next restart, but neither the equivalence check nor a miter proof finished. The reason is in `dv/mutants/README.rst`. |
 | Review finding 25 asks for a restart when a working LLR slot is upset after its last line tap. The design completes such a job with no error and no restart. | The bit update reads no old working LLR, so the upset word is rewritten unread and the result is correct. `top_parity_llr_after_taps` checks exactly that. |
 | The review's parked context after a held speculative error on (63,45) is not reproduced at the top level. | The bit phase's verdict comes two cycles after its done, before any report of the speculative line phase after it, so no error is held there. The release of a parked corrupt job is tested through at-once flips of bundle totals (`top_context_parked_parity`) and proved in the formal `soft` task. |
-| The cost of a restart is measured only for an error found in the first line phase (154 cycles on a lone (1023,813) codeword). | An error in a later phase costs more, up to a whole soft stage when it is found in the last bit phase. That case has no measurement. |
+| The cost of a restart is measured only for an error found in the first line phase (155 cycles on a lone (1023,813) codeword). | An error in a later phase costs more, up to a whole soft stage when it is found in the last bit phase. That case has no measurement. |
 | `m_axis_tdata`, `m_axis_tlast`, `m_axis_tuser` and the `cpl_*` fields other than `cpl_valid` come from registers without reset. | They are X after reset until the first job, while their valid signals are low, as the start from X shows. |
 | The (63,45) generator is compared with galois's BCH generator built over the same field as the code (`galois.BCH(63, 45, extension_field=GF)`). | `galois.BCH(63, 45)` on its own picks the primitive polynomial x^6 + x + 1, whose code differs from the one built on galois's default GF(2^6). |
