@@ -1,5 +1,5 @@
 """Reference model of the Acanthus-FEC codes and decoders."""
 
-from . import bits, codes, encoder, minsum, mlgd
+from . import bits, codes, encoder, minsum, mlgd, tracking
 
-__all__ = ["bits", "codes", "encoder", "minsum", "mlgd"]
+__all__ = ["bits", "codes", "encoder", "minsum", "mlgd", "tracking"]

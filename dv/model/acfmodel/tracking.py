@@ -1,0 +1,98 @@
+"""Read-threshold tracking: the per-slot offset tracker."""
+
+SLOTS = 8
+OFFSET_WIDTH = 8
+BOUND_MAX = (1 << (OFFSET_WIDTH - 1)) - 1
+
+# Largest corrected count of one job. A three-read map may ignore read 0 altogether, so an OK
+# decode can differ from read 0 in every wire position of (1023,813).
+COUNT_MAX = 1023
+
+LIMIT_WIDTH = 10
+LIMIT_MAX = (1 << LIMIT_WIDTH) - 1
+
+
+def accumulator_width(limit_max=LIMIT_MAX, count_max=COUNT_MAX):
+    """Signed width of the accumulator's sum.
+
+    A stored accumulator is always below the limit of the completion that wrote it, because a
+    sum of L or more in magnitude steps and restarts from zero. The largest sum is therefore
+    limit_max - 1 + count_max in magnitude, whatever limits the completions carry.
+    """
+    largest = limit_max - 1 + count_max
+    return largest.bit_length() + 1
+
+
+ACCUMULATOR_WIDTH = accumulator_width()
+
+
+class Tracker:
+    """Offsets and accumulators of every slot, updated one completion at a time.
+
+    Arithmetic follows the hardware: the sum is formed in a signed register of `width` bits and
+    an out-of-range sum raises OverflowError instead of wrapping.
+    """
+
+    def __init__(self, slots=SLOTS, bound=BOUND_MAX, width=ACCUMULATOR_WIDTH, limit_max=LIMIT_MAX,
+                 count_max=COUNT_MAX):
+        if not 0 <= bound <= BOUND_MAX:
+            raise ValueError(f"bound {bound} outside 0..{BOUND_MAX}")
+        self.slots = slots
+        self.bound_reset = bound
+        self.width = width
+        self.limit_max = limit_max
+        self.count_max = count_max
+        self.reset()
+
+    def reset(self):
+        self.bound = self.bound_reset
+        self.offsets = [0] * self.slots
+        self.accumulators = [0] * self.slots
+        self.write_bits = [0] * self.slots
+        self.largest_sum = 0
+
+    def admit(self, slot):
+        """The slot's write bit, which a job latches at admission."""
+        return self.write_bits[slot]
+
+    def write_offset(self, slot, value):
+        """Software write of one offset. False (PSLVERR, no change) beyond the bound."""
+        if not -self.bound <= value <= self.bound:
+            return False
+        self.offsets[slot] = value
+        self.accumulators[slot] = 0
+        self.write_bits[slot] ^= 1
+        return True
+
+    def set_bound(self, bound):
+        """New global bound; every offset outside it is clamped at once."""
+        if not 0 <= bound <= BOUND_MAX:
+            return False
+        self.bound = bound
+        self.offsets = [min(max(offset, -bound), bound) for offset in self.offsets]
+        return True
+
+    def complete(self, slot, stamp, limit, corrected, up):
+        """One OK DECODE completion of the slot with its bank's limit. Returns the offset's change."""
+        if not 0 <= limit <= self.limit_max:
+            raise ValueError(f"limit {limit} outside 0..{self.limit_max}")
+        if not 0 <= up <= corrected <= self.count_max:
+            raise ValueError(f"counts corrected {corrected}, up {up} are not 0 <= up <= corrected <= {self.count_max}")
+        if limit == 0 or stamp != self.write_bits[slot]:
+            return 0
+
+        down = corrected - up
+        total = self.accumulators[slot] + up - down
+        top = (1 << (self.width - 1)) - 1
+        if not -top - 1 <= total <= top:
+            raise OverflowError(f"slot {slot}: sum {total} does not fit {self.width} signed bits")
+        self.largest_sum = max(self.largest_sum, abs(total))
+
+        if -limit < total < limit:
+            self.accumulators[slot] = total
+            return 0
+        old = self.offsets[slot]
+        step = 1 if total > 0 else -1
+        self.offsets[slot] = min(max(old + step, -self.bound), self.bound)
+        self.accumulators[slot] = 0
+        return self.offsets[slot] - old

@@ -1,0 +1,260 @@
+import itertools
+
+import numpy as np
+import pytest
+
+from acfmodel import tracking
+from acfmodel.tracking import BOUND_MAX, COUNT_MAX, LIMIT_MAX, Tracker
+
+
+def counts(balance, corrected=None):
+    """(corrected, up) with up - down equal to balance."""
+    if corrected is None:
+        corrected = abs(balance)
+    assert (corrected + balance) % 2 == 0
+    return corrected, (corrected + balance) // 2
+
+
+def feed(tracker, slot, limit, balance, corrected=None):
+    return tracker.complete(slot, tracker.admit(slot), limit, *counts(balance, corrected))
+
+
+def test_reset_state():
+    tracker = Tracker()
+    assert tracker.offsets == [0] * 8
+    assert tracker.accumulators == [0] * 8
+    assert tracker.write_bits == [0] * 8
+    tracker.write_offset(3, 5)
+    feed(tracker, 1, 10, 7)
+    tracker.set_bound(20)
+    tracker.reset()
+    assert tracker.offsets == [0] * 8
+    assert tracker.accumulators == [0] * 8
+    assert tracker.write_bits == [0] * 8
+    assert tracker.bound == BOUND_MAX
+
+
+def test_accumulates_up_minus_down():
+    tracker = Tracker()
+    assert feed(tracker, 2, 10, 3, corrected=9) == 0
+    assert tracker.accumulators[2] == 3
+    assert feed(tracker, 2, 10, -8, corrected=12) == 0
+    assert tracker.accumulators[2] == -5
+    assert tracker.offsets[2] == 0
+    assert tracker.accumulators[:2] == [0, 0] and tracker.accumulators[3:] == [0] * 5
+
+
+@pytest.mark.parametrize("limit", [1, 2, 32, 700, LIMIT_MAX])
+def test_steps_at_the_limit(limit):
+    tracker = Tracker()
+    # One short of the limit, then exactly at it
+    feed(tracker, 0, limit, limit - 1)
+    assert (tracker.offsets[0], tracker.accumulators[0]) == (0, limit - 1)
+    assert feed(tracker, 0, limit, 1) == 1
+    assert (tracker.offsets[0], tracker.accumulators[0]) == (1, 0)
+
+    feed(tracker, 0, limit, -(limit - 1))
+    assert (tracker.offsets[0], tracker.accumulators[0]) == (1, -(limit - 1))
+    assert feed(tracker, 0, limit, -1) == -1
+    assert (tracker.offsets[0], tracker.accumulators[0]) == (0, 0)
+    assert feed(tracker, 0, limit, -1) == (-1 if limit == 1 else 0)
+
+
+def test_one_step_per_completion():
+    tracker = Tracker()
+    assert feed(tracker, 4, 5, 1001, corrected=1001) == 1
+    assert (tracker.offsets[4], tracker.accumulators[4]) == (1, 0)
+    assert feed(tracker, 4, 5, -1023, corrected=1023) == -1
+    assert (tracker.offsets[4], tracker.accumulators[4]) == (0, 0)
+
+
+def test_limit_zero_changes_nothing():
+    tracker = Tracker()
+    feed(tracker, 5, 10, 4)
+    assert feed(tracker, 5, 0, 900, corrected=900) == 0
+    assert (tracker.offsets[5], tracker.accumulators[5]) == (0, 4)
+
+
+def test_completion_order_matters():
+    first = Tracker()
+    for balance in (9, 9, -9):
+        feed(first, 0, 10, balance)
+    second = Tracker()
+    for balance in (-9, 9, 9):
+        feed(second, 0, 10, balance)
+    assert (first.offsets[0], first.accumulators[0]) == (1, -9)
+    assert (second.offsets[0], second.accumulators[0]) == (0, 9)
+
+
+def test_clamped_at_the_bound():
+    tracker = Tracker(bound=2)
+    for _ in range(4):
+        feed(tracker, 1, 3, 3)
+    assert (tracker.offsets[1], tracker.accumulators[1]) == (2, 0)
+    feed(tracker, 1, 3, 2)
+    assert feed(tracker, 1, 3, 1) == 0
+    assert (tracker.offsets[1], tracker.accumulators[1]) == (2, 0)
+    for _ in range(6):
+        feed(tracker, 1, 3, -3)
+    assert tracker.offsets[1] == -2
+
+    zero = Tracker(bound=0)
+    assert feed(zero, 0, 1, 5) == 0
+    assert (zero.offsets[0], zero.accumulators[0]) == (0, 0)
+
+
+def test_offset_write():
+    tracker = Tracker(bound=40)
+    feed(tracker, 6, 50, 20)
+    assert tracker.write_offset(6, -40)
+    assert (tracker.offsets[6], tracker.accumulators[6], tracker.write_bits[6]) == (-40, 0, 1)
+    assert tracker.write_offset(6, -40)
+    assert tracker.write_bits[6] == 0
+    assert tracker.write_bits[:6] == [0] * 6 and tracker.write_bits[7] == 0
+
+    # Beyond the bound: refused, nothing changes
+    feed(tracker, 6, 50, 11)
+    for value in (41, -41, 127, -128):
+        assert not tracker.write_offset(6, value)
+    assert (tracker.offsets[6], tracker.accumulators[6], tracker.write_bits[6]) == (-40, 11, 0)
+
+
+def test_stale_write_bit():
+    tracker = Tracker()
+    before = tracker.admit(3)
+    tracker.write_offset(3, 10)
+    after = tracker.admit(3)
+    assert before != after
+    for _ in range(5):
+        assert tracker.complete(3, before, 4, *counts(-30, 40)) == 0
+    assert (tracker.offsets[3], tracker.accumulators[3]) == (10, 0)
+    assert tracker.complete(3, after, 4, *counts(-2)) == 0
+    assert tracker.accumulators[3] == -2
+    assert tracker.complete(3, after, 4, *counts(-2)) == -1
+    assert tracker.offsets[3] == 9
+
+    # Another slot's write leaves this slot's jobs alone
+    other = tracker.admit(3)
+    tracker.write_offset(2, 1)
+    assert tracker.complete(3, other, 4, *counts(5)) == 1
+
+
+def test_write_bit_wraps_after_two_writes():
+    # One bit per slot, so a job admitted before two writes of its slot counts again
+    tracker = Tracker()
+    stamp = tracker.admit(1)
+    tracker.write_offset(1, 4)
+    tracker.write_offset(1, 5)
+    assert tracker.complete(1, stamp, 3, *counts(3)) == 1
+    assert tracker.offsets[1] == 6
+
+
+def test_lowering_the_bound_clamps_every_offset():
+    tracker = Tracker()
+    for slot, value in enumerate([100, -100, 30, -30, 29, -29, 0, 127]):
+        assert tracker.write_offset(slot, value)
+    feed(tracker, 0, 50, 12)
+    assert tracker.set_bound(29)
+    assert tracker.offsets == [29, -29, 29, -29, 29, -29, 0, 29]
+    assert tracker.accumulators[0] == 12
+    assert tracker.set_bound(60)
+    assert tracker.offsets == [29, -29, 29, -29, 29, -29, 0, 29]
+    assert not tracker.set_bound(128)
+    assert tracker.bound == 60
+    assert tracker.set_bound(0)
+    assert tracker.offsets == [0] * 8
+
+
+def test_checks_its_inputs():
+    tracker = Tracker()
+    with pytest.raises(ValueError):
+        tracker.complete(0, 0, LIMIT_MAX + 1, 0, 0)
+    with pytest.raises(ValueError):
+        tracker.complete(0, 0, 5, 3, 4)
+    with pytest.raises(ValueError):
+        tracker.complete(0, 0, 5, COUNT_MAX + 1, 0)
+
+
+def test_random_run_keeps_its_ranges():
+    rng = np.random.default_rng(11)
+    tracker = Tracker()
+    for _ in range(20000):
+        slot = int(rng.integers(8))
+        action = rng.random()
+        if action < 0.01:
+            tracker.set_bound(int(rng.integers(0, 128)))
+        elif action < 0.02:
+            tracker.write_offset(slot, int(rng.integers(-127, 128)))
+        else:
+            corrected = int(rng.integers(0, COUNT_MAX + 1))
+            up = int(rng.integers(0, corrected + 1))
+            tracker.complete(slot, tracker.admit(slot), int(rng.integers(0, 40)), corrected, up)
+        assert all(-tracker.bound <= offset <= tracker.bound for offset in tracker.offsets)
+        assert all(-128 <= offset <= 127 for offset in tracker.offsets)
+
+
+# Accumulator width
+
+
+def test_widths():
+    assert LIMIT_MAX == 1023 and COUNT_MAX == 1023
+    assert tracking.ACCUMULATOR_WIDTH == 12
+    assert tracking.accumulator_width(255, 1023) == 12
+    assert tracking.accumulator_width(1024, 1023) == 12
+    assert tracking.accumulator_width(1026, 1023) == 13
+    # A 16-bit accumulator would allow limits up to 31745
+    assert tracking.accumulator_width(31745, 1023) == 16
+    assert tracking.accumulator_width(31746, 1023) == 17
+
+
+def worst_sequence(tracker, limit):
+    """Bring the accumulator to limit - 1, then add the largest count, in both directions."""
+    for sign in (1, -1):
+        feed(tracker, 0, limit, sign * (limit - 1), corrected=limit - 1)
+        feed(tracker, 0, limit, sign * COUNT_MAX, corrected=COUNT_MAX)
+        # Largest stored value under the largest limit, then a completion of a small limit
+        feed(tracker, 0, limit, sign * (limit - 1), corrected=limit - 1)
+        feed(tracker, 0, 1, sign * COUNT_MAX, corrected=COUNT_MAX)
+
+
+def test_no_overflow_at_the_largest_limit():
+    tracker = Tracker()
+    worst_sequence(tracker, LIMIT_MAX)
+    assert tracker.largest_sum == LIMIT_MAX - 1 + COUNT_MAX
+    assert tracker.largest_sum <= (1 << (tracking.ACCUMULATOR_WIDTH - 1)) - 1
+
+    narrow = Tracker(width=tracking.ACCUMULATOR_WIDTH - 1)
+    with pytest.raises(OverflowError):
+        worst_sequence(narrow, LIMIT_MAX)
+
+
+def test_random_limits_never_overflow():
+    rng = np.random.default_rng(12)
+    tracker = Tracker()
+    for _ in range(20000):
+        limit = int(rng.choice([int(rng.integers(1, LIMIT_MAX + 1)), LIMIT_MAX, 1]))
+        corrected = int(rng.choice([COUNT_MAX, int(rng.integers(0, COUNT_MAX + 1))]))
+        up = int(rng.choice([0, corrected, int(rng.integers(0, corrected + 1))]))
+        tracker.complete(0, 0, limit, corrected, up)
+        assert abs(tracker.accumulators[0]) < LIMIT_MAX
+    assert tracker.largest_sum <= LIMIT_MAX - 1 + COUNT_MAX
+
+
+@pytest.mark.parametrize("limit_max, count_max", [(3, 2), (5, 7), (8, 3)])
+def test_largest_sum_by_search(limit_max, count_max):
+    """Every accumulator value reachable at small sizes, and the largest sum formed from them."""
+    reachable = {0}
+    frontier = [0]
+    largest = 0
+    while frontier:
+        value = frontier.pop()
+        for limit, balance in itertools.product(range(1, limit_max + 1), range(-count_max, count_max + 1)):
+            total = value + balance
+            largest = max(largest, abs(total))
+            following = total if -limit < total < limit else 0
+            if following not in reachable:
+                reachable.add(following)
+                frontier.append(following)
+    assert largest == limit_max - 1 + count_max
+    width = tracking.accumulator_width(limit_max, count_max)
+    assert largest <= (1 << (width - 1)) - 1 < largest * 2
