@@ -1,4 +1,8 @@
-"""Read-threshold tracking: the per-slot offset tracker."""
+"""Read-threshold tracking: up and down error counts and the per-slot offset tracker."""
+
+import numpy as np
+
+from . import bits as bitmod
 
 SLOTS = 8
 OFFSET_WIDTH = 8
@@ -10,7 +14,6 @@ COUNT_MAX = 1023
 
 LIMIT_WIDTH = 10
 LIMIT_MAX = (1 << LIMIT_WIDTH) - 1
-
 
 def accumulator_width(limit_max=LIMIT_MAX, count_max=COUNT_MAX):
     """Signed width of the accumulator's sum.
@@ -24,6 +27,33 @@ def accumulator_width(limit_max=LIMIT_MAX, count_max=COUNT_MAX):
 
 
 ACCUMULATOR_WIDTH = accumulator_width()
+
+
+def error_counts(decoded, read0):
+    """(corrected, up) of decoded words against read 0 over wire positions, last axis.
+
+    An up error is a position decoded 1 that read 0 gave as 0, so the cell sat above the
+    threshold. The down count is corrected - up.
+    """
+    decoded = np.asarray(decoded, dtype=np.uint8)
+    read0 = np.asarray(read0, dtype=np.uint8)
+    if decoded.shape != read0.shape:
+        raise ValueError(f"decoded shape {decoded.shape} differs from read 0 {read0.shape}")
+    corrected = np.count_nonzero(decoded != read0, axis=-1)
+    up = np.count_nonzero((decoded == 1) & (read0 == 0), axis=-1)
+    if corrected.ndim == 0:
+        return int(corrected), int(up)
+    return corrected, up
+
+
+def llr_error_counts(n, shortening, llr_by_degree, read0):
+    """(corrected, up) of the hard decisions of degree-ordered LLRs against read 0 in wire order.
+
+    This is what the loader counts on channel LLRs and the bit update on every bit phase's new
+    LLRs. Shortened positions are dropped, because they are not on the wire.
+    """
+    hard = (np.asarray(llr_by_degree) < 0).astype(np.uint8)
+    return error_counts(bitmod.degree_to_wire(hard, n, shortening), read0)
 
 
 class Tracker:

@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 import numpy as np
-from acfmodel import bits, codes, encoder, minsum, mlgd
+from acfmodel import bits, codes, encoder, minsum, mlgd, tracking
 
 from . import constants as k
 
@@ -21,6 +21,7 @@ class Result:
     state_errors: int = 0
     state_last: int = 0
     cover: int = 0
+    up: int = 0
 
     @property
     def has_data(self):
@@ -137,7 +138,7 @@ def job_result(job, profile, framing_error, image, late_flip=False):
         last_stage = stage
         if ok:
             check_codeword(profile.code, shortening, decoded)
-            corrected = int(np.count_nonzero(decoded != read0))
+            corrected, up = tracking.error_counts(decoded, read0)
             return Result(
                 status=k.OK,
                 stage=stage,
@@ -145,6 +146,7 @@ def job_result(job, profile, framing_error, image, late_flip=False):
                 corrected=corrected,
                 words=bits.pack(decoded[:info_bits]),
                 path=path,
+                up=up,
             )
     return Result(
         status=k.UNCORRECTABLE,
@@ -154,6 +156,14 @@ def job_result(job, profile, framing_error, image, late_flip=False):
         words=bits.pack(read0[:info_bits]),
         path=path,
     )
+
+
+def tracking_counts(job, result):
+    """(corrected, up) that a completion feeds the read-threshold tracker, or None when it feeds
+    nothing. Only OK decodes count."""
+    if job.op != k.OP_DECODE or result.status != k.OK:
+        return None
+    return result.corrected, result.up
 
 
 def check_codeword(code_id, shortening, word):

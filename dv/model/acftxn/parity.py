@@ -257,7 +257,7 @@ def run_attempts(result, tag, limit, reads, restart_fails=False):
 
 def _no_data(result, status):
     return dataclasses.replace(result, status=status, stage=k.STAGE_NONE, retry=0, iterations=0, corrected=0,
-                               words=[])
+                               words=[], up=0)
 
 
 def maybe_outcomes(result, tag, limit, flips, kmax):
