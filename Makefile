@@ -10,7 +10,7 @@ TEST_TIMES := dv/tests/run_times.txt
 
 include tools/acf_tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study throughput \
+.PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study drift-study throughput \
         iterative-throughput lone-latency \
         mutants verilator-build verilator-run verilator-test coverage coverage-report formal clean
 
@@ -30,7 +30,8 @@ lint-slang:
 	$(SLANG) --top acf_top -Wextra -Werror -F rtl/acf_sim.f
 	@echo "RESULT lint-slang PASS"
 
-# Reference model: its own tests, the code checks, the constant table and the fixed-point study
+# Reference model: its own tests, the code checks, the constant table, the fixed-point study and the
+# read-threshold drift study
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
 
@@ -42,6 +43,9 @@ tables:
 
 fixed-point-study:
 	$(PYTHON) dv/model/fixed_point_study.py --out build/model/fixed_point.txt
+
+drift-study:
+	$(PYTHON) dv/model/drift_study.py --out build/model/drift_study.txt
 
 test: model-test sim-test
 

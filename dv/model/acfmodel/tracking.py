@@ -15,6 +15,11 @@ COUNT_MAX = 1023
 LIMIT_WIDTH = 10
 LIMIT_MAX = (1 << LIMIT_WIDTH) - 1
 
+# Tracking limit per code field value, about n / 20 to n / 25. The drift study sets (255,191) and
+# (1023,813); the (63,45) value only follows the same proportion.
+RECOMMENDED_LIMIT = {0: 3, 1: 12, 2: 40}
+
+
 def accumulator_width(limit_max=LIMIT_MAX, count_max=COUNT_MAX):
     """Signed width of the accumulator's sum.
 

@@ -205,6 +205,7 @@ def test_widths():
     # A 16-bit accumulator would allow limits up to 31745
     assert tracking.accumulator_width(31745, 1023) == 16
     assert tracking.accumulator_width(31746, 1023) == 17
+    assert all(0 < limit <= LIMIT_MAX for limit in tracking.RECOMMENDED_LIMIT.values())
 
 
 def worst_sequence(tracker, limit):
