@@ -100,7 +100,7 @@ def run_test(test, binary, build_root, timeout, coverage, cases_root, deadline):
     if coverage_path.exists():
         coverage_path.unlink()
     start = time.monotonic()
-    ok = True
+    reason = ""
     cases = shared_cases(test, cases_root, deadline)
     with open(log_path, "w") as log:
         if cases is not None:
@@ -110,11 +110,14 @@ def run_test(test, binary, build_root, timeout, coverage, cases_root, deadline):
             cases = build
             for step in test["gen"]:
                 try:
-                    ok = ok and subprocess.run(step.format(build=build).split(), stdout=log, stderr=subprocess.STDOUT,
-                                               timeout=timeout).returncode == 0
+                    if subprocess.run(step.format(build=build).split(), stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=timeout).returncode != 0:
+                        reason = "case generation failed"
                 except subprocess.TimeoutExpired:
-                    ok = False
-        if ok:
+                    reason = "case generation timed out"
+                if reason:
+                    break
+        if not reason:
             plusargs = [arg.format(build=cases) for arg in test["plusargs"]]
             plusargs.append(f"+verilator+seed+{test['seed']}")
             if coverage:
@@ -123,15 +126,28 @@ def run_test(test, binary, build_root, timeout, coverage, cases_root, deadline):
             try:
                 done = subprocess.run([str(binary), *plusargs], cwd=build, stdout=log, stderr=subprocess.STDOUT,
                                       timeout=timeout)
-                ok = done.returncode == 0
+                if done.returncode != 0:
+                    reason = f"exited {done.returncode}"
             except subprocess.TimeoutExpired:
-                ok = False
-    ok = ok and f"TEST PASSED {test['marker']}" in log_path.read_text(errors="replace")
+                reason = f"timed out after {timeout} s"
+    text = log_path.read_text(errors="replace")
+    if not reason and f"TEST PASSED {test['marker']}" not in text:
+        reason = f"no 'TEST PASSED {test['marker']}' line"
+    if reason:
+        reason += first_error(text)
 
     # A failed run keeps no coverage, so that only passing tests are credited
-    if not ok and coverage_path.exists():
+    if reason and coverage_path.exists():
         coverage_path.unlink()
-    return test, ok, time.monotonic() - start, log_path
+    return test, reason, time.monotonic() - start, log_path
+
+
+def first_error(text):
+    """The first error line of a run's log, to go with the reason of its failure."""
+    for line in text.splitlines():
+        if "%Error" in line or "TEST FAILED" in line:
+            return f", first error: {line.strip()}"
+    return ""
 
 
 def main():
@@ -158,12 +174,12 @@ def main():
 
     tests = load_tests(args.list, args.only, args.units)
     binary = Path(args.binary).resolve()
-    if not binary.exists():
-        print(f"no testbench binary at {binary}")
-        print("0 passed, 1 failed")
-        return 1
     if not tests:
         print("no tests selected")
+        print("0 passed, 1 failed")
+        return 1
+    if not binary.exists() and any(test["group"] != "unit" for test in tests):
+        print(f"no testbench binary at {binary}")
         print("0 passed, 1 failed")
         return 1
     build_root = Path(args.build).resolve()
@@ -171,9 +187,21 @@ def main():
     deadline = time.monotonic() + args.cases_wait
     jobs = args.jobs if args.jobs > 0 else (os.cpu_count() or 1)
 
+    # A test that fails and carries a known_issue is counted apart, as in the simulator's runner
+    passed = failed = 0
+    known = []
+
+    def count(test, reason):
+        nonlocal passed, failed
+        if not reason:
+            passed += 1
+        elif test.get("known_issue"):
+            known.append(test)
+        else:
+            failed += 1
+
     # Unit benches first, one build each, with the job count shared out among the builds
     binaries = {}
-    passed = failed = 0
     units = [test for test in tests if test["group"] == "unit"]
     if units:
         unit_root = Path(args.units).resolve()
@@ -185,8 +213,8 @@ def main():
         for test in units:
             binaries[test["name"]] = built[ROOT / test["lists"][0]].result()
             if binaries[test["name"]] is None:
-                print(f"FAIL verilator_{test['name']} (build in {unit_root})", flush=True)
-                failed += 1
+                print(f"FAIL verilator_{test['name']}: does not build (build in {unit_root})", flush=True)
+                count(test, "does not build")
         tests = [test for test in tests if binaries.get(test["name"], binary) is not None]
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -194,11 +222,14 @@ def main():
                             args.coverage, None if test["group"] == "unit" else cases_root, deadline)
                 for test in longest_first(tests, args.order)]
         for run in as_completed(runs):
-            test, ok, seconds, log_path = run.result()
-            note = f" {seconds:.0f} s" + ("" if ok else f" ({log_path})")
-            print(f"{'PASS' if ok else 'FAIL'} verilator_{test['name']}{note}", flush=True)
-            passed += ok
-            failed += not ok
+            test, reason, seconds, log_path = run.result()
+            note = f" {seconds:.0f} s" + (f": {reason} ({log_path})" if reason else "")
+            print(f"{'FAIL' if reason else 'PASS'} verilator_{test['name']}{note}", flush=True)
+            count(test, reason)
+    for test in known:
+        print(f"KNOWN ISSUE verilator_{test['name']}: {test['known_issue']}")
+    if known:
+        print(f"{len(known)} known-issue tests failed as listed in the README")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
