@@ -313,10 +313,14 @@ module vnu_tb;
     line_msg_t [LANE_COUNT-1:0] answer;
     bit empty;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      int unsigned position;
       answer[lane] = line_msg_t'($urandom());
+      // The position goes through a variable because Verilator 5.052 drops the mask of a struct
+      // field or part-select that is summed inside a queue index, and reads past the queue's end.
+      position = line_taps.group.group_base + lane;
       if (line_taps.valid && line_taps.group.lane_valid[lane] && answer_queue.size() != 0) begin
         answer[lane] = msgs_data[msgs_base[jobs[answer_queue[0].job].phase_base+
-            answer_queue[0].phase]+line_taps.group.group_base+lane];
+            answer_queue[0].phase]+position];
       end
     end
     if (rst_n && line_taps.valid && answer_queue.size() != 0) begin
