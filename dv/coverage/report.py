@@ -23,14 +23,14 @@ OUTCOME_LINES = ("COMPLETIONS", "COMPLETION_STAGES", "SOFT_ITERATIONS")
 STEP_NEXT_PART = 0x20
 STEP_END = 0xFF
 
-# Checker cover points that only a unit bench reaches, the bench that demands each, and why the top
-# level never reaches it
+# Checker cover points that only unit benches reach, the benches that demand each, and why the top
+# level never reaches it. Every bench listed must reach the point.
 UNIT_ONLY_COVERS = {
-    "spec_error_dropped": ("unit_jobq", "at the top level the bit phase's verdict always comes before the first "
-                                        "report of the speculative line phase after it, so its errors reach the "
-                                        "tail record instead of the hold"),
-    "stale_flag_dropped": ("unit_jobq", "at the top level a restart waits until its old attempt's reports have "
-                                        "drained, so no report names an old attempt"),
+    "spec_error_dropped": (("unit_jobq",), "at the top level the bit phase's verdict always comes before the "
+                                           "first report of the speculative line phase after it, so its errors "
+                                           "reach the tail record instead of the hold"),
+    "stale_flag_dropped": (("unit_jobq",), "at the top level a restart waits until its old attempt's reports "
+                                           "have drained, so no report names an old attempt"),
 }
 
 # The top level's launchers register their start pulse, so a unit's next phase starts in the cycle after
@@ -39,16 +39,16 @@ UNIT_ONLY_COVERS = {
 # issue_last cycle.
 NO_GAP = "at the top level a phase's first group follows the last group of the phase before after one idle cycle"
 UNIT_ONLY_COVERS.update({
-    "acf_mem_rings_chk.c_back_to_back": ("unit_line", NO_GAP),
-    "c_back_to_back_context": ("unit_line", NO_GAP),
-    "c_back_to_back_code": ("unit_line", NO_GAP),
-    "c_line_back_to_back": ("unit_core", NO_GAP),
-    "c_bit_back_to_back": ("unit_core", NO_GAP),
-    "c_back_to_back_job": ("unit_core", NO_GAP),
-    "c_back_to_back_scale": ("unit_core", NO_GAP),
-    "c_vnu_pack_next_job": ("unit_mem", NO_GAP),
-    "acf_syn_chk.c_back_to_back": ("unit_syn", NO_GAP + " (the hard engine's instance is reached at the top "
-                                               "level, the iterative engines' is not)"),
+    "acf_mem_rings_chk.c_back_to_back": (("unit_line",), NO_GAP),
+    "c_back_to_back_context": (("unit_line",), NO_GAP),
+    "c_back_to_back_code": (("unit_line",), NO_GAP),
+    "c_line_back_to_back": (("unit_core",), NO_GAP),
+    "c_bit_back_to_back": (("unit_core",), NO_GAP),
+    "c_back_to_back_job": (("unit_vnu", "unit_core"), NO_GAP),
+    "c_back_to_back_scale": (("unit_vnu", "unit_core"), NO_GAP),
+    "c_vnu_pack_next_job": (("unit_mem",), NO_GAP),
+    "acf_syn_chk.c_back_to_back": (("unit_syn",), NO_GAP + " (the hard engine's instance is reached at the top "
+                                                  "level, the iterative engines' is not)"),
 })
 
 OUTCOME_BINS = (
@@ -472,21 +472,25 @@ def main():
     for name in sorted(set(instances) | set(checker_demands)):
         if name in UNIT_ONLY_COVERS:
             # The job tracking checker fails the bench's own run on a missed demand. A cover property
-            # must be reached in every instance that the bench binds, in its passing run here.
-            bench, reason = UNIT_ONLY_COVERS[name]
-            places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
+            # must be reached in every instance that each bench binds, in that bench's passing run here.
+            benches, reason = UNIT_ONLY_COVERS[name]
             measured = name in set(property_name.values())
-            state = "unit" if not measured or (places and all(places.values())) else "MISSED"
-            print(f"cover {name:<24} {state:<7} demanded by {bench}: {reason} (checker)")
-            if name not in unit_demands.get(bench, set()):
-                failures.append(f"checker cover point {name} is listed as reached by {bench}, "
-                                f"whose entry in the test list does not demand it")
-            elif measured and bench not in passed:
-                failures.append(f"checker cover point {name} is listed as reached by {bench}, "
-                                f"which has no passing run here")
-            elif measured and state != "unit":
-                failures.append(f"checker cover point {name} is not reached in every instance by {bench}, "
-                                f"which demands it")
+            state = "unit"
+            for bench in benches:
+                places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
+                reached = not measured or (places and all(places.values()))
+                if name not in unit_demands.get(bench, set()):
+                    failures.append(f"checker cover point {name} is listed as reached by {bench}, "
+                                    f"whose entry in the test list does not demand it")
+                elif measured and bench not in passed:
+                    failures.append(f"checker cover point {name} is listed as reached by {bench}, "
+                                    f"which has no passing run here")
+                elif not reached:
+                    failures.append(f"checker cover point {name} is not reached in every instance by {bench}, "
+                                    f"which demands it")
+                if not reached:
+                    state = "MISSED"
+            print(f"cover {name:<24} {state:<7} demanded by {', '.join(benches)}: {reason} (checker)")
             continue
         demanding = sorted(checker_demands.get(name, []))
         if name in ambiguous:

@@ -7,7 +7,7 @@ from pathlib import Path
 PY = "python3"
 
 
-def unit(name, bench, top, marker, seed=1, vectors=None, out="{build}", extra=(), known_issue=None):
+def unit(name, bench, top, marker, seed=1, vectors=None, out="{build}", extra=()):
     test = {
         "name": name,
         "group": "unit",
@@ -18,8 +18,6 @@ def unit(name, bench, top, marker, seed=1, vectors=None, out="{build}", extra=()
         "plusargs": list(extra),
         "gen": [],
     }
-    if known_issue:
-        test["known_issue"] = known_issue
     if vectors:
         test["gen"].append(f"{PY} dv/unit/{bench}/gen_vectors.py --out {out} --seed {seed}")
         test["plusargs"] += [f"+{key}={{build}}/{value}" for key, value in vectors.items()]
@@ -170,13 +168,8 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     unit("unit_rings", "rings", "rings_tb", "rings"),
     unit("unit_line", "line", "line_tb", "line", vectors={"vectors": "vectors.txt"},
          extra=["+CHECKER_COVER=acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,c_back_to_back_code"]),
-    # Its run on Verilator stops on a wrong hard decision in the first bit phase of each context, which the
-    # simulator's run does not show (see the coverage notes), so the coverage step takes the bit update's points
-    # of phases with no gap between them from the core bench, which binds the same checker and passes on both
     unit("unit_vnu", "vnu", "vnu_tb", "vnu", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt",
-         extra=["+CHECKER_COVER=c_back_to_back_job,c_back_to_back_scale"],
-         known_issue="on Verilator a wrong hard decision in the first bit phase of each context "
-                     "(small_l1_63_s0, position 48), which the simulator's run does not show"),
+         extra=["+CHECKER_COVER=c_back_to_back_job,c_back_to_back_scale"]),
     unit("unit_core", "core", "core_tb", "core", vectors={"vectors": "core_vectors.txt"},
          extra=["+CHECKER_COVER=c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,c_back_to_back_scale"]),
     unit("unit_out", "out", "acf_out_tb", "out"),

@@ -244,7 +244,6 @@ None of these is data corruption or a hang.
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
 | Nine cover points of the bit update, the ring controller, the channel packer and the remainder unit (phases with no idle cycle between them) are reached only by unit benches. | The launchers register their start pulse, so at the top level one cycle always separates two phases of a unit. The benches start a phase in the cycle of the last group. |
-| The bit update's unit bench (`unit_vnu`) passes in the simulator but stops on Verilator on a wrong hard decision in the first bit phase of each context (`small_l1_63_s0`, position 48). | The design runs clean from random initial values in the simulator, and the iterative core bench, which drives the same units behind the real rings, passes on Verilator, so the fault is taken to lie in the bench's stand-ins, but its cause has not been found. The coverage step takes the bit update's cover points from the core bench instead. `make verilator-run` still builds and runs the bench and prints its failure as a known issue. |
 | The formal proofs run on the (63,45) code with host tags limited to 32 values. | The requirements ask for the (63,45) code. |
 | The restart properties are not proved for every reachable state. The induction of the `parity` task does not close at depth 3 and that of `parity_progress` at depth 20. `parity_bmc` holds them for 15 cycles from reset and `parity_late` for 28, which end before the first counted error. The deeper soft and parity covers (two contexts bound, a restart, STATE_ERROR) did not finish at depth 36. | `parity` needs an upper bound on the ring models' done and an invariant that limits the dispatches of one job index while a phase of it runs. `parity_progress` starts from a corrupt job that has waited close to its bound, and no invariant ties that wait to its verdict and drain. `make formal` lists both as known issues. The neighbours now keep the design's verdict bound, so `parity_late` finds no counterexample. |
 | acf_line's control logic (valid pipeline, group fields, lane masks) has no planted fault. | It is built of shifts, copies and selections that no operator of the fixed list applies to, so the draw finds no control line there. |
