@@ -26,15 +26,16 @@ def soft_word(sc, slot, code, accept, what, shortening=0, reads=1):
     return image
 
 
-def heavy_word(sc, slot, code, kmax, shortening=0):
-    """A word with a quarter of its positions in error, which fails every one of kmax iterations."""
+def heavy_word(sc, slot, code, kmax, shortening=0, reads=1):
+    """A word with a quarter of its positions in error, the same in every read, which fails every one
+    of kmax iterations."""
     length = codes.CODES[code].n - shortening
     for _ in range(50):
         codeword = sc.codeword(code, shortening)
         error = sc.pattern(length, length // 4)
-        trial = Image(-1, codeword, [error, np.zeros_like(error), np.zeros_like(error)])
-        if failing(kmax)(sc.predict(slot, trial)):
-            return sc.image(codeword, [error])
+        trial = Image(-1, codeword, [error] * reads + [np.zeros_like(error)] * (3 - reads))
+        if failing(kmax)(sc.predict(slot, trial, reads)):
+            return sc.image(codeword, [error] * reads)
     require(False, f"{sc.name}: no word that fails all {kmax} iterations")
     return None
 
@@ -96,6 +97,69 @@ def context_three_codes(sc):
             sc.wait_idle()
     sc.wait_idle()
     read_counters(sc, range(len(layout)))
+
+
+# Eb/N0 points at which many AWGN words run to Kmax, by code and reads
+KMAX_POINTS = {
+    (SMALL, 1): (3.0, 3.5), (MEDIUM, 1): (3.5, 3.0), (LARGE, 1): (4.0, 3.5),
+    (SMALL, 3): (2.0, 1.5), (MEDIUM, 3): (2.0, 1.5), (LARGE, 3): (0.5, 1.0),
+}
+
+
+def kmax_word(sc, slot, code, shortening, reads, kmax):
+    """A word that runs all kmax iterations or all but the last: half of them AWGN words, OK or
+    UNCORRECTABLE, and the others heavy words."""
+    if sc.rng.random() < 0.5:
+        return heavy_word(sc, slot, code, kmax, shortening, reads)
+    image, _ = awgn_accept(sc, slot, code, shortening, KMAX_POINTS[code, reads],
+                           lambda r: r.soft and r.iterations >= kmax - 1, reads=reads)
+    return image
+
+
+def back_to_back(sc, contexts, rounds):
+    """Rounds of one job of each code, in a random order, on six profiles that share no tau and no
+    lambda. Every job runs to its Kmax or close to it and the rounds follow each other without a wait,
+    so both units find a context of another code and job ready whenever a phase ends."""
+    tags = Tags()
+    if contexts != k.CONTEXTS_RESET:
+        sc.contexts(contexts, expect=0)
+    sc.read(k.REG_CONTEXTS)
+    taus = [int(x) for x in sc.rng.permutation(np.arange(1, 9))]
+    lams = [int(x) for x in sc.rng.permutation(np.arange(1, 9))]
+    layout = []
+    for index, code in enumerate((LARGE, MEDIUM, SMALL) * 2):
+        three = index >= 3
+        shortening = odd_shortening(sc, code) if three else 0
+        kmax = int(sc.rng.integers(5, 8)) if three else 8
+        policy = HARD | SOFT3 if three else SOFT1
+        sc.profile(index, code, shortening, policy, kmax=kmax, tau=taus[index], lam=lams[index], map1=RESET_MAP1,
+                   map3=RESET_MAP3)
+        layout.append((code, shortening, 3 if three else 1, kmax))
+    sc.wait_idle()
+
+    # Backpressure drawn per round, and a wait from time to time so that streams also start from idle
+    for count in range(rounds):
+        stalls = [int(x) for x in sc.rng.choice([0, 10, 25, 50], 2)]
+        sc.knobs(in_gap=0, out_stall=stalls[0], cpl_stall=stalls[1])
+        for index in sc.rng.permutation(3):
+            slot = int(index) + 3 * int(sc.rng.integers(0, 2))
+            code, shortening, reads, kmax = layout[slot]
+            image = kmax_word(sc, slot, code, shortening, reads, kmax)
+            sc.command(tags(), slot, reads=reads, image=image)
+        if count % 8 == 7:
+            sc.wait_idle()
+    sc.wait_idle()
+    read_counters(sc, range(len(layout)))
+
+
+# Phases of all three codes back to back in both units, three contexts
+def context_back_to_back(sc):
+    back_to_back(sc, 3, 24)
+
+
+# The same with CONTEXTS at 2
+def context_back_to_back_two(sc):
+    back_to_back(sc, 2, 16)
 
 
 # Four jobs in flight: three iterate, one waits loaded, and they stop at different times
@@ -500,6 +564,8 @@ CASES = {
     "context_reset": context_reset,
     "context_commit": context_commit,
     "context_short": context_short,
+    "context_back_to_back": context_back_to_back,
+    "context_back_to_back_two": context_back_to_back_two,
 }
 
 # Timed flips must reach the outcome they aim at at least once
@@ -519,4 +585,10 @@ CHECKER_COVER = {
     "context_switch": "bind_contexts_lowered,bind_contexts_raised",
     "context_reset": "reset_iterate_load",
     "context_short": "three_iterating",
+    "context_back_to_back": "three_iterating,c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,"
+                            "c_back_to_back_context,c_back_to_back_code,c_line_back_to_back,c_bit_back_to_back,"
+                            "c_back_to_back_job,c_back_to_back_scale,acf_syn_chk.c_back_to_back",
+    "context_back_to_back_two": "c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,"
+                                "c_back_to_back_code,c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,"
+                                "c_back_to_back_scale,acf_syn_chk.c_back_to_back",
 }
