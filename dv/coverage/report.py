@@ -33,23 +33,19 @@ UNIT_ONLY_COVERS = {
                                         "drained, so no report names an old attempt"),
 }
 
-# The top level's launchers register their start pulse, so a unit's next phase starts in the cycle after
-# issue_last and its first group leaves one cycle after the last group of the phase before. Points of a
-# phase right behind another with no gap are reached in the unit benches, which start a phase in the
-# issue_last cycle.
-NO_GAP = "at the top level a phase's first group follows the last group of the phase before after one idle cycle"
-UNIT_ONLY_COVERS.update({
-    "acf_mem_rings_chk.c_back_to_back": ("unit_line", NO_GAP),
-    "c_back_to_back_context": ("unit_line", NO_GAP),
-    "c_back_to_back_code": ("unit_line", NO_GAP),
-    "c_line_back_to_back": ("unit_core", NO_GAP),
-    "c_bit_back_to_back": ("unit_core", NO_GAP),
-    "c_back_to_back_job": ("unit_core", NO_GAP),
-    "c_back_to_back_scale": ("unit_core", NO_GAP),
-    "c_vnu_pack_next_job": ("unit_mem", NO_GAP),
-    "acf_syn_chk.c_back_to_back": ("unit_syn", NO_GAP + " (the hard engine's instance is reached at the top "
-                                               "level, the iterative engines' is not)"),
-})
+# Points of a phase right behind another with no idle cycle. A top-level test must reach them, and the unit
+# bench that starts a phase in the issue_last cycle demands them as well, so each is checked in both places.
+UNIT_ALSO_COVERS = {
+    "acf_mem_rings_chk.c_back_to_back": "unit_line",
+    "c_back_to_back_context": "unit_line",
+    "c_back_to_back_code": "unit_line",
+    "c_line_back_to_back": "unit_core",
+    "c_bit_back_to_back": "unit_core",
+    "c_back_to_back_job": "unit_core",
+    "c_back_to_back_scale": "unit_core",
+    "c_vnu_pack_next_job": "unit_mem",
+    "acf_syn_chk.c_back_to_back": "unit_syn",
+}
 
 OUTCOME_BINS = (
     [("COMPLETIONS", status) for status in ("OK", "UNCORRECTABLE", "PROFILE_ERROR", "FRAMING_ERROR", "INVALID",
@@ -469,25 +465,37 @@ def main():
     for name in set().union(*run_hits.values()) - set(instances):
         instances[name] = {""}
 
-    for name in sorted(set(instances) | set(checker_demands)):
+    def unit_check(name, bench):
+        """State of a point in the unit bench that demands it, and the failure, if any. The job tracking
+        checker fails the bench's own run on a missed demand. A cover property must be reached in every
+        instance that the bench binds, in its passing run here."""
+        places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
+        measured = name in set(property_name.values())
+        state = "unit" if not measured or (places and all(places.values())) else "MISSED"
+        if name not in unit_demands.get(bench, set()):
+            return state, f"checker cover point {name} is listed as reached by {bench}, whose entry in the test " \
+                          f"list does not demand it"
+        if measured and bench not in passed:
+            return state, f"checker cover point {name} is listed as reached by {bench}, which has no passing run here"
+        if measured and state != "unit":
+            return state, f"checker cover point {name} is not reached in every instance by {bench}, which demands it"
+        return state, None
+
+    for name in sorted(set(instances) | set(checker_demands) | set(UNIT_ALSO_COVERS)):
         if name in UNIT_ONLY_COVERS:
-            # The job tracking checker fails the bench's own run on a missed demand. A cover property
-            # must be reached in every instance that the bench binds, in its passing run here.
             bench, reason = UNIT_ONLY_COVERS[name]
-            places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
-            measured = name in set(property_name.values())
-            state = "unit" if not measured or (places and all(places.values())) else "MISSED"
+            state, failure = unit_check(name, bench)
             print(f"cover {name:<24} {state:<7} demanded by {bench}: {reason} (checker)")
-            if name not in unit_demands.get(bench, set()):
-                failures.append(f"checker cover point {name} is listed as reached by {bench}, "
-                                f"whose entry in the test list does not demand it")
-            elif measured and bench not in passed:
-                failures.append(f"checker cover point {name} is listed as reached by {bench}, "
-                                f"which has no passing run here")
-            elif measured and state != "unit":
-                failures.append(f"checker cover point {name} is not reached in every instance by {bench}, "
-                                f"which demands it")
+            if failure:
+                failures.append(failure)
             continue
+        if name in UNIT_ALSO_COVERS:
+            bench = UNIT_ALSO_COVERS[name]
+            state, failure = unit_check(name, bench)
+            shown = "hit" if state == "unit" else state
+            print(f"cover {name:<24} {shown:<7} demanded by {bench} (checker, unit bench)")
+            if failure:
+                failures.append(failure)
         demanding = sorted(checker_demands.get(name, []))
         if name in ambiguous:
             failures.append(f"checker cover point {name} is demanded by {', '.join(demanding)} but names points "
