@@ -15,9 +15,10 @@ interface acf_phase_if;
   logic  [    SCALE_WIDTH-1:0] lambda8;
 
   // Group issue: issuing while a phase's groups go out, one a cycle from the cycle after start,
-  // and issue_last in the cycle of its last group. A start is taken while issuing is low or
-  // issue_last is high.
+  // issue_next_last in the cycle before its last group and issue_last with that group. A start
+  // is taken while issuing is low or issue_last is high.
   logic                        issuing;
+  logic                        issue_next_last;
   logic                        issue_last;
 
   // Every group of the phase on done_context written back, one cycle after the last returns
@@ -35,6 +36,7 @@ interface acf_phase_if;
       output tau8,
       output lambda8,
       input issuing,
+      input issue_next_last,
       input issue_last,
       input done,
       input done_context
@@ -51,6 +53,7 @@ interface acf_phase_if;
       input tau8,
       input lambda8,
       output issuing,
+      output issue_next_last,
       output issue_last,
       output done,
       output done_context
@@ -67,6 +70,7 @@ interface acf_phase_if;
       input tau8,
       input lambda8,
       input issuing,
+      input issue_next_last,
       input issue_last,
       input done,
       input done_context

@@ -32,6 +32,9 @@ module acf_mem_ring_ctl
 );
 
   // Group issue
+  logic line_next_last;
+  logic bit_next_last;
+
   acf_mem_ring_issue u_line_issue (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -46,6 +49,7 @@ module acf_mem_ring_ctl
       .lambda8     (line_phase.lambda8),
       .accepted    (line_accepted),
       .issue       (line_issue),
+      .next_last   (line_next_last),
       .group       (line_group)
   );
 
@@ -63,18 +67,21 @@ module acf_mem_ring_ctl
       .lambda8     (bit_phase.lambda8),
       .accepted    (bit_accepted),
       .issue       (bit_issue),
+      .next_last   (bit_next_last),
       .group       (bit_group)
   );
 
-  assign line_phase.issuing    = line_issue;
-  assign line_phase.issue_last = line_issue && line_group.last;
-  assign bit_phase.issuing     = bit_issue;
-  assign bit_phase.issue_last  = bit_issue && bit_group.last;
+  assign line_phase.issuing         = line_issue;
+  assign line_phase.issue_next_last = line_next_last;
+  assign line_phase.issue_last      = line_issue && line_group.last;
+  assign bit_phase.issuing          = bit_issue;
+  assign bit_phase.issue_next_last  = bit_next_last;
+  assign bit_phase.issue_last       = bit_issue && bit_group.last;
 
   // Channel LLR read
-  assign chan_rd_en            = bit_issue;
-  assign chan_rd_addr          = {bit_group.job, bit_group.step};
-  assign chan_rd_group         = bit_group;
+  assign chan_rd_en                 = bit_issue;
+  assign chan_rd_addr               = {bit_group.job, bit_group.step};
+  assign chan_rd_group              = bit_group;
 
   // Groups out per context, and the phases whose issue has ended
   logic [CONTEXT_COUNT-1:0][STEP_COUNT_WIDTH-1:0] count_q;

@@ -1,7 +1,8 @@
 // Group issue of one unit's phases: steps 0 to S - 1 in consecutive cycles, the first in the cycle
 // after start. A start is taken while nothing issues or in the cycle of the last group, so the next
-// phase follows with no gap. Every group field comes straight from a register, because the issue
-// and its last flag move every slot of a ring, a fan-out of up to 19,000 flops.
+// phase follows with no gap, and next_last marks the cycle before the last group so that the
+// launcher can decide in time for that. Every group field comes straight from a register, because
+// the issue and its last flag move every slot of a ring, a fan-out of up to 19,000 flops.
 module acf_mem_ring_issue
   import acf_pkg::*;
 (
@@ -20,17 +21,23 @@ module acf_mem_ring_issue
 
     output logic   accepted,
     output logic   issue,
+    output logic   next_last,
     output group_t group
 );
 
   logic                          issuing_q;
+  logic                          next_last_q;
   group_t                        group_q;
   logic   [STEP_INDEX_WIDTH-1:0] next_step;
-  logic                          next_last;
+  logic                          step_last;
+  logic                          step_next_last;
 
-  assign accepted  = start && (!issuing_q || group_q.last);
+  assign accepted = start && (!issuing_q || group_q.last);
   assign next_step = group_q.step + 1'b1;
-  assign next_last = STEP_COUNT_WIDTH'(next_step) + 1'b1 == code_steps(group_q.code);
+  assign step_last = STEP_COUNT_WIDTH'(next_step) + 1'b1 == code_steps(group_q.code);
+  assign step_next_last = STEP_COUNT_WIDTH'(next_step) + STEP_COUNT_WIDTH'(2) == code_steps(
+      group_q.code
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,13 +70,27 @@ module acf_mem_ring_issue
     end else if (issuing_q && !group_q.last) begin
       group_q.step       <= next_step;
       group_q.first      <= 1'b0;
-      group_q.last       <= next_last;
+      group_q.last       <= step_last;
       group_q.group_base <= group_q.group_base - POS_WIDTH'(LANE_COUNT);
       group_q.lane_valid <= '1;
     end
   end
 
+  // Group before the last
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_last_q <= 1'b0;
+    end else if (accepted) begin
+      next_last_q <= code_steps(code) == STEP_COUNT_WIDTH'(2);
+    end else if (issuing_q && !group_q.last) begin
+      next_last_q <= step_next_last;
+    end else begin
+      next_last_q <= 1'b0;
+    end
+  end
+
   assign issue = issuing_q;
+  assign next_last = next_last_q;
   assign group = group_q;
 
 endmodule

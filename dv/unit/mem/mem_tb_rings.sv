@@ -41,10 +41,12 @@ module acf_mem_rings
   end
 
   assign line_phase.issuing = 1'b0;
+  assign line_phase.issue_next_last = 1'b0;
   assign line_phase.issue_last = 1'b0;
   assign line_phase.done = 1'b0;
   assign line_phase.done_context = '0;
   assign bit_phase.issuing = 1'b0;
+  assign bit_phase.issue_next_last = 1'b0;
   assign bit_phase.issue_last = 1'b0;
   assign bit_phase.done = 1'b0;
   assign bit_phase.done_context = '0;
