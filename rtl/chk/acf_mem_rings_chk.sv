@@ -73,25 +73,27 @@ module acf_mem_rings_chk
   logic        [UNIT_COUNT-1:0]                    start;
   logic        [UNIT_COUNT-1:0]                    accepted;
   logic        [UNIT_COUNT-1:0]                    issue;
-  group_t                                          issued       [UNIT_COUNT];
+  group_t                                          issued          [UNIT_COUNT];
   logic        [UNIT_COUNT-1:0]                    issuing;
+  logic        [UNIT_COUNT-1:0]                    issue_next_last;
   logic        [UNIT_COUNT-1:0]                    issue_last;
   logic        [UNIT_COUNT-1:0]                    done;
   logic        [UNIT_COUNT-1:0][CONTEXT_WIDTH-1:0] done_context;
   logic        [UNIT_COUNT-1:0]                    returned;
-  group_t                                          back         [UNIT_COUNT];
-  group_t                                          start_fields [UNIT_COUNT];
+  group_t                                          back            [UNIT_COUNT];
+  group_t                                          start_fields    [UNIT_COUNT];
 
-  assign start        = {bit_phase.start, line_phase.start};
-  assign accepted     = {bit_accepted, line_accepted};
-  assign issue        = {bit_issue, line_issue};
-  assign issued       = '{line_group, bit_group};
-  assign issuing      = {bit_phase.issuing, line_phase.issuing};
-  assign issue_last   = {bit_phase.issue_last, line_phase.issue_last};
-  assign done         = {bit_phase.done, line_phase.done};
-  assign done_context = {bit_phase.done_context, line_phase.done_context};
-  assign returned     = {bit_return, line_return};
-  assign back         = '{line_return_group, bit_return_group};
+  assign start           = {bit_phase.start, line_phase.start};
+  assign accepted        = {bit_accepted, line_accepted};
+  assign issue           = {bit_issue, line_issue};
+  assign issued          = '{line_group, bit_group};
+  assign issuing         = {bit_phase.issuing, line_phase.issuing};
+  assign issue_next_last = {bit_phase.issue_next_last, line_phase.issue_next_last};
+  assign issue_last      = {bit_phase.issue_last, line_phase.issue_last};
+  assign done            = {bit_phase.done, line_phase.done};
+  assign done_context    = {bit_phase.done_context, line_phase.done_context};
+  assign returned        = {bit_return, line_return};
+  assign back            = '{line_return_group, bit_return_group};
 
   // Phase fields in the start cycle, in the form the groups must carry them
   always_comb begin
@@ -326,6 +328,27 @@ module acf_mem_rings_chk
     else begin
       failures++;
       $error("unit %0d issuing or issue_last out of step with its groups", unit);
+    end
+
+    // The group before the last, which is when the launcher decides on the next phase
+    logic [STEP_COUNT_WIDTH-1:0] issued_steps;
+    logic                        before_last;
+
+    assign issued_steps = code_steps(issued[unit].code);
+    assign before_last = issue[unit] && !issued[unit].last &&
+        STEP_COUNT_WIDTH'(issued[unit].step) + STEP_COUNT_WIDTH'(2) == issued_steps;
+
+    a_issue_next_last :
+    assert property (@(posedge clk) disable iff (!rst_n) issue_next_last[unit] == before_last)
+    else begin
+      failures++;
+      $error("unit %0d issue_next_last out of step with its groups", unit);
+    end
+    a_next_last_then_last :
+    assert property (@(posedge clk) disable iff (!rst_n) issue_next_last[unit] |=> issue_last[unit])
+    else begin
+      failures++;
+      $error("unit %0d issue_next_last not followed by its last group", unit);
     end
 
     // Returns: on a context that this unit runs, in step order, never ahead of issue

@@ -223,6 +223,23 @@ module acf_top_chk
                    (!bit_phase.issue_last || bit_phase.issuing))
   else fail("a_phase_issue_last");
 
+  // The group before the last, at which the launchers decide, is followed by the last group
+  a_phase_next_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!line_phase.issue_next_last || line_phase.issuing && !line_phase.issue_last) &&
+                   (!bit_phase.issue_next_last || bit_phase.issuing && !bit_phase.issue_last))
+  else fail("a_phase_next_last");
+
+  a_phase_line_last_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_phase.issue_next_last |=> line_phase.issue_last)
+  else fail("a_phase_line_last_follows");
+
+  a_phase_bit_last_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bit_phase.issue_next_last |=> bit_phase.issue_last)
+  else fail("a_phase_bit_last_follows");
+
   a_phase_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (!line_phase.start || !(line_running[line_phase.context_id] ||

@@ -432,15 +432,23 @@ module rings_tb;
 
   // Issue of one unit in the cycle that ends at this edge
   function automatic void monitor_issue(int unsigned unit, bit valid, group_t group, bit issuing,
-                                        bit issue_last);
+                                        bit issue_next_last, bit issue_last);
     return_t     item;
     int unsigned c;
+    bit          next_last;
+    next_last = valid && int'(group.step) + 2 == steps_of(group.code);
     checks++;
-    if (issuing !== valid || issue_last !== (valid && group.last)) begin
-      fail(
-          $sformatf(
-          "unit %0d: issuing %b and issue_last %b with a group %b", unit, issuing, issue_last, valid
-          ));
+    if (issuing !== valid || issue_last !== (valid && group.last) ||
+        issue_next_last !== next_last) begin
+      fail($sformatf(
+           "unit %0d: issuing %b, issue_next_last %b and issue_last %b with a group %b of step %0d",
+           unit,
+           issuing,
+           issue_next_last,
+           issue_last,
+           valid,
+           group.step
+           ));
     end
     if (!issue_open[unit]) begin
       if (valid) fail($sformatf("unit %0d issued a group outside a phase", unit));
@@ -507,9 +515,9 @@ module rings_tb;
     int unsigned busy_count;
     if (rst_n) begin
       monitor_issue(LINE_UNIT, line_taps.valid, line_taps.group, line_phase.issuing,
-                    line_phase.issue_last);
+                    line_phase.issue_next_last, line_phase.issue_last);
       monitor_issue(BIT_UNIT, bit_taps.valid, bit_taps.group, bit_phase.issuing,
-                    bit_phase.issue_last);
+                    bit_phase.issue_next_last, bit_phase.issue_last);
       if (!bit_taps.valid && chan_rd_en) fail("channel read without a bit group");
       ring_edges();
       monitor_done(LINE_UNIT, line_phase.done, line_phase.done_context);
