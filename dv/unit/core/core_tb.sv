@@ -175,16 +175,17 @@ module core_tb;
   int acc_context_injections[CONTEXT_COUNT];
   int bit_context_injections[CONTEXT_COUNT];
 
-  // Phase lengths per unit and code. A launcher that starts a phase at the end of the issue of
-  // the one before gives start-to-start gaps of S + 1, and an early start in the cycle of the last
-  // group gives S. Start to done is kept as well.
+  // Phase lengths per unit and code. The launcher decides at the group before the last, so a
+  // phase ready then starts with the last group and gives a start-to-start gap of S. A phase that
+  // gets ready only with the last group starts a cycle later and gives S + 1. Start to done is
+  // kept as well.
   longint unsigned last_start[2];
   int last_code[2];
   int last_context[2];
   bit last_ready[2];
   int gap_max[2][CODE_COUNT];
   int gap_count[2][CODE_COUNT];
-  int early_count[2][CODE_COUNT];
+  int late_count[2][CODE_COUNT];
   int busy_phases[2];
   int all_phases[2];
   int latency_max[2][CODE_COUNT];
@@ -535,17 +536,17 @@ module core_tb;
     int gap = int'(cycle + 1 - last_start[unit]);
     all_phases[unit]++;
     if (last_start[unit] != 0 && early) begin
-      early_count[unit][previous]++;
-      check(gap == steps_of(previous), $sformatf(
-            "%s phase started in the cycle of the last group of a (%0d) phase %0d cycles after it",
+      busy_phases[unit]++;
+      gap_count[unit][previous]++;
+      if (gap > gap_max[unit][previous]) gap_max[unit][previous] = gap;
+    end else if (last_start[unit] != 0 && last_ready[unit]) begin
+      late_count[unit][previous]++;
+      check(gap == steps_of(previous) + 1, $sformatf(
+            "%s phase ready at the last group of a (%0d) phase started %0d cycles after it",
             unit == UNIT_LINE ? "line" : "bit",
             code_n[previous],
             gap
             ));
-    end else if (last_start[unit] != 0 && last_ready[unit]) begin
-      busy_phases[unit]++;
-      gap_count[unit][previous]++;
-      if (gap > gap_max[unit][previous]) gap_max[unit][previous] = gap;
     end
     if (last_start[unit] != 0 && (early || last_ready[unit]) && last_context[unit] != context_id)
     begin
@@ -679,12 +680,6 @@ module core_tb;
     end
   endfunction
 
-  // Every other time a launcher may start a phase early, in the cycle of the last group of the
-  // phase before, so that the units also see phases with no idle cycle between them
-  function automatic bit ends_next(input logic valid, input group_t group);
-    return valid && !group.last && int'(group.step) + 2 == steps_of(int'(group.code));
-  endfunction
-
   always @(posedge clk) begin
     if (!rst_n) begin
       scramble(UNIT_LINE);
@@ -702,12 +697,10 @@ module core_tb;
       int bit_context;
       int line_count;
       int bit_count;
-      line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing);
-      bit_can = !bit_phase.start && (bit_phase.issue_last || !bit_phase.issuing);
-      line_early = !line_phase.start && ends_next(line_taps.valid, line_taps.group) &&
-          $urandom_range(1) == 1;
-      bit_early = !bit_phase.start && ends_next(bit_taps.valid, bit_taps.group) &&
-          $urandom_range(1) == 1;
+      line_early = !line_phase.start && line_phase.issue_next_last;
+      bit_early = !bit_phase.start && bit_phase.issue_next_last;
+      line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing || line_early);
+      bit_can = !bit_phase.start && (bit_phase.issue_last || !bit_phase.issuing || bit_early);
       line_job = line_candidate(line_context, line_count);
       bit_job = bit_candidate(bit_context, bit_count);
       if (holding(UNIT_LINE, !line_phase.issuing && !line_phase.start, line_count)) line_job = -1;
@@ -722,7 +715,7 @@ module core_tb;
       // Directed parity errors in the totals, healed again before any other read. A bundle
       // injected on the next write is written bad by the phase's first line group and read by
       // the second, and a slot flipped at once as a bit phase starts is read by every bit group.
-      if ((line_can || line_early) && line_job >= 0) begin
+      if (line_can && line_job >= 0) begin
         start_line(line_job, line_context, line_early);
         line_starts++;
         if (line_starts % INJECT_EVERY == 2) begin
@@ -733,7 +726,7 @@ module core_tb;
           injected = 1'b1;
         end
       end
-      if ((bit_can || bit_early) && bit_job >= 0) begin
+      if (bit_can && bit_job >= 0) begin
         start_bit(bit_job, bit_context, bit_early);
         bit_starts++;
         if (bit_starts % INJECT_EVERY == 4 && !injected) begin
@@ -1200,7 +1193,7 @@ module core_tb;
       for (int code = 0; code < int'(CODE_COUNT); code++) begin
         gap_max[unit][code] = 0;
         gap_count[unit][code] = 0;
-        early_count[unit][code] = 0;
+        late_count[unit][code] = 0;
         latency_max[unit][code] = 0;
       end
     end
@@ -1277,7 +1270,7 @@ module core_tb;
     $display("core_tb: %0d accumulator and %0d bit-phase injections", acc_injections,
              bit_injections);
 
-    // Each unit spends S + 1 cycles on a phase whenever a ready phase waits at the end of its issue
+    // Each unit spends S cycles on a phase whenever a ready phase waits at the group before its last
     for (int unit = 0; unit < 2; unit++) begin
       $display("core_tb: %s unit started %0d phases, %0d of them at the end of the one before",
                unit == UNIT_LINE ? "line" : "bit", all_phases[unit], busy_phases[unit]);
@@ -1285,16 +1278,16 @@ module core_tb;
         if (gap_count[unit][code] != 0) begin
           $display("PHASE_CYCLES unit=%s code=%0d cycles=%0d", unit == UNIT_LINE ? "line" : "bit",
                    code_n[code], gap_max[unit][code]);
-          $display("core_tb: %0d such phases, %0d started early, %0d cycles from start to done",
-                   gap_count[unit][code], early_count[unit][code], latency_max[unit][code]);
-          check(gap_max[unit][code] <= steps_of(code) + 1, $sformatf(
+          $display("core_tb: %0d such phases, %0d late ones, %0d cycles from start to done",
+                   gap_count[unit][code], late_count[unit][code], latency_max[unit][code]);
+          check(gap_max[unit][code] <= steps_of(code), $sformatf(
                 "%s phases of (%0d) took %0d cycles with work waiting, budget %0d",
                 unit == UNIT_LINE ? "line" : "bit",
                 code_n[code],
                 gap_max[unit][code],
                 steps_of(
                     code
-                ) + 1
+                )
                 ));
         end else begin
           fail($sformatf(

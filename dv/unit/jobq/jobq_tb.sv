@@ -306,6 +306,7 @@ module jobq_tb;
   int       ring_owner;
   int       phases_started                                             [2];
   int       back_to_back                                               [2];
+  int       one_gap                                                    [2];
   int       speculative_lines;
   int       dropped_lines;
   int       soft_completions;
@@ -701,11 +702,13 @@ module jobq_tb;
     code = line ? line_phase.code : bit_phase.code;
     from_channel = line ? line_phase.from_channel : bit_phase.from_channel;
     phases_started[unit]++;
-    if (issue_end[unit] == cycle - 1) back_to_back[unit]++;
+    if (issue_end[unit] == cycle) back_to_back[unit]++;
+    if (issue_end[unit] == cycle - 1) one_gap[unit]++;
 
-    // The ring controller takes a start only while its unit issues nothing
-    check(!(line ? line_phase.issuing : bit_phase.issuing), $sformatf(
-          "%s phase started while the unit issues", line ? "line" : "bit"));
+    // The ring controller takes a start while its unit issues nothing or with its last group
+    check(!(line ? line_phase.issuing && !line_phase.issue_last :
+                   bit_phase.issuing && !bit_phase.issue_last), $sformatf(
+          "%s phase started while the unit issues a group before its last", line ? "line" : "bit"));
     check(context_index < CONTEXT_COUNT && context_phase[context_index] < 0, $sformatf(
           "%s phase on context %0d, which has a phase in flight", line ? "line" : "bit",
           context_index));
@@ -1118,9 +1121,11 @@ module jobq_tb;
       soft_verdict.valid <= 1'b0;
       line_phase.done <= 1'b0;
       line_phase.issuing <= 1'b0;
+      line_phase.issue_next_last <= 1'b0;
       line_phase.issue_last <= 1'b0;
       bit_phase.done <= 1'b0;
       bit_phase.issuing <= 1'b0;
+      bit_phase.issue_next_last <= 1'b0;
       bit_phase.issue_last <= 1'b0;
       env_flag_valid <= 1'b0;
     end else begin
@@ -1141,8 +1146,10 @@ module jobq_tb;
       // Loader, ring controller and remainder unit of the soft path
       load.ready <= percent(load_ready_pct);
       line_phase.issuing <= issue_first[0] <= cycle + 1 && cycle + 1 <= issue_end[0];
+      line_phase.issue_next_last <= issue_first[0] <= cycle + 1 && issue_end[0] == cycle + 2;
       line_phase.issue_last <= issue_end[0] == cycle + 1;
       bit_phase.issuing <= issue_first[1] <= cycle + 1 && cycle + 1 <= issue_end[1];
+      bit_phase.issue_next_last <= issue_first[1] <= cycle + 1 && issue_end[1] == cycle + 2;
       bit_phase.issue_last <= issue_end[1] == cycle + 1;
       line_phase.done <= drains[0].size() > 0 && drains[0][0].due == cycle + 1;
       if (drains[0].size() > 0) line_phase.done_context <= CONTEXT_WIDTH'(drains[0][0].context_id);
@@ -2193,6 +2200,20 @@ module jobq_tb;
     end
   endtask
 
+  // A bit phase that starts from now on, so that it takes the verdict delay just set
+  task automatic wait_next_bit_phase(int id);
+    int bits = commands[id].bit_phases;
+    int waited = 0;
+    while (commands[id].bit_phases == bits) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("command %0d never ran another bit phase", id));
+        $finish;
+      end
+    end
+  endtask
+
   // The verdict comes after the slot ends, so the aborted job leaves its context to wait for it
   task automatic test_parity_abort();
     int ids[2];
@@ -2357,12 +2378,14 @@ module jobq_tb;
     int  first_cycle;
     int  started_before[2];
     int  back_before[2];
+    int  gap_before[2];
     real per_word;
     seq_contexts = CONTEXTS_WIDTH'(contexts);
     bound_most = 0;
     for (int unit = 0; unit < 2; unit++) begin
       started_before[unit] = phases_started[unit];
       back_before[unit] = back_to_back[unit];
+      gap_before[unit] = one_gap[unit];
     end
     for (int index = 0; index < count; index++) decode(8'h40 + 8'(index), 1, 2'd1, ids[index]);
     wait_idle();
@@ -2373,6 +2396,8 @@ module jobq_tb;
     $display("  %0d line and %0d bit phases, %0d and %0d of them right after the previous one",
              phases_started[0] - started_before[0], phases_started[1] - started_before[1],
              back_to_back[0] - back_before[0], back_to_back[1] - back_before[1]);
+    $display("  %0d line and %0d bit phases one idle cycle after the previous one",
+             one_gap[0] - gap_before[0], one_gap[1] - gap_before[1]);
     check(per_word <= budget, $sformatf(
           "%0.1f cycles a codeword at CONTEXTS %0d, budget %0.0f", per_word, contexts, budget));
     check(bound_most == contexts, $sformatf(
@@ -2638,7 +2663,7 @@ module jobq_tb;
       end
       verdict_after_min = delay;
       verdict_after_max = delay;
-      wait_bit_phase(four[0]);
+      wait_next_bit_phase(four[0]);
       restart_overlap = 1'b0;
       overlap_job = commands[four[3]].job;
       send_flag(four[0], 2'd2, STORE_MSG, 1'b0);

@@ -309,10 +309,6 @@ module line_tb;
     return chosen;
   endfunction
 
-  function automatic bit ends_next(input logic valid, input group_t group);
-    return valid && !group.last && int'(group.step) + 2 == int'(code_steps(group.code));
-  endfunction
-
   // Phase fields carry noise outside the start cycle
   function automatic void scramble();
     line_phase.start <= 1'b0;
@@ -336,7 +332,8 @@ module line_tb;
   endfunction
 
   // Launchers: a unit takes a start when nothing issues, in the cycle of its last group, or, every
-  // other time, in the cycle before, so that phases also follow each other with no idle cycle
+  // other time, at the group before, so that phases follow each other both with no idle cycle and
+  // with one
   always @(posedge clk) begin
     if (!rst_n) begin
       scramble();
@@ -347,8 +344,8 @@ module line_tb;
       bit bit_can;
       int line_index;
       int bit_index;
-      line_early = ends_next(line_taps.valid, line_taps.group) && $urandom_range(1) == 1;
-      bit_early = ends_next(bit_taps.valid, bit_taps.group) && $urandom_range(1) == 1;
+      line_early = line_phase.issue_next_last && $urandom_range(1) == 1;
+      bit_early = bit_phase.issue_next_last && $urandom_range(1) == 1;
       line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing || line_early);
       bit_can = !bit_phase.start && (bit_phase.issue_last || !bit_phase.issuing || bit_early);
       line_index = line_candidate();

@@ -614,12 +614,8 @@ module vnu_tb;
   endfunction
 
   // Launchers, one decision a cycle each. A unit takes a start when nothing issues, in the cycle
-  // of its last group, or, every other time, in the cycle before that, so that phases also follow
-  // each other with no idle cycle. The oldest job that is ready wins.
-  function automatic bit ends_next(input logic valid, input group_t group);
-    return valid && !group.last && int'(group.step) + 2 == steps_of(group.code);
-  endfunction
-
+  // of its last group, or, every other time, at the group before that, so that phases follow each
+  // other both with no idle cycle and with one. The oldest job that is ready wins.
   function automatic int line_candidate(output int context_id);
     int job = -1;
     int free_context = -1;
@@ -755,10 +751,10 @@ module vnu_tb;
       int bit_job;
       int line_context;
       int bit_context;
-      line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing || ends_next(
-                                       line_taps.valid, line_taps.group) && $urandom_range(1) == 1);
-      bit_can = !bit_phase.start && (bit_phase.issue_last || !bit_phase.issuing || ends_next(
-                                     bit_taps.valid, bit_taps.group) && $urandom_range(1) == 1);
+      line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing ||
+                                       line_phase.issue_next_last && $urandom_range(1) == 1);
+      bit_can = !bit_phase.start && (bit_phase.issue_last || !bit_phase.issuing ||
+                                     bit_phase.issue_next_last && $urandom_range(1) == 1);
       line_job = line_candidate(line_context);
       bit_job = bit_candidate(bit_context);
       scramble();
