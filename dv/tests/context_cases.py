@@ -511,6 +511,7 @@ COVER = {
 # Cover points of the bound checkers that a test must reach, handed to its run as +CHECKER_COVER
 CHECKER_COVER = {
     "context_three_codes": "three_iterating,line_pick_speculative,line_start_draining,bit_start_draining,"
+                           "line_start_no_gap,bit_start_no_gap,"
                            "c_context_in_use,c_issue_while_draining,c_three_contexts,c_line_beside_bit",
     "context_four_jobs": "bind_freed_context,line_pick_plain,three_iterating,c_three_contexts",
     "context_abort": "release_parked,bind_freed_context",

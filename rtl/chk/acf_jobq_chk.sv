@@ -108,6 +108,7 @@ module acf_jobq_chk
     input logic [  ATTEMPT_WIDTH-1:0] line_start_attempt,
     input logic                       line_start_from_channel,
     input logic                       line_issuing,
+    input logic                       line_issue_next_last,
     input logic                       line_issue_last,
     input logic                       line_done,
     input logic [  CONTEXT_WIDTH-1:0] line_done_context,
@@ -116,6 +117,7 @@ module acf_jobq_chk
     input logic [JOB_INDEX_WIDTH-1:0] bit_start_job,
     input logic                       bit_start_from_channel,
     input logic                       bit_issuing,
+    input logic                       bit_issue_next_last,
     input logic                       bit_issue_last,
     input logic                       bit_done,
     input logic [  CONTEXT_WIDTH-1:0] bit_done_context,
@@ -710,26 +712,39 @@ module acf_jobq_chk
     else failed("a_release_stopped");
   end
 
-  // Phase starts only when the unit can take them, from a decision in the cycle before
+  // Phase starts only when the unit can take them: while it issues nothing, or with its last
+  // group
   a_line_take :
-  assert property (@(posedge clk) disable iff (!rst_n) line_start |-> !line_issuing)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_start |-> !line_issuing || line_issue_last)
   else failed("a_line_take");
   a_bit_take :
-  assert property (@(posedge clk) disable iff (!rst_n) bit_start |-> !bit_issuing)
+  assert property (@(posedge clk) disable iff (!rst_n) bit_start |-> !bit_issuing || bit_issue_last)
   else failed("a_bit_take");
 
-  // No unit idles while a ready context exists: the decision comes in the first cycle in which
-  // the unit can take a start, so at most one cycle passes between its phases
+  // No unit idles while a ready context exists: the launcher decides in every cycle in which a
+  // start could follow, the group before the last included
   a_line_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    line_ready != '0 && !line_start && (!line_issuing || line_issue_last) |-> line_launch ##1
-        line_start)
+    line_ready != '0 && !line_start &&
+        (!line_issuing || line_issue_next_last || line_issue_last) |-> line_launch ##1 line_start)
   else failed("a_line_busy");
   a_bit_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bit_ready != '0 && !bit_start && (!bit_issuing || bit_issue_last) |-> bit_launch ##1
-        bit_start)
+    bit_ready != '0 && !bit_start && (!bit_issuing || bit_issue_next_last || bit_issue_last) |->
+        bit_launch ##1 bit_start)
   else failed("a_bit_busy");
+
+  // A context ready at the group before the last starts its phase with the last group, so the
+  // phases follow each other with no idle cycle
+  a_line_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_ready != '0 && line_issue_next_last |=> line_start && line_issue_last)
+  else failed("a_line_no_gap");
+  a_bit_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bit_ready != '0 && bit_issue_next_last |=> bit_start && bit_issue_last)
+  else failed("a_bit_no_gap");
 
   // Bindings: the lowest free context, only while fewer than CONTEXTS are taken
   logic [ CONTEXT_COUNT-1:0] taken_before;
@@ -1137,7 +1152,7 @@ module acf_jobq_chk
 
   // Cover points, reported at the end of the run. A test demands points with
   // +CHECKER_COVER=name,name and then fails at its end if one of them was never reached.
-  localparam int unsigned CoverCount = 17;
+  localparam int unsigned CoverCount = 19;
 
   int unsigned                     cover_hits         [CoverCount];
   logic        [   CoverCount-1:0] cover_event;
@@ -1170,7 +1185,9 @@ module acf_jobq_chk
       13: return "bit_start_draining";
       14: return "release_parked";
       15: return "bind_contexts_lowered";
-      default: return "bind_contexts_raised";
+      16: return "bind_contexts_raised";
+      17: return "line_start_no_gap";
+      default: return "bit_start_no_gap";
     endcase
   endfunction
 
@@ -1236,6 +1253,8 @@ module acf_jobq_chk
     end
     cover_event[15] = line_start && line_start_from_channel && contexts_lowered;
     cover_event[16] = line_start && line_start_from_channel && contexts_raised;
+    cover_event[17] = line_start && line_issue_last;
+    cover_event[18] = bit_start && bit_issue_last;
   end
 
   always @(posedge clk) begin

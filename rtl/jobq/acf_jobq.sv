@@ -130,6 +130,7 @@ module acf_jobq
   logic [SCALE_WIDTH-1:0] line_start_tau8;
   logic [SCALE_WIDTH-1:0] line_start_lambda8;
   logic line_issuing;
+  logic line_issue_next_last;
   logic line_issue_last;
   logic line_done;
   logic [CONTEXT_WIDTH-1:0] line_done_context;
@@ -143,6 +144,7 @@ module acf_jobq
   logic [SCALE_WIDTH-1:0] bit_start_tau8;
   logic [SCALE_WIDTH-1:0] bit_start_lambda8;
   logic bit_issuing;
+  logic bit_issue_next_last;
   logic bit_issue_last;
   logic bit_done;
   logic [CONTEXT_WIDTH-1:0] bit_done_context;
@@ -309,6 +311,7 @@ module acf_jobq
   assign line_phase.tau8 = line_start_tau8;
   assign line_phase.lambda8 = line_start_lambda8;
   assign line_issuing = line_phase.issuing;
+  assign line_issue_next_last = line_phase.issue_next_last;
   assign line_issue_last = line_phase.issue_last;
   assign line_done = line_phase.done;
   assign line_done_context = line_phase.done_context;
@@ -323,6 +326,7 @@ module acf_jobq
   assign bit_phase.tau8 = bit_start_tau8;
   assign bit_phase.lambda8 = bit_start_lambda8;
   assign bit_issuing = bit_phase.issuing;
+  assign bit_issue_next_last = bit_phase.issue_next_last;
   assign bit_issue_last = bit_phase.issue_last;
   assign bit_done = bit_phase.done;
   assign bit_done_context = bit_phase.done_context;
@@ -585,6 +589,7 @@ module acf_jobq
       .line_start_tau8        (line_start_tau8),
       .line_start_lambda8     (line_start_lambda8),
       .line_issuing           (line_issuing),
+      .line_issue_next_last   (line_issue_next_last),
       .line_issue_last        (line_issue_last),
       .line_done              (line_done),
       .line_done_context      (line_done_context),
@@ -598,6 +603,7 @@ module acf_jobq
       .bit_start_tau8         (bit_start_tau8),
       .bit_start_lambda8      (bit_start_lambda8),
       .bit_issuing            (bit_issuing),
+      .bit_issue_next_last    (bit_issue_next_last),
       .bit_issue_last         (bit_issue_last),
       .bit_done               (bit_done),
       .bit_done_context       (bit_done_context),

@@ -1,10 +1,11 @@
 // Phase launcher of one unit of the iterative path
 //
-// In every cycle in which the unit can take a start (nothing issuing and no start just sent, or the
-// last group of the current phase going out) we pick one ready context and register the start pulse
-// with its fields, so the next phase's first group follows one cycle after the last one. A
-// non-speculative candidate goes before a speculative one, and then the job that entered the soft
-// path first wins. Every candidate and the age matrix come from registers.
+// We pick one ready context in the cycle before the unit's current phase issues its last group and
+// register the start pulse with its fields, so the start lands in the cycle of that last group and
+// the next phase's first group follows it with no gap. If nothing is ready then, we decide again in
+// the cycle of the last group, or in any cycle in which the unit is idle and no start was just
+// sent. A non-speculative candidate goes before a speculative one, and then the job that entered the
+// soft path first wins. Every candidate and the age matrix come from registers.
 module acf_jobq_launch
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -43,13 +44,14 @@ module acf_jobq_launch
     output logic  [    SCALE_WIDTH-1:0] start_tau8,
     output logic  [    SCALE_WIDTH-1:0] start_lambda8,
     input  logic                        issuing,
+    input  logic                        issue_next_last,
     input  logic                        issue_last
 );
 
   logic                     open;
   logic [CONTEXT_COUNT-1:0] win;
 
-  assign open = !start && (!issuing || issue_last);
+  assign open = !start && (!issuing || issue_next_last || issue_last);
 
   // Pairwise choice. Two contexts never hold one job, so exactly one ready candidate wins.
   always_comb begin

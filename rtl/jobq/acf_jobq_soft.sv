@@ -74,6 +74,7 @@ module acf_jobq_soft
     output logic  [    SCALE_WIDTH-1:0] line_start_tau8,
     output logic  [    SCALE_WIDTH-1:0] line_start_lambda8,
     input  logic                        line_issuing,
+    input  logic                        line_issue_next_last,
     input  logic                        line_issue_last,
     input  logic                        line_done,
     input  logic  [  CONTEXT_WIDTH-1:0] line_done_context,
@@ -89,6 +90,7 @@ module acf_jobq_soft
     output logic  [    SCALE_WIDTH-1:0] bit_start_tau8,
     output logic  [    SCALE_WIDTH-1:0] bit_start_lambda8,
     input  logic                        bit_issuing,
+    input  logic                        bit_issue_next_last,
     input  logic                        bit_issue_last,
     input  logic                        bit_done,
     input  logic  [  CONTEXT_WIDTH-1:0] bit_done_context,
@@ -432,6 +434,7 @@ module acf_jobq_soft
       .start_tau8         (line_start_tau8),
       .start_lambda8      (line_start_lambda8),
       .issuing            (line_issuing),
+      .issue_next_last    (line_issue_next_last),
       .issue_last         (line_issue_last)
   );
 
@@ -465,6 +468,7 @@ module acf_jobq_soft
       .start_tau8         (bit_start_tau8),
       .start_lambda8      (bit_start_lambda8),
       .issuing            (bit_issuing),
+      .issue_next_last    (bit_issue_next_last),
       .issue_last         (bit_issue_last)
   );
 
