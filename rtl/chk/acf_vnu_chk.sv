@@ -12,7 +12,7 @@ module acf_vnu_chk
     acf_word_if.source syn_words
 );
 
-  localparam int unsigned VNU_LATENCY = 5;
+  localparam int unsigned VNU_LATENCY = 6;
   localparam int unsigned POSITION_WIDTH = POS_WIDTH + 1;
   localparam logic signed [LLR_WIDTH-1:0] LLR_FLOOR = -LLR_MAX;
 

@@ -1,5 +1,5 @@
-// Bit update of the iterative path, 16 bits a cycle. Each bit sums its q terms and its channel
-// LLR into U over three register stages and scales U by lambda in a fourth. The output stage pins
+// Bit update of the iterative path, 16 bits a cycle. Each bit scales its q terms by tau and sums
+// them and its channel LLR into U over four register stages, and scales U by lambda in a fifth. The output stage pins
 // shortened positions to +63, adds the even parity bit of every new LLR for the working LLR ring
 // and sends the hard decisions to the remainder engine, with the number of positions that differ
 // from read 0 on the phase's last word. Bit phases of different jobs and codes follow each other
@@ -23,6 +23,7 @@ module acf_vnu
 
   // Stage valids and groups
   logic term_valid_q;
+  logic product_valid_q;
   logic partial_valid_q;
   logic update_valid_q;
   logic scale_valid_q;
@@ -30,13 +31,15 @@ module acf_vnu
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       term_valid_q    <= 1'b0;
+      product_valid_q <= 1'b0;
       partial_valid_q <= 1'b0;
       update_valid_q  <= 1'b0;
       scale_valid_q   <= 1'b0;
       llr.valid       <= 1'b0;
     end else begin
       term_valid_q    <= svar.valid;
-      partial_valid_q <= term_valid_q;
+      product_valid_q <= term_valid_q;
+      partial_valid_q <= product_valid_q;
       update_valid_q  <= partial_valid_q;
       scale_valid_q   <= update_valid_q;
       llr.valid       <= scale_valid_q;
@@ -57,14 +60,17 @@ module acf_vnu
 
   // Group fields along the pipeline
   group_t                  term_group_q;
+  group_t                  product_group_q;
   group_t                  partial_group_q;
   group_t                  update_group_q;
   group_t                  scale_group_q;
   logic   [LANE_COUNT-1:0] term_shortened_q;
+  logic   [LANE_COUNT-1:0] product_shortened_q;
   logic   [LANE_COUNT-1:0] partial_shortened_q;
   logic   [LANE_COUNT-1:0] update_shortened_q;
   logic   [LANE_COUNT-1:0] scale_shortened_q;
   logic   [LANE_COUNT-1:0] term_read0_q;
+  logic   [LANE_COUNT-1:0] product_read0_q;
   logic   [LANE_COUNT-1:0] partial_read0_q;
   logic   [LANE_COUNT-1:0] update_read0_q;
   logic   [LANE_COUNT-1:0] scale_read0_q;
@@ -76,9 +82,14 @@ module acf_vnu
       term_read0_q     <= chan.read0;
     end
     if (term_valid_q) begin
-      partial_group_q     <= term_group_q;
-      partial_shortened_q <= term_shortened_q;
-      partial_read0_q     <= term_read0_q;
+      product_group_q     <= term_group_q;
+      product_shortened_q <= term_shortened_q;
+      product_read0_q     <= term_read0_q;
+    end
+    if (product_valid_q) begin
+      partial_group_q     <= product_group_q;
+      partial_shortened_q <= product_shortened_q;
+      partial_read0_q     <= product_read0_q;
     end
     if (partial_valid_q) begin
       update_group_q     <= partial_group_q;
@@ -99,7 +110,8 @@ module acf_vnu
     acf_vnu_lane u_lane (
         .clk         (clk),
         .term_load   (svar.valid),
-        .partial_load(term_valid_q),
+        .product_load(term_valid_q),
+        .partial_load(product_valid_q),
         .update_load (partial_valid_q),
         .scale_load  (update_valid_q),
         .tau8        (svar.group.tau8),

@@ -1,12 +1,14 @@
-// Bit update of one lane: q term parts, eight partial sums of four, the channel term, then lambda.
-// tau8 and lambda8 come with the group in the stage before the one that uses them, and each lane
-// keeps its own copy, which cuts their fan-out and keeps them off the paths from the unit's inputs.
+// Bit update of one lane: q term parts, the q terms scaled by tau, eight partial sums of four, the
+// channel term, then lambda. tau8 and lambda8 come with the group in the stage before the one that
+// uses them, and each lane keeps its own copy, which cuts their fan-out and keeps them off the
+// paths from the unit's inputs.
 module acf_vnu_lane
   import acf_pkg::*;
   import acf_vnu_pkg::*;
 (
     input  logic                             clk,
     input  logic                             term_load,
+    input  logic                             product_load,
     input  logic                             partial_load,
     input  logic                             update_load,
     input  logic                             scale_load,
@@ -43,6 +45,20 @@ module acf_vnu_lane
     end
   end
 
+  // Terms scaled by tau. They get a register of their own because a product and a sum of four
+  // behind it do not fit in one cycle.
+  term_t [MAX_Q-1:0] terms_q;
+  logic signed [CHAN_LLR_WIDTH-1:0] chan_product_q;
+
+  always_ff @(posedge clk) begin
+    if (product_load) begin
+      for (int unsigned k = 0; k < MAX_Q; k++) begin
+        terms_q[k] <= term(parts_q[k], tau8_q[k/PARTIAL_TERMS]);
+      end
+      chan_product_q <= chan_term_q;
+    end
+  end
+
   // Partial sums
   partial_t [PARTIAL_COUNT-1:0] partial;
   partial_t [PARTIAL_COUNT-1:0] partial_q;
@@ -52,7 +68,7 @@ module acf_vnu_lane
     partial = '0;
     for (int unsigned part = 0; part < PARTIAL_COUNT; part++) begin
       for (int unsigned k = 0; k < PARTIAL_TERMS; k++) begin
-        partial[part] += partial_t'(term(parts_q[part*PARTIAL_TERMS+k], tau8_q[part]));
+        partial[part] += partial_t'(terms_q[part*PARTIAL_TERMS+k]);
       end
     end
   end
@@ -60,7 +76,7 @@ module acf_vnu_lane
   always_ff @(posedge clk) begin
     if (partial_load) begin
       partial_q      <= partial;
-      chan_partial_q <= chan_term_q;
+      chan_partial_q <= chan_product_q;
     end
   end
 
