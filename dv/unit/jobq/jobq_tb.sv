@@ -2333,8 +2333,8 @@ module jobq_tb;
 
   // Back-to-back (1023,813) codewords at Kmax 5 with the design's own timing, S = 64 groups a
   // phase. The iterative core bench reports S + 6 cycles from a line phase's start to its done and
-  // S + 9 for a bit phase (Iterative core unit test, "Phase length"), counting the start and done
-  // cycles both, so the done comes 5 and 8 cycles after the last group. The remainder engine gives
+  // S + 10 for a bit phase (Iterative core unit test, "Phase length"), counting the start and done
+  // cycles both, so the done comes 5 and 9 cycles after the last group. The remainder engine gives
   // its verdict three cycles after the last word, which acf_vnu sends with the last group's LLRs,
   // one cycle before the done, so the bit verdict comes 2 cycles after the done. The loader needs
   // S + 6 cycles from the request to its last group, counted the same way (Acanthus-FEC design,
@@ -2344,8 +2344,8 @@ module jobq_tb;
     step_scale = 1;
     drain_min[0] = 5;
     drain_max[0] = 5;
-    drain_min[1] = 8;
-    drain_max[1] = 8;
+    drain_min[1] = 9;
+    drain_max[1] = 9;
     verdict_after_min = 2;
     verdict_after_max = 2;
     load_latency_min = 72;
