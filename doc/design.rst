@@ -365,7 +365,7 @@ Flag latency
   every bit-phase report by the verdict of its phase, so a phase's verdict and its parity result are decided
   together. An OK completion does not wait for the last line phase's reports to drain. It relies on those reports
   arriving before the verdict of the bit phase that follows, which starts two cycles after done at the earliest and
-  needs its groups, acf_bund's two cycles, acf_vnu's five and the remainder engine before its verdict. The formal
+  needs its groups, acf_bund's two cycles, acf_vnu's six and the remainder engine before its verdict. The formal
   harness gives its neighbours free timing and finds the case where that order is broken (see the formal notes).
   The bound checkers of acf_line and acf_bund work out the expected reports from the units' inputs and hold them to
   these latencies.
@@ -474,21 +474,25 @@ Budgets
        unit, so the block finishes one about every 325 to 330 cycles. The channel ring turns round in about 150
        cycles, so the next job is always loaded when a context frees.
    * - At most 400 cycles per (1023,813) codeword in the same run, ``CONTEXTS`` 2
-     - With two contexts a unit that ends a phase waits for the other context's drain: the 7 cycles from issue to
-       the last new LLR (acf_bund 2, acf_vnu 5, the line unit 4), the done cycle and the launcher's decision and
-       start. A context's iteration takes about 145 cycles, so a phase time is about 72 cycles and five
-       iterations cost about 360 cycles. The channel ring keeps the next job loaded while both contexts iterate.
+     - With two contexts a unit that ends a phase waits for the other context's drain: the 8 cycles from the last
+       issue to the last new LLR of a bit phase (acf_bund 2, acf_vnu 6) or the 4 of a line phase, the done cycle
+       and the launcher's decision and start. A context's iteration takes about 146 cycles, so a phase time is
+       about 73 cycles and five iterations cost about 365 cycles. The channel ring keeps the next job loaded while
+       both contexts iterate, unless their jobs end within an iteration of each other. The second context then
+       waits for its next job's load, which starts only once the first context's new job has finished its first
+       line phase.
    * - At most 1,000 cycles from the last input beat of a lone codeword to completion
      - One soft stage takes the stage start, 70 cycles of loading, ten phases that each wait for the drain of the
-       one before (about 71 cycles for a line phase and 74 for a bit phase), the verdict, 26 output beats and the
-       completion, about 835 cycles. HARD then SOFT1 adds the HARD verdict, about 910 in all. No job runs two soft
+       one before (about 71 cycles for a line phase and 75 for a bit phase), the verdict, 26 output beats and the
+       completion, about 840 cycles. HARD then SOFT1 adds the HARD verdict, about 915 in all. No job runs two soft
        stages.
    * - 80 MHz at the slow corner
      - SRAM outputs registered, the step-2 count registered, tap wires and division networks kept to one XOR tree per
        cycle, ring taps registered in the units before any logic, the 32-input minimum tree over two stages, the bit
-       update's sum over two stages and its lambda product in a stage of its own, the dispatch offer and the
-       upcoming job driven from registers, the launchers' start pulses registered and deciding from registered
-       state only, and the soft and load verdicts registered before the scheduler's state update.
+       update's tau products in a stage of their own, its sum over two stages and its lambda product in a stage of
+       its own, the dispatch offer and the upcoming job driven from registers, the launchers' start pulses
+       registered and deciding from registered state only, and the soft and load verdicts registered before the
+       scheduler's state update.
 
 Size and layout
 ===============
