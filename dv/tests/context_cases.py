@@ -578,18 +578,25 @@ COVER = {
 CHECKER_COVER = {
     "context_three_codes": "three_iterating,line_pick_speculative,line_start_draining,bit_start_draining,"
                            "line_start_no_gap,bit_start_no_gap,"
-                           "c_context_in_use,c_issue_while_draining,c_three_contexts,c_line_beside_bit",
-    "context_four_jobs": "bind_freed_context,line_pick_plain,three_iterating,c_three_contexts",
+                           "c_context_in_use,c_issue_while_draining,c_three_contexts,c_line_beside_bit,"
+                           "c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,"
+                           "c_back_to_back_code,c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,"
+                           "c_back_to_back_scale,acf_syn_chk.c_back_to_back",
+    "context_four_jobs": "bind_freed_context,line_pick_plain,three_iterating,c_three_contexts,"
+                         "c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,"
+                         "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,acf_syn_chk.c_back_to_back",
     "context_abort": "release_parked,bind_freed_context",
     "context_parked_abort": "release_parked",
     "context_parked_parity": "release_parked,restart_taken,state_error_done",
     "context_switch": "bind_contexts_lowered,bind_contexts_raised",
     "context_reset": "reset_iterate_load",
     "context_short": "three_iterating",
-    "context_back_to_back": "three_iterating,c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,"
-                            "c_back_to_back_context,c_back_to_back_code,c_line_back_to_back,c_bit_back_to_back,"
-                            "c_back_to_back_job,c_back_to_back_scale,acf_syn_chk.c_back_to_back",
-    "context_back_to_back_two": "c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,"
-                                "c_back_to_back_code,c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,"
-                                "c_back_to_back_scale,acf_syn_chk.c_back_to_back",
+    "context_back_to_back": "three_iterating,line_start_no_gap,bit_start_no_gap,c_vnu_pack_next_job,"
+                            "acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,c_back_to_back_code,"
+                            "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,c_back_to_back_scale,"
+                            "acf_syn_chk.c_back_to_back",
+    "context_back_to_back_two": "line_start_no_gap,bit_start_no_gap,c_vnu_pack_next_job,"
+                                "acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,c_back_to_back_code,"
+                                "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,c_back_to_back_scale,"
+                                "acf_syn_chk.c_back_to_back",
 }

@@ -1469,6 +1469,18 @@ COVER = {
 }
 
 
+# Cover points of the bound checkers that a test must reach, handed to its run as +CHECKER_COVER.
+# Streams of soft jobs keep a context ready for each unit, so phases follow each other with no gap.
+CHECKER_COVER = {
+    "iterative_throughput": "c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,"
+                            "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,acf_syn_chk.c_back_to_back",
+    "iterative_throughput_two": "c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,"
+                                "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,"
+                                "acf_syn_chk.c_back_to_back",
+    "soft_mixed_codes": "c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,"
+                        "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,acf_syn_chk.c_back_to_back",
+}
+
 # Tests of corner_cases.py, coverage_cases.py, parity_cases.py and context_cases.py. Each defines CASES = {name: function(sc)} and may
 # define COVER like ours; they import this module by name for the Builder and helpers.
 sys.modules.setdefault("gen_cases", sys.modules[__name__])

@@ -134,8 +134,9 @@ SEEDS.update(dict_literal(COVERAGE_FILE, "SEEDS"))
 SEEDS.update(dict_literal(PARITY_FILE, "SEEDS"))
 SEEDS.update(dict_literal(CONTEXT_FILE, "SEEDS"))
 
-# Cover points of the bound checkers that a test must reach, from the same four files
-CHECKER_COVER = {}
+# Cover points of the bound checkers that a test must reach, from gen_cases.py and the same four files
+GEN_FILE = Path(__file__).resolve().parent / "gen_cases.py"
+CHECKER_COVER = dict_literal(GEN_FILE, "CHECKER_COVER")
 CHECKER_COVER.update(dict_literal(CORNER_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(COVERAGE_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(PARITY_FILE, "CHECKER_COVER"))
@@ -161,8 +162,8 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed2", "soft", "soft_tb", "soft_tb", seed=2, vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed4", "soft", "soft_tb", "soft_tb", seed=4, vectors={"load_vectors": "load_vectors.txt"}),
-    # These benches start a phase right behind another with no idle cycle, which the top level never does,
-    # and demand the checker points of it
+    # These benches start a phase right behind another with no idle cycle, as the top level does whenever a
+    # context is ready, and demand the checker points of it along with the top-level tests
     unit("unit_mem", "mem", "mem_tb", "mem_tb", vectors={"load_vectors": "load_vectors.txt"},
          extra=["+CHECKER_COVER=c_vnu_pack_next_job"]),
     unit("unit_rings", "rings", "rings_tb", "rings"),
