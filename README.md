@@ -124,7 +124,7 @@ OpenROAD-flow-scripts.
 | Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | the verdict now ends at job tracking's own register (+11.6 ns from the remainder engine), and the worst path from that register into the scheduler's state (the restart logic's tail record) has +4.82 ns, against -3.475 ns before repair in the last release | `make synth`, then a timing query on its netlist |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
-| Line and branch coverage of the RTL | at least 90% each | 99.65% of lines (576 of 578) and 98.81% of branches (829 of 839), every cover point reached by a test that demands it, eleven checker points demanded by unit benches alone (see the known issues) | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each | 99.65% of lines (576 of 578) and 98.81% of branches (829 of 839), every cover point reached by a test that demands it, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
 | Formal properties | proved | 320 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles) and the bank-drain tasks, covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
 | Planted faults | every row killed or proved, at most two waived | 75 rows: 62 killed by their tests, 12 proved equivalent, 1 waived (M17). Seven rows left the table because the third context rewrote their lines, and twelve new rows (M72 to M83, six in control logic) are on its lines, all killed | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
@@ -243,7 +243,6 @@ None of these is data corruption or a hang.
 | acf_bund is laid out alone at 30% utilisation. | Its 22,481 interface pins need a die that large. This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
-| Nine cover points of the bit update, the ring controller, the channel packer and the remainder unit (phases with no idle cycle between them) are reached only by unit benches. | The launchers register their start pulse, so at the top level one cycle always separates two phases of a unit. The benches start a phase in the cycle of the last group. |
 | The bit update's unit bench (`unit_vnu`) passes in the simulator but stops on Verilator on a wrong hard decision in the first bit phase of each context (`small_l1_63_s0`, position 48). | The design runs clean from random initial values in the simulator, and the iterative core bench, which drives the same units behind the real rings, passes on Verilator, so the fault is taken to lie in the bench's stand-ins, but its cause has not been found. The coverage step takes the bit update's cover points from the core bench instead. |
 | The formal proofs run on the (63,45) code with host tags limited to 32 values. | The requirements ask for the (63,45) code. |
 | The restart properties are not proved for every reachable state. The induction of the `parity` task does not close at depth 3 and that of `parity_progress` at depth 20. `parity_bmc` holds them for 15 cycles from reset and `parity_late` for 28, which end before the first counted error. The deeper soft and parity covers (two contexts bound, a restart, STATE_ERROR) did not finish at depth 36. | `parity` needs an upper bound on the ring models' done and an invariant that limits the dispatches of one job index while a phase of it runs. `parity_progress` starts from a corrupt job that has waited close to its bound, and no invariant ties that wait to its verdict and drain. `make formal` lists both as known issues. The neighbours now keep the design's verdict bound, so `parity_late` finds no counterexample. |
