@@ -4,8 +4,10 @@
 // and has at most one phase in flight, from the start to the done of that phase. From these
 // registers and the job state we tell each launcher which contexts are ready: a bound context
 // whose job goes on, or the lowest free context while a job waits in the channel ring and fewer
-// than CONTEXTS contexts are taken. A context whose job is aborted, corrupt or at Kmax is released
-// in the first cycle in which it has no phase in flight.
+// than CONTEXTS contexts are taken. A bound context counts as ready for its next phase already in
+// the cycle of its done pulse, which comes from a register of the ring controller. A context whose
+// job is aborted, corrupt or at Kmax is released in the first cycle in which it has no phase in
+// flight.
 module acf_jobq_contexts
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -56,6 +58,10 @@ module acf_jobq_contexts
 );
 
   logic [CONTEXT_COUNT-1:0] phase_line;
+  logic [CONTEXT_COUNT-1:0] line_done_here;
+  logic [CONTEXT_COUNT-1:0] bit_done_here;
+  logic [CONTEXT_COUNT-1:0] idle;
+  logic [CONTEXT_COUNT-1:0] line_next;
   logic [CONTEXT_COUNT-1:0] occupied;
   logic [CONTEXT_COUNT-1:0] lowest_free;
   logic [ CONTEXTS_WIDTH:0] taken;
@@ -82,13 +88,22 @@ module acf_jobq_contexts
 
   assign bind_allowed = ring_waiting && job_go[ring_job] && taken < {1'b0, contexts};
 
+  // A phase whose done pulses in this cycle no longer holds its context, and the next phase it
+  // calls for follows from the unit that is done
+  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_done
+    assign line_done_here[index] = line_done && line_done_context == CONTEXT_WIDTH'(index);
+    assign bit_done_here[index] = bit_done && bit_done_context == CONTEXT_WIDTH'(index);
+    assign idle[index] = !busy[index] || line_done_here[index] || bit_done_here[index];
+    assign line_next[index] = bit_done_here[index] || (want_line[index] && !line_done_here[index]);
+  end
+
   // Readiness
   always_comb begin
     for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
       logic [JOB_INDEX_WIDTH-1:0] job;
       job = context_job[index];
       if (bound[index]) begin
-        line_ready[index] = !busy[index] && want_line[index] && job_go[job] && job_more[job];
+        line_ready[index] = idle[index] && line_next[index] && job_go[job] && job_more[job];
         line_speculative[index] = verdict_due[job];
         line_from_channel[index] = 1'b0;
         line_job[index] = job;
@@ -98,11 +113,11 @@ module acf_jobq_contexts
         line_from_channel[index] = 1'b1;
         line_job[index] = ring_job;
       end
-      bit_ready[index] = bound[index] && !busy[index] && !want_line[index] && !verdict_due[job] &&
+      bit_ready[index] = bound[index] && idle[index] && !line_next[index] && !verdict_due[job] &&
           job_go[job];
       release_now[index] = bound[index] && !busy[index] &&
           (job_stop[job] || (want_line[index] && !job_more[job]));
-      line_end[index] = bound[index] && line_done && line_done_context == CONTEXT_WIDTH'(index);
+      line_end[index] = bound[index] && line_done_here[index];
     end
   end
 

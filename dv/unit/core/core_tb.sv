@@ -697,6 +697,11 @@ module core_tb;
       int bit_context;
       int line_count;
       int bit_count;
+
+      // A done frees its context for the decision of the same cycle, as in job tracking
+      if (line_phase.done) line_done(int'(line_phase.done_context));
+      if (bit_phase.done) bit_done(int'(bit_phase.done_context));
+
       line_early = !line_phase.start && line_phase.issue_next_last;
       bit_early = !bit_phase.start && bit_phase.issue_next_last;
       line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing || line_early);
@@ -738,10 +743,6 @@ module core_tb;
           bit_context_injections[bit_context]++;
         end
       end
-
-      // Done takes effect for the next decision
-      if (line_phase.done) line_done(int'(line_phase.done_context));
-      if (bit_phase.done) bit_done(int'(bit_phase.done_context));
     end
   end
 

@@ -283,7 +283,8 @@ module line_tb;
     return context_next[ctx] < int'(case_count) ? context_next[ctx] : -1;
   endfunction
 
-  // The oldest case whose word is in place, from the state at the start of the cycle
+  // The oldest case whose word is in place, from the state at the start of the cycle and the
+  // cycle's done pulses
   function automatic int line_candidate();
     int chosen = -1;
     for (int ctx = 0; ctx < int'(CONTEXT_COUNT); ctx++) begin
@@ -344,6 +345,8 @@ module line_tb;
       bit bit_can;
       int line_index;
       int bit_index;
+      if (line_phase.done) line_done(int'(line_phase.done_context));
+      if (bit_phase.done) bit_done(int'(bit_phase.done_context));
       line_early = line_phase.issue_next_last && $urandom_range(1) == 1;
       bit_early = bit_phase.issue_next_last && $urandom_range(1) == 1;
       line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing || line_early);
@@ -380,8 +383,6 @@ module line_tb;
         bit_phase.tau8 <= case_tau8[bit_index];
         bit_phase.lambda8 <= SCALE_WIDTH'(SCALE_ONE);
       end
-      if (line_phase.done) line_done(int'(line_phase.done_context));
-      if (bit_phase.done) bit_done(int'(bit_phase.done_context));
     end
   end
 

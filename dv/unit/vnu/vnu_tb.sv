@@ -751,6 +751,8 @@ module vnu_tb;
       int bit_job;
       int line_context;
       int bit_context;
+      if (line_phase.done) phase_done(UNIT_LINE, int'(line_phase.done_context));
+      if (bit_phase.done) phase_done(UNIT_BIT, int'(bit_phase.done_context));
       line_can = !line_phase.start && (line_phase.issue_last || !line_phase.issuing ||
                                        line_phase.issue_next_last && $urandom_range(1) == 1);
       bit_can = !bit_phase.start && (bit_phase.issue_last || !bit_phase.issuing ||
@@ -760,8 +762,6 @@ module vnu_tb;
       scramble();
       if (line_can && line_job >= 0) start_phase(UNIT_LINE, line_job, line_context);
       if (bit_can && bit_job >= 0) start_phase(UNIT_BIT, bit_job, bit_context);
-      if (line_phase.done) phase_done(UNIT_LINE, int'(line_phase.done_context));
-      if (bit_phase.done) phase_done(UNIT_BIT, int'(bit_phase.done_context));
     end
   end
 
