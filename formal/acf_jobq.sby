@@ -113,6 +113,10 @@ acf_jobq_contexts.sv
 acf_jobq_launch.sv
 acf_jobq_flags.sv
 acf_jobq_restart.sv
+acf_jobq_soft_verdicts.sv
+acf_jobq_soft_start.sv
+acf_jobq_soft_update.sv
+acf_jobq_soft_done.sv
 acf_jobq_soft.sv
 acf_jobq.sv
 acf_formal_fifo.sv
@@ -144,6 +148,10 @@ acf_jobq_formal.sv
 ../rtl/jobq/acf_jobq_launch.sv
 ../rtl/jobq/acf_jobq_flags.sv
 ../rtl/jobq/acf_jobq_restart.sv
+../rtl/jobq/acf_jobq_soft_verdicts.sv
+../rtl/jobq/acf_jobq_soft_start.sv
+../rtl/jobq/acf_jobq_soft_update.sv
+../rtl/jobq/acf_jobq_soft_done.sv
 ../rtl/jobq/acf_jobq_soft.sv
 ../rtl/jobq/acf_jobq.sv
 acf_formal_fifo.sv

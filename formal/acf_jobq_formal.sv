@@ -1799,13 +1799,13 @@ module acf_jobq_formal
       load_previous_zero <= load_verdict.zero;
     end
 
-    assign registers_kept = u_jobq.u_soft.soft_verdict_q == verdict_previous &&
+    assign registers_kept = u_jobq.u_soft.u_verdicts.soft_verdict_q == verdict_previous &&
         (!verdict_previous || (u_jobq.u_soft.soft_verdict_job_q == verdict_previous_job &&
-         u_jobq.u_soft.soft_verdict_attempt_q == verdict_previous_attempt &&
+         u_jobq.u_soft.u_verdicts.soft_verdict_attempt_q == verdict_previous_attempt &&
          u_jobq.u_soft.soft_verdict_zero_q == verdict_previous_zero)) &&
-        u_jobq.u_soft.load_verdict_q == load_previous &&
+        u_jobq.u_soft.u_verdicts.load_verdict_q == load_previous &&
         (!load_previous || (u_jobq.u_soft.load_verdict_job_q == load_previous_job &&
-         u_jobq.u_soft.load_verdict_attempt_q == load_previous_attempt &&
+         u_jobq.u_soft.u_verdicts.load_verdict_attempt_q == load_previous_attempt &&
          u_jobq.u_soft.load_verdict_zero_q == load_previous_zero));
 
     // With flags, a job whose attempt is corrupt, or that waits for its restart or is in the
@@ -2921,7 +2921,7 @@ module acf_jobq_formal
     assign load_due = u_jobq.u_soft.load_entry &&
         u_jobq.soft_state[u_jobq.u_soft.order_job] == SOFT_READY &&
         !job_result[u_jobq.u_soft.order_job].aborted && g_soft.ring_state == RING_FREE;
-    assign record_due = u_jobq.u_soft.head_ready;
+    assign record_due = u_jobq.u_soft.u_done.head_ready;
 
     always_comb begin
       occupied = '0;

@@ -148,20 +148,12 @@ module acf_jobq_soft
   logic          [   FLIGHT_COUNT-1:0][      POS_WIDTH-1:0] job_shortening;
   logic          [   FLIGHT_COUNT-1:0][    SCALE_WIDTH-1:0] job_tau8;
   logic          [   FLIGHT_COUNT-1:0][    SCALE_WIDTH-1:0] job_lambda8;
-  soft_state_e   [   FLIGHT_COUNT-1:0]                      state_next;
-  logic          [   FLIGHT_COUNT-1:0]                      verdict_due_next;
-  logic          [   FLIGHT_COUNT-1:0][     ITER_WIDTH-1:0] iteration_next;
-  soft_outcome_t [   FLIGHT_COUNT-1:0]                      outcome_next;
 
   // Registered verdicts
-  logic                                                     load_verdict_q;
   logic          [JOB_INDEX_WIDTH-1:0]                      load_verdict_job_q;
-  logic          [  ATTEMPT_WIDTH-1:0]                      load_verdict_attempt_q;
   logic                                                     load_verdict_zero_q;
   logic          [BIT_COUNT_WIDTH-1:0]                      load_verdict_corrected_q;
-  logic                                                     soft_verdict_q;
   logic          [JOB_INDEX_WIDTH-1:0]                      soft_verdict_job_q;
-  logic          [  ATTEMPT_WIDTH-1:0]                      soft_verdict_attempt_q;
   logic                                                     soft_verdict_zero_q;
   logic          [BIT_COUNT_WIDTH-1:0]                      soft_verdict_corrected_q;
   logic                                                     load_verdict_take;
@@ -181,10 +173,7 @@ module acf_jobq_soft
 
   // Stage start
   logic                                                     read_pending;
-  logic                                                     start_ready;
-  logic                                                     start_request;
   logic                                                     start_skip;
-  profile_t                                                 rsp_profile;
 
   // Channel ring and load request
   logic                                                     load_skip;
@@ -249,32 +238,33 @@ module acf_jobq_soft
   end
 
   // Verdict registers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      load_verdict_q <= 1'b0;
-      soft_verdict_q <= 1'b0;
-    end else begin
-      load_verdict_q <= load_verdict_valid;
-      soft_verdict_q <= soft_verdict_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    load_verdict_job_q <= load_verdict_job;
-    load_verdict_attempt_q <= load_verdict_attempt;
-    load_verdict_zero_q <= load_verdict_zero;
-    load_verdict_corrected_q <= load_verdict_corrected;
-    soft_verdict_job_q <= soft_verdict_job;
-    soft_verdict_attempt_q <= soft_verdict_attempt;
-    soft_verdict_zero_q <= soft_verdict_zero;
-    soft_verdict_corrected_q <= soft_verdict_corrected;
-  end
-
-  assign load_verdict_take = load_verdict_q && soft_state[load_verdict_job_q] == SOFT_LOAD &&
-      load_verdict_attempt_q == job_attempt[load_verdict_job_q];
-  assign load_verdict_end = load_verdict_zero_q || aborted[load_verdict_job_q];
-  assign verdict_take = soft_verdict_q && verdict_due[soft_verdict_job_q] &&
-      soft_verdict_attempt_q == job_attempt[soft_verdict_job_q];
+  acf_jobq_soft_verdicts u_verdicts (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .load_verdict_valid      (load_verdict_valid),
+      .load_verdict_job        (load_verdict_job),
+      .load_verdict_attempt    (load_verdict_attempt),
+      .load_verdict_zero       (load_verdict_zero),
+      .load_verdict_corrected  (load_verdict_corrected),
+      .soft_verdict_valid      (soft_verdict_valid),
+      .soft_verdict_job        (soft_verdict_job),
+      .soft_verdict_attempt    (soft_verdict_attempt),
+      .soft_verdict_zero       (soft_verdict_zero),
+      .soft_verdict_corrected  (soft_verdict_corrected),
+      .soft_state              (soft_state),
+      .verdict_due             (verdict_due),
+      .job_attempt             (job_attempt),
+      .aborted                 (aborted),
+      .load_verdict_job_q      (load_verdict_job_q),
+      .load_verdict_zero_q     (load_verdict_zero_q),
+      .load_verdict_corrected_q(load_verdict_corrected_q),
+      .soft_verdict_job_q      (soft_verdict_job_q),
+      .soft_verdict_zero_q     (soft_verdict_zero_q),
+      .soft_verdict_corrected_q(soft_verdict_corrected_q),
+      .load_verdict_take       (load_verdict_take),
+      .load_verdict_end        (load_verdict_end),
+      .verdict_take            (verdict_take)
+  );
 
   acf_jobq_soft_order u_order (
       .clk               (clk),
@@ -296,36 +286,30 @@ module acf_jobq_soft
       .older             (older)
   );
 
-  // Stage start: one profile read at a time, answered in the next cycle. A restart reads first.
-  assign start_ready = start_valid && job_closed[start_job] && !read_pending &&
-      soft_state[start_job] == SOFT_START && !restart_read;
-  assign start_skip = start_ready && (aborted[start_job] || job_result[start_job].framing_error);
-  assign start_request = start_ready && !start_skip;
-  assign stage_req_valid = start_request || restart_read;
-  assign stage_req_slot = restart_read ? job_info[restart_job].slot : job_info[start_job].slot;
-  assign stage_req_bank = restart_read ? job_info[restart_job].bank : job_info[start_job].bank;
-  assign start_advance = start_skip || read_pending;
-  assign rsp_profile = profile_unpack(stage_rsp_words);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_pending <= 1'b0;
-    end else begin
-      read_pending <= start_request;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((read_pending || restart_read_pending) && stage_rsp_valid) begin
-      logic [JOB_INDEX_WIDTH-1:0] job;
-      job = read_pending ? start_job : restart_job;
-      cfg[job].kmax <= rsp_profile.cfg.kmax;
-      cfg[job].tau8 <= rsp_profile.cfg.tau8;
-      cfg[job].lambda8 <= rsp_profile.cfg.lambda8;
-      cfg[job].map1 <= rsp_profile.map1;
-      cfg[job].map3 <= rsp_profile.map3;
-    end
-  end
+  // Stage start
+  acf_jobq_soft_start u_start (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start_valid         (start_valid),
+      .start_job           (start_job),
+      .start_skip          (start_skip),
+      .start_advance       (start_advance),
+      .read_pending        (read_pending),
+      .job_closed          (job_closed),
+      .job_info            (job_info),
+      .job_result          (job_result),
+      .soft_state          (soft_state),
+      .aborted             (aborted),
+      .restart_read        (restart_read),
+      .restart_read_pending(restart_read_pending),
+      .restart_job         (restart_job),
+      .stage_req_valid     (stage_req_valid),
+      .stage_req_slot      (stage_req_slot),
+      .stage_req_bank      (stage_req_bank),
+      .stage_rsp_valid     (stage_rsp_valid),
+      .stage_rsp_words     (stage_rsp_words),
+      .cfg                 (cfg)
+  );
 
   // Channel ring and load request
   acf_jobq_ring u_ring (
@@ -555,205 +539,75 @@ module acf_jobq_soft
       .state_error_bit_phase(state_error_bit_phase)
   );
 
-  // Job updates. The steps below run in this order within a cycle: dispatch and entry, stage
-  // start, bit launch, load verdict, bit phase verdict, context release, restarts, load request.
-  always_comb begin
-    logic [JOB_INDEX_WIDTH-1:0] job;
-
-    job = '0;
-    state_next = soft_state;
-    verdict_due_next = verdict_due;
-    iteration_next = iteration;
-    outcome_next = outcome;
-
-    // Dispatch and entry
-    if (job_write) begin
-      state_next[job_write_index] = dispatch_enter ? SOFT_START : SOFT_IDLE;
-      verdict_due_next[job_write_index] = 1'b0;
-      iteration_next[job_write_index] = '0;
-      outcome_next[job_write_index] = '0;
-    end
-    if (verdict_enter) begin
-      state_next[verdict_enter_job] = SOFT_START;
-    end
-
-    // Stage start
-    if (start_skip) begin
-      state_next[start_job] = SOFT_DONE;
-    end
-    if (read_pending) begin
-      if (stage_rsp_parity_ok) begin
-        state_next[start_job] = SOFT_READY;
-      end else begin
-        state_next[start_job] = SOFT_DONE;
-        outcome_next[start_job].profile_error = 1'b1;
-      end
-    end
-    if (restart_read_pending) begin
-      iteration_next[restart_job] = '0;
-      outcome_next[restart_job]   = '0;
-      if (stage_rsp_parity_ok) begin
-        state_next[restart_job] = SOFT_READY;
-      end else begin
-        state_next[restart_job] = SOFT_DONE;
-        outcome_next[restart_job].profile_error = 1'b1;
-      end
-    end
-
-    // A bit phase counts its iteration and expects its verdict from its launch, because its
-    // verdict may come before its done
-    if (bit_launch) begin
-      iteration_next[bit_launch_job]   = iteration[bit_launch_job] + 1'b1;
-      verdict_due_next[bit_launch_job] = 1'b1;
-    end
-
-    // Load verdict
-    if (load_verdict_take) begin
-      job = load_verdict_job_q;
-      if (load_verdict_zero_q) begin
-        state_next[job] = SOFT_DONE;
-        outcome_next[job].ok = 1'b1;
-        outcome_next[job].corrected = load_verdict_corrected_q;
-      end else if (aborted[job]) begin
-        state_next[job] = SOFT_DONE;
-      end else begin
-        state_next[job] = SOFT_HELD;
-      end
-    end
-
-    // Bit phase verdict. A zero ends the job even while a phase of it runs out, and that context
-    // lets the job go at once. The verdict of a corrupt attempt only clears the wait for it.
-    if (verdict_take) begin
-      job = soft_verdict_job_q;
-      verdict_due_next[job] = 1'b0;
-      if (job_corrupt[job] && soft_state[job] == SOFT_FINAL) state_next[job] = SOFT_DONE;
-    end
-    if (verdict_take && !job_corrupt[soft_verdict_job_q]) begin
-      job = soft_verdict_job_q;
-      if (soft_verdict_zero_q) begin
-        state_next[job] = SOFT_DONE;
-        outcome_next[job].ok = 1'b1;
-        outcome_next[job].iterations = iteration_next[job];
-        outcome_next[job].corrected = soft_verdict_corrected_q;
-      end else if (soft_state[job] == SOFT_FINAL) begin
-        state_next[job] = SOFT_DONE;
-        outcome_next[job].iterations = iteration_next[job];
-      end else if (!job_more[job]) begin
-        outcome_next[job].iterations = iteration_next[job];
-      end
-    end
-
-    // Context release: an aborted or corrupt job, or a job at Kmax, with no phase in flight
-    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-      job = context_job[index];
-      if (context_release[index]) begin
-        if (job_corrupt[job] && !aborted[job]) begin
-          state_next[job] = SOFT_RESTART;
-        end else if (soft_state[job] == SOFT_HELD && !job_finish[job]) begin
-          state_next[job] = verdict_due_next[job] ? SOFT_FINAL : SOFT_DONE;
-        end
-      end
-    end
-    if (ring_drop) begin
-      state_next[ring_job] = SOFT_DONE;
-    end
-
-    // A corrupt job that already left its context waits to restart, whatever its verdict said.
-    // The registered state is enough here, because no step above ends a corrupt job otherwise.
-    for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
-      if (job_corrupt[index] && !aborted[index] && (soft_state[index] == SOFT_FINAL ||
-          (soft_state[index] == SOFT_DONE && !outcome[index].profile_error &&
-           !outcome[index].state_error))) begin
-        state_next[index] = SOFT_RESTART;
-        outcome_next[index].ok = 1'b0;
-      end
-    end
-
-    // Restart decisions
-    for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
-      if (expire[index]) begin
-        state_next[index] = SOFT_DONE;
-        outcome_next[index] = '0;
-        outcome_next[index].state_error = 1'b1;
-      end
-      if (soft_state[index] == SOFT_RESTART && aborted[index] && !verdict_due[index] &&
-          !restart_owned[index]) begin
-        state_next[index] = SOFT_DONE;
-      end
-    end
-    if (restart_drop) begin
-      state_next[restart_job] = SOFT_DONE;
-    end
-
-    // Load request
-    if (load_skip || load_drop) begin
-      state_next[order_job] = SOFT_DONE;
-    end
-    if (load_take) begin
-      state_next[load_job] = SOFT_LOAD;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      soft_state  <= '{default: SOFT_IDLE};
-      verdict_due <= '0;
-    end else begin
-      soft_state  <= state_next;
-      verdict_due <= verdict_due_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    iteration <= iteration_next;
-    outcome   <= outcome_next;
-  end
+  // Job updates
+  acf_jobq_soft_update u_update (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .job_write               (job_write),
+      .job_write_index         (job_write_index),
+      .dispatch_enter          (dispatch_enter),
+      .verdict_enter           (verdict_enter),
+      .verdict_enter_job       (verdict_enter_job),
+      .start_skip              (start_skip),
+      .read_pending            (read_pending),
+      .start_job               (start_job),
+      .stage_rsp_parity_ok     (stage_rsp_parity_ok),
+      .load_verdict_take       (load_verdict_take),
+      .load_verdict_job_q      (load_verdict_job_q),
+      .load_verdict_zero_q     (load_verdict_zero_q),
+      .load_verdict_corrected_q(load_verdict_corrected_q),
+      .verdict_take            (verdict_take),
+      .soft_verdict_job_q      (soft_verdict_job_q),
+      .soft_verdict_zero_q     (soft_verdict_zero_q),
+      .soft_verdict_corrected_q(soft_verdict_corrected_q),
+      .aborted                 (aborted),
+      .job_corrupt             (job_corrupt),
+      .job_more                (job_more),
+      .job_finish              (job_finish),
+      .bit_launch              (bit_launch),
+      .bit_launch_job          (bit_launch_job),
+      .context_release         (context_release),
+      .context_job             (context_job),
+      .restart_read_pending    (restart_read_pending),
+      .restart_job             (restart_job),
+      .restart_drop            (restart_drop),
+      .restart_owned           (restart_owned),
+      .expire                  (expire),
+      .ring_drop               (ring_drop),
+      .ring_job                (ring_job),
+      .load_skip               (load_skip),
+      .load_drop               (load_drop),
+      .order_job               (order_job),
+      .load_take               (load_take),
+      .load_job                (load_job),
+      .soft_state              (soft_state),
+      .verdict_due             (verdict_due),
+      .iteration               (iteration),
+      .outcome                 (outcome)
+  );
 
   // Completion register, as in the hard path
-  logic  head_abort;
-  logic  head_ready;
-  logic  head_block;
-  done_t head_rec;
-  logic  done_abort;
-
-  // A record waits for its job's error count, and for a flag that came with or after the verdict
-  // to take effect. We do not wait out the line flags of the job's last line phase, because
-  // that would move completions of short codes, so those flags must arrive before the verdict.
-  // An aborted job has no verdict after its last line phase, so its record waits out that
-  // phase's drain instead, or a late flag would find the record gone and never be counted.
-  assign head_abort = abort_valid && job_info[head_job].tag == abort_tag;
-  assign head_block = event_pending[head_job] || job_corrupt_now[head_job] ||
-      (aborted[head_job] && job_draining[head_job]) ||
-      (job_corrupt[head_job] && !aborted[head_job] && !outcome[head_job].state_error &&
-       !outcome[head_job].profile_error);
-  assign head_ready = head_valid && soft_state[head_job] == SOFT_DONE && !head_block;
-  assign head_rec = soft_record(
-      job_info[head_job],
-      job_result[head_job],
-      outcome[head_job],
-      head_job,
-      head_abort,
-      job_restarts[head_job]
+  acf_jobq_soft_done u_done (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .head_valid     (head_valid),
+      .head_job       (head_job),
+      .head_advance   (head_advance),
+      .job_info       (job_info),
+      .job_result     (job_result),
+      .soft_state     (soft_state),
+      .outcome        (outcome),
+      .aborted        (aborted),
+      .job_restarts   (job_restarts),
+      .job_corrupt    (job_corrupt),
+      .job_corrupt_now(job_corrupt_now),
+      .job_draining   (job_draining),
+      .event_pending  (event_pending),
+      .abort_valid    (abort_valid),
+      .abort_tag      (abort_tag),
+      .done_valid     (done_valid),
+      .done_ready     (done_ready),
+      .done_rec       (done_rec)
   );
-  assign head_advance = head_ready && (!done_valid || done_ready);
-  assign done_abort = abort_valid && done_rec.tag == abort_tag;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_valid <= 1'b0;
-    end else if (head_advance) begin
-      done_valid <= 1'b1;
-    end else if (done_ready) begin
-      done_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_advance) begin
-      done_rec <= head_rec;
-    end else if (done_valid && !done_ready && done_abort) begin
-      done_rec <= aborted_record(done_rec);
-    end
-  end
 
 endmodule
