@@ -102,11 +102,11 @@ module acf_jobq_formal
 
   // Phases of (63,45) issue four groups. A group comes back no earlier than the cycle after its
   // issue and done follows one cycle later. With FLAGS a bit phase's verdict comes no earlier than
-  // its groups, acf_bund's two cycles and acf_vnu's five after its start, as in the design. The
+  // its groups, acf_bund's two cycles and acf_vnu's six after its start, as in the design. The
   // other tasks let it come from the cycle after the start, which job tracking allows.
   localparam int unsigned GROUPS = (code_n(CODE_63_45) + 1) / LANE_COUNT;
   localparam int unsigned DONE_DELAY = 2;
-  localparam int unsigned VNU_DELAY = 5;
+  localparam int unsigned VNU_DELAY = 6;
   localparam int unsigned VERDICT_DELAY = FLAGS ? GROUPS + BUND_LATENCY + VNU_DELAY : 1;
 
   // Reset in the first cycle, and whenever the environment asks
