@@ -102,11 +102,11 @@ module acf_jobq_formal
 
   // Phases of (63,45) issue four groups. A group comes back no earlier than the cycle after its
   // issue and done follows one cycle later. With FLAGS a bit phase's verdict comes no earlier than
-  // its groups, acf_bund's two cycles and acf_vnu's five after its start, as in the design. The
+  // its groups, acf_bund's two cycles and acf_vnu's six after its start, as in the design. The
   // other tasks let it come from the cycle after the start, which job tracking allows.
   localparam int unsigned GROUPS = (code_n(CODE_63_45) + 1) / LANE_COUNT;
   localparam int unsigned DONE_DELAY = 2;
-  localparam int unsigned VNU_DELAY = 5;
+  localparam int unsigned VNU_DELAY = 6;
   localparam int unsigned VERDICT_DELAY = FLAGS ? GROUPS + BUND_LATENCY + VNU_DELAY : 1;
 
   // Reset in the first cycle, and whenever the environment asks
@@ -1799,13 +1799,13 @@ module acf_jobq_formal
       load_previous_zero <= load_verdict.zero;
     end
 
-    assign registers_kept = u_jobq.u_soft.soft_verdict_q == verdict_previous &&
+    assign registers_kept = u_jobq.u_soft.u_verdicts.soft_verdict_q == verdict_previous &&
         (!verdict_previous || (u_jobq.u_soft.soft_verdict_job_q == verdict_previous_job &&
-         u_jobq.u_soft.soft_verdict_attempt_q == verdict_previous_attempt &&
+         u_jobq.u_soft.u_verdicts.soft_verdict_attempt_q == verdict_previous_attempt &&
          u_jobq.u_soft.soft_verdict_zero_q == verdict_previous_zero)) &&
-        u_jobq.u_soft.load_verdict_q == load_previous &&
+        u_jobq.u_soft.u_verdicts.load_verdict_q == load_previous &&
         (!load_previous || (u_jobq.u_soft.load_verdict_job_q == load_previous_job &&
-         u_jobq.u_soft.load_verdict_attempt_q == load_previous_attempt &&
+         u_jobq.u_soft.u_verdicts.load_verdict_attempt_q == load_previous_attempt &&
          u_jobq.u_soft.load_verdict_zero_q == load_previous_zero));
 
     // With flags, a job whose attempt is corrupt, or that waits for its restart or is in the
@@ -2921,7 +2921,7 @@ module acf_jobq_formal
     assign load_due = u_jobq.u_soft.load_entry &&
         u_jobq.soft_state[u_jobq.u_soft.order_job] == SOFT_READY &&
         !job_result[u_jobq.u_soft.order_job].aborted && g_soft.ring_state == RING_FREE;
-    assign record_due = u_jobq.u_soft.head_ready;
+    assign record_due = u_jobq.u_soft.u_done.head_ready;
 
     always_comb begin
       occupied = '0;

@@ -23,33 +23,29 @@ OUTCOME_LINES = ("COMPLETIONS", "COMPLETION_STAGES", "SOFT_ITERATIONS")
 STEP_NEXT_PART = 0x20
 STEP_END = 0xFF
 
-# Checker cover points that only unit benches reach, the benches that demand each, and why the top
-# level never reaches it. Every bench listed must reach the point.
+# Checker cover points that only a unit bench reaches, the bench that demands each, and why the top
+# level never reaches it
 UNIT_ONLY_COVERS = {
-    "spec_error_dropped": (("unit_jobq",), "at the top level the bit phase's verdict always comes before the "
-                                           "first report of the speculative line phase after it, so its errors "
-                                           "reach the tail record instead of the hold"),
-    "stale_flag_dropped": (("unit_jobq",), "at the top level a restart waits until its old attempt's reports "
-                                           "have drained, so no report names an old attempt"),
+    "spec_error_dropped": ("unit_jobq", "at the top level the bit phase's verdict always comes before the first "
+                                        "report of the speculative line phase after it, so its errors reach the "
+                                        "tail record instead of the hold"),
+    "stale_flag_dropped": ("unit_jobq", "at the top level a restart waits until its old attempt's reports have "
+                                        "drained, so no report names an old attempt"),
 }
 
-# The top level's launchers register their start pulse, so a unit's next phase starts in the cycle after
-# issue_last and its first group leaves one cycle after the last group of the phase before. Points of a
-# phase right behind another with no gap are reached in the unit benches, which start a phase in the
-# issue_last cycle.
-NO_GAP = "at the top level a phase's first group follows the last group of the phase before after one idle cycle"
-UNIT_ONLY_COVERS.update({
-    "acf_mem_rings_chk.c_back_to_back": (("unit_line",), NO_GAP),
-    "c_back_to_back_context": (("unit_line",), NO_GAP),
-    "c_back_to_back_code": (("unit_line",), NO_GAP),
-    "c_line_back_to_back": (("unit_core",), NO_GAP),
-    "c_bit_back_to_back": (("unit_core",), NO_GAP),
-    "c_back_to_back_job": (("unit_vnu", "unit_core"), NO_GAP),
-    "c_back_to_back_scale": (("unit_vnu", "unit_core"), NO_GAP),
-    "c_vnu_pack_next_job": (("unit_mem",), NO_GAP),
-    "acf_syn_chk.c_back_to_back": (("unit_syn",), NO_GAP + " (the hard engine's instance is reached at the top "
-                                                  "level, the iterative engines' is not)"),
-})
+# Points of a phase right behind another with no idle cycle. A top-level test must reach them, and the unit
+# benches that start a phase in the issue_last cycle demand them as well, so each is checked in both places.
+UNIT_ALSO_COVERS = {
+    "acf_mem_rings_chk.c_back_to_back": ("unit_line",),
+    "c_back_to_back_context": ("unit_line",),
+    "c_back_to_back_code": ("unit_line",),
+    "c_line_back_to_back": ("unit_core",),
+    "c_bit_back_to_back": ("unit_core",),
+    "c_back_to_back_job": ("unit_vnu", "unit_core"),
+    "c_back_to_back_scale": ("unit_vnu", "unit_core"),
+    "c_vnu_pack_next_job": ("unit_mem",),
+    "acf_syn_chk.c_back_to_back": ("unit_syn",),
+}
 
 OUTCOME_BINS = (
     [("COMPLETIONS", status) for status in ("OK", "UNCORRECTABLE", "PROFILE_ERROR", "FRAMING_ERROR", "INVALID",
@@ -469,29 +465,36 @@ def main():
     for name in set().union(*run_hits.values()) - set(instances):
         instances[name] = {""}
 
-    for name in sorted(set(instances) | set(checker_demands)):
+    def unit_check(name, bench):
+        """State of a point in the unit bench that demands it, and the failure, if any. The job tracking
+        checker fails the bench's own run on a missed demand. A cover property must be reached in every
+        instance that the bench binds, in its passing run here."""
+        places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
+        measured = name in set(property_name.values())
+        state = "unit" if not measured or (places and all(places.values())) else "MISSED"
+        if name not in unit_demands.get(bench, set()):
+            return state, f"checker cover point {name} is listed as reached by {bench}, whose entry in the test " \
+                          f"list does not demand it"
+        if measured and bench not in passed:
+            return state, f"checker cover point {name} is listed as reached by {bench}, which has no passing run here"
+        if measured and state != "unit":
+            return state, f"checker cover point {name} is not reached in every instance by {bench}, which demands it"
+        return state, None
+
+    for name in sorted(set(instances) | set(checker_demands) | set(UNIT_ALSO_COVERS)):
         if name in UNIT_ONLY_COVERS:
-            # The job tracking checker fails the bench's own run on a missed demand. A cover property
-            # must be reached in every instance that each bench binds, in that bench's passing run here.
-            benches, reason = UNIT_ONLY_COVERS[name]
-            measured = name in set(property_name.values())
-            state = "unit"
-            for bench in benches:
-                places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
-                reached = not measured or (places and all(places.values()))
-                if name not in unit_demands.get(bench, set()):
-                    failures.append(f"checker cover point {name} is listed as reached by {bench}, "
-                                    f"whose entry in the test list does not demand it")
-                elif measured and bench not in passed:
-                    failures.append(f"checker cover point {name} is listed as reached by {bench}, "
-                                    f"which has no passing run here")
-                elif not reached:
-                    failures.append(f"checker cover point {name} is not reached in every instance by {bench}, "
-                                    f"which demands it")
-                if not reached:
-                    state = "MISSED"
-            print(f"cover {name:<24} {state:<7} demanded by {', '.join(benches)}: {reason} (checker)")
+            bench, reason = UNIT_ONLY_COVERS[name]
+            state, failure = unit_check(name, bench)
+            print(f"cover {name:<24} {state:<7} demanded by {bench}: {reason} (checker)")
+            if failure:
+                failures.append(failure)
             continue
+        for bench in UNIT_ALSO_COVERS.get(name, ()):
+            state, failure = unit_check(name, bench)
+            shown = "hit" if state == "unit" else state
+            print(f"cover {name:<24} {shown:<7} demanded by {bench} (checker, unit bench)")
+            if failure:
+                failures.append(failure)
         demanding = sorted(checker_demands.get(name, []))
         if name in ambiguous:
             failures.append(f"checker cover point {name} is demanded by {', '.join(demanding)} but names points "
