@@ -221,14 +221,17 @@ def context_parked_parity(sc):
             sc.read_state(slot)
     sc.restart_limit(1, expect=0)
 
-    # Bundle totals flipped at once, swept over the phases of three (63,45) jobs and a fourth that
-    # waits. The accumulator reports a total that the last group of a line phase reads one cycle
-    # after that phase is done, so the attempt turns corrupt while its job is parked whenever the
-    # bit unit is busy with another context. Any of the four jobs may bind the flipped context.
+    # Bundle totals flipped at once, swept over the phases of a (255,191) job in context 0, two
+    # (63,45) jobs and a fourth that waits. The accumulator reports a total that the last group of a
+    # line phase reads one cycle after that phase is done, so the attempt turns corrupt while its
+    # job is parked whenever the bit unit is busy with another context. A launcher takes a context
+    # in the cycle of its done whenever its unit can, so the sixteen groups of context 0's bit
+    # phases are what keep the bit unit busy. Any of the four jobs may bind the flipped context.
     for offset in range(40, 160, 2):
         quiet(sc)
         context = 1 + offset // 2 % 2
-        jobs = [sc.command(tags(), 2, image=heavy_word(sc, 2, SMALL, 8)) for _ in range(4)]
+        jobs = [sc.command(tags(), 1, image=heavy_word(sc, 1, MEDIUM, 8))]
+        jobs += [sc.command(tags(), 2, image=heavy_word(sc, 2, SMALL, 8)) for _ in range(3)]
         injection = sc.state_inject_at(jobs[0], parity.AFTER_CLOSE, offset, parity.BUNDLE, context,
                                        index_of(sc, parity.BUNDLE, SMALL))
         sc.state_maybe(jobs, injection)
