@@ -433,9 +433,9 @@ def main():
         if not reached:
             failures.append(f"cover point {name} is not reached by a passing test that demands it")
 
-    # Cover points of the bound checkers: those of acf_jobq_chk from the CHECKER_COVER lines of the
-    # runs, and the cover properties of the others from each run's coverage file. Each must be named
-    # in the CHECKER_COVER entry of some test and reached in a passing run of such a test.
+    # Cover points of the bound checkers: those of the job tracking checkers from the CHECKER_COVER
+    # lines of the runs, and the cover properties of the others from each run's coverage file. Each
+    # must be named in the CHECKER_COVER entry of some test and reached in a passing run of such a test.
     test_list = load_list(ROOT / args.list)
     checker_demands = defaultdict(list)
     for test, listed in test_list.CHECKER_COVER.items():

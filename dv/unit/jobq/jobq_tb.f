@@ -11,5 +11,9 @@
 ../../../rtl/if/acf_parity_if.sv
 ../../../rtl/if/acf_state_error_if.sv
 -F ../../../rtl/jobq/acf_jobq.f
+../../../rtl/chk/acf_jobq_chk_jobs.sv
+../../../rtl/chk/acf_jobq_chk_phases.sv
 ../../../rtl/chk/acf_jobq_chk.sv
+../../../rtl/chk/acf_jobq_soft_chk.sv
+../../../rtl/chk/acf_jobq_parity_chk.sv
 jobq_tb.sv

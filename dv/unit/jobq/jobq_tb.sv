@@ -2756,6 +2756,8 @@ module jobq_tb;
   endtask
 
   initial begin
+    int unsigned assertion_failures;
+
     rst_n = 1'b0;
     cycle = 0;
     errors = 0;
@@ -2835,8 +2837,9 @@ module jobq_tb;
     $display("random parity flags %0d, state errors counted %0d", random_flags, state_error_count);
     $display("%0d commands, %0d completions, %0d checks, %0d errors", admitted_total,
              completed_total, checks, errors);
-    if (dut.u_chk.failures != 0) begin
-      $display("%0d assertion failures", dut.u_chk.failures);
+    assertion_failures = dut.u_chk.failures + dut.u_soft_chk.failures + dut.u_parity_chk.failures;
+    if (assertion_failures != 0) begin
+      $display("%0d assertion failures", assertion_failures);
       errors++;
     end
     if (errors == 0 && checks > 0) $display("TEST PASSED jobq_tb");
