@@ -408,7 +408,11 @@ Restarts in the scheduler
   flags are held. A nonzero verdict turns a held error into a corrupt attempt, and a zero verdict completes the job
   as OK and only counts the error. Flags that a speculative phase finds after its job has completed go to a tail
   record of the context, which keeps the job's tag, slot and attempt until ``PARITY_DRAIN`` cycles after the phase
-  ends, so those errors are counted too. Every counted error waits in a pending bit of its job (or tail) until it
+  ends, so those errors are counted too. The tail is written in the cycle in which the zero verdict is taken. When
+  the line launcher picks the speculative phase in that same cycle, we write the tail a cycle later from a register
+  of the pick, to keep the launcher's choice off the tail record's inputs, which would otherwise end the longest
+  path of the unit. Such a phase starts a cycle after its pick and its first flag comes several cycles later, so
+  none of its flags finds the tail missing. Every counted error waits in a pending bit of its job (or tail) until it
   leaves as a state error event to acf_out, one per cycle, and a job's completion waits for its own pending event,
   so the counter already holds the error when the completion is presented. An aborted job's completion also waits until
   ``PARITY_DRAIN`` cycles after its last line phase is done, as a corrupt attempt's does, because its context is

@@ -124,6 +124,9 @@ module acf_jobq_restart
   logic        [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_create_job;
   logic        [  CONTEXT_COUNT-1:0]                      tail_create_counted;
   logic        [  CONTEXT_COUNT-1:0]                      tail_create_live;
+  logic                                                   late_tail;
+  logic        [JOB_INDEX_WIDTH-1:0]                      late_tail_job;
+  logic        [  CONTEXT_WIDTH-1:0]                      late_tail_context;
 
   // Errors found this cycle
   logic        [   FLIGHT_COUNT-1:0]                      verdict_now;
@@ -199,12 +202,20 @@ module acf_jobq_restart
     tail_create_counted = '0;
     tail_create_live = '0;
 
+    // Late tail, which a tail made by this cycle's verdict replaces
+    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+      if (late_tail && late_tail_context == CONTEXT_WIDTH'(index)) begin
+        tail_create[index] = 1'b1;
+        tail_create_job[index] = late_tail_job;
+        tail_create_counted[index] = job_counted[late_tail_job];
+        tail_create_live[index] = 1'b1;
+      end
+    end
+
     for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
-      logic                     launch_now;
-      logic [CONTEXT_WIDTH-1:0] context_index;
+      logic launch_now;
 
       launch_now = line_launch && line_launch_job == JOB_INDEX_WIDTH'(job);
-      context_index = launch_now ? line_launch_context : spec_context[job];
 
       if (count[job]) begin
         counted_next[job] = 1'b1;
@@ -224,13 +235,13 @@ module acf_jobq_restart
       if (verdict_now[job]) begin
         held_next[job] = 1'b0;
         if (!launch_now) spec_line_next[job] = 1'b0;
-        if (verdict_zero && (spec_line[job] || (launch_now && verdict_due[job]))) begin
+        if (verdict_zero && spec_line[job]) begin
           for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-            if (context_index == CONTEXT_WIDTH'(index)) begin
+            if (spec_context[job] == CONTEXT_WIDTH'(index)) begin
               tail_create[index] = 1'b1;
               tail_create_job[index] = JOB_INDEX_WIDTH'(job);
               tail_create_counted[index] = job_counted[job] || count[job];
-              tail_create_live[index] = launch_now || (line_busy[index] && !line_done[index]);
+              tail_create_live[index] = line_busy[index] && !line_done[index];
             end
           end
         end
@@ -304,6 +315,23 @@ module acf_jobq_restart
     spec_context <= spec_context_next;
     held_info <= held_info_next;
     pending_info <= pending_info_next;
+  end
+
+  // A line phase picked in the cycle in which its job's zero verdict is taken gets its tail a
+  // cycle later, from these registers, to keep the launcher's pick off the tail record's inputs.
+  // The phase starts a cycle after its pick and its first flag comes later still, so no flag of
+  // it can miss the tail.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_tail <= 1'b0;
+    end else begin
+      late_tail <= verdict_take && verdict_zero && line_launch && line_launch_job == verdict_job;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_tail_job <= verdict_job;
+    late_tail_context <= line_launch_context;
   end
 
   // Tails

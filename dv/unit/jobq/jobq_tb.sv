@@ -2331,6 +2331,54 @@ module jobq_tb;
     seq_restart_limit = RESTART_LIMIT_RESET;
   endtask
 
+  // A zero verdict that is taken in the cycle in which the launcher picks the job's next line
+  // phase leaves that phase's tail to be written a cycle later. A flag of the phase must still
+  // find the tail and be counted once, with the job ending OK and no restart.
+  task automatic test_parity_late_tail();
+    int id;
+    int events_before;
+    int waited;
+    $display("[%0d] flag from a line phase picked with its job's zero verdict", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    step_scale = 1;
+    set_drain(8, 8);
+    verdict_after_min = 0;
+    verdict_after_max = 0;
+    soft_script(1'b0, 3, 4);
+    seq_restart_limit = 2'd1;
+    events_before = state_error_count;
+    decode(8'h68, 1, 2'd1, id);
+
+    waited = 0;
+    while (!(commands[id].line_phases == 4 && context_phase[commands[id].context_id] == 0)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("command %0d never ran its line phase after the zero verdict", id));
+        $finish;
+      end
+    end
+    check(!commands[id].verdict_wait && cycle - commands[id].leave_cycle <= 2,
+          "line phase after the zero verdict was not picked with that verdict");
+    idle(PARITY_DRAIN + 2);
+    check(context_phase[commands[id].context_id] == 0,
+          "line phase picked with the zero verdict ended before its flag");
+    send_held_flag(id, STORE_LLR);
+
+    while (context_phase[commands[id].context_id] >= 0) @(negedge clk);
+    idle(PARITY_DRAIN + 4);
+    wait_idle();
+    expect_outcome(id, STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(commands[id].accepted.restarts == 2'd0 && commands[id].line_phases == 4 &&
+              state_error_count == events_before + 1 && state_error_last_tag == 8'h68,
+          $sformatf("flag after a late tail: %0d state errors, %0d restarts, %0d line phases",
+                    state_error_count - events_before, commands[id].accepted.restarts,
+                    commands[id].line_phases));
+    seq_restart_limit = RESTART_LIMIT_RESET;
+  endtask
+
   // Back-to-back (1023,813) codewords at Kmax 5 with the design's own timing, S = 64 groups a
   // phase. The iterative core bench reports S + 6 cycles from a line phase's start to its done and
   // S + 9 for a bit phase (Iterative core unit test, "Phase length"), counting the start and done
@@ -2822,6 +2870,7 @@ module jobq_tb;
     test_state_parity();
     test_parity_abort();
     test_parity_tail();
+    test_parity_late_tail();
     test_parity_parked();
     test_parity_abort_late();
     test_restart_first();
