@@ -28,16 +28,16 @@ module acf_mem_ring_issue
   logic                          issuing_q;
   logic                          next_last_q;
   group_t                        group_q;
+  logic   [STEP_COUNT_WIDTH-1:0] steps;
   logic   [STEP_INDEX_WIDTH-1:0] next_step;
   logic                          step_last;
   logic                          step_next_last;
 
   assign accepted = start && (!issuing_q || group_q.last);
+  assign steps = code_steps(group_q.code);
   assign next_step = group_q.step + 1'b1;
-  assign step_last = STEP_COUNT_WIDTH'(next_step) + 1'b1 == code_steps(group_q.code);
-  assign step_next_last = STEP_COUNT_WIDTH'(next_step) + STEP_COUNT_WIDTH'(2) == code_steps(
-      group_q.code
-  );
+  assign step_last = STEP_COUNT_WIDTH'(next_step) + 1'b1 == steps;
+  assign step_next_last = STEP_COUNT_WIDTH'(next_step) + STEP_COUNT_WIDTH'(2) == steps;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
