@@ -126,7 +126,7 @@ OpenROAD-flow-scripts.
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.65% of lines (576 of 578) and 98.81% of branches (829 of 839), every cover point reached by a test that demands it, eleven checker points demanded by unit benches alone (see the known issues) | `make coverage` |
 | Formal properties | proved | 320 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles) and the bank-drain tasks, covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
-| Planted faults | every row killed or proved, at most two waived | 75 rows: 62 killed by their tests, 12 proved equivalent, 1 waived (M17). Seven rows left the table because the third context rewrote their lines, and twelve new rows (M72 to M83, six in control logic) are on its lines, all killed | `make mutants` |
+| Planted faults | every row killed or proved, at most two waived | 77 rows: 64 killed by their tests, 12 proved equivalent, 1 waived (M17). Seven rows left the table because the third context rewrote their lines, and twelve new rows (M72 to M83, six in control logic) are on its lines, all killed. M84 and M85 put the operators of M38 and M60 back on their rewritten lines, and both are killed (run on their own) | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included | `make equiv-unit UNIT=name` for each unit |
