@@ -121,7 +121,7 @@ OpenROAD-flow-scripts.
 | Cost of one restart on a lone (1023,813) codeword at Kmax 5 running every iteration, error in the channel ring found by the first line phase (reported beside the targets) | | 992 cycles from the last input beat against 837 without the error, so 155 cycles | `make sim-test TESTS=top_parity_restart_latency` |
 | State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts | data equal to the model and the restart count, status and error counters the interface specification allows | all 22 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values | `make sim-test GROUP=top` (the `top_parity_*` tests) |
 | Flip-flops, cells and area of the third context, whole block at the slow corner | | +25,439 flip-flops, +118,187 cells, +2.10 mm2 against state parity's release | `make synth` |
-| Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | the verdict now ends at job tracking's own register (+11.6 ns from the remainder engine), and the worst path from that register into the scheduler's state (the restart logic's tail record) has +4.82 ns, against -3.475 ns before repair in the last release | `make synth`, then a timing query on its netlist |
+| Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | the verdict now ends at job tracking's own register (+11.6 ns from the remainder engine), and the worst path from that register into the scheduler's state (into a job's outcome) has +5.96 ns. Into the restart logic's tail record it has +5.99 ns, up from +4.82 ns before the tail of a line phase picked with its job's zero verdict was written a cycle later, against -3.475 ns before repair in the last release | `make synth`, then a timing query on its netlist |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.65% of lines (576 of 578) and 98.81% of branches (829 of 839), every cover point reached by a test that demands it, eleven checker points demanded by unit benches alone (see the known issues) | `make coverage` |
@@ -144,8 +144,8 @@ without which the loss exceeds 0.4 dB.
 
 ## Layout
 
-Synthesis of the whole block gives 909,966 cells with the nine macros, 145,474 flip-flops and 15.10 mm2 at the slow
-corner (`make synth`). The third context added 118,187 cells, 25,439 flip-flops and 2.10 mm2 to the state-parity
+Synthesis of the whole block gives 908,199 cells with the nine macros, 145,479 flip-flops and 15.10 mm2 at the slow
+corner (`make synth`). The third context had added 118,187 cells, 25,439 flip-flops and 2.10 mm2 to the state-parity
 release (791,779 cells, 120,035 flip-flops and 13.00 mm2), most of them the third context's working LLR and message
 rings with their parity, less the second channel ring, and the wider tap and move muxes of acf_mem. That is past
 the size at which the block is laid out whole, so each unit is laid out on its own at full size from one
@@ -157,13 +157,14 @@ with `CORNERS = slow fast` (1.08 V and 1.32 V) and a hold margin of 0.2 ns. The 
 `make pnr-unit UNIT=name` for each unit and `make pnr-report`, which are the two steps of `make pnr`. The eight
 units that the third context changed were laid out again, each meeting its timing and routing on its first run.
 acf_enc, acf_syn and acf_mlgd use none of the changed definitions, their RTL is unchanged since their last layout,
-and their rows are from that run. Run times are the sums of the flow's step times on a machine shared with other
+and their rows are from that run. acf_jobq was laid out again after the tail record change described under Known
+issues. Run times are the sums of the flow's step times on a machine shared with other
 work, so they are longer than on an idle machine.
 
 | Unit | Die (um) | Cells | Util. (%) | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Unrouted nets | Router DRC | Run time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|
 | acf_regs | 820 x 820 | 20,780 | 50.6 | +3.393 | +0.291 | +5.181 | +0.189 | 0 | 0 | 3.5 |
-| acf_jobq | 660 x 660 | 14,507 | 50.7 | +3.765 | +0.230 | +5.079 | +0.190 | 0 | 0 | 0.3 |
+| acf_jobq | 662 x 662 | 14,564 | 50.8 | +4.001 | +0.241 | +5.180 | +0.192 | 0 | 0 | 1.4 |
 | acf_soft | 620 x 620 | 13,092 | 51.6 | +4.388 | +0.229 | +5.339 | +0.189 | 0 | 0 | 2.1 |
 | acf_enc (last release) | 488 x 488 | 7,379 | 47.1 | +5.809 | +0.240 | +7.736 | +0.193 | 0 | 0 | 1.5 |
 | acf_syn (last release) | 565 x 565 | 9,637 | 48.7 | +8.020 | +0.237 | +8.685 | +0.192 | 0 | 0 | 1.4 |
@@ -183,8 +184,8 @@ the configuration keeps its settings.
 The whole `acf_top` was run once at full size with its macros through placement, clock tree and global route
 (`make pnr-top`), and timed on the global routes at both corners. It had 1,107,243 cells after the clock tree and
 repair on a 6,179 um square die at 44.4% utilisation, and the flow took 20 minutes after synthesis. Nothing fails.
-It ran on the RTL before the last change to job tracking (the restart's claim on the channel ring and the drain
-before an aborted job's completion), which acf_jobq's own layout above includes.
+It ran on the RTL before the last two changes to job tracking (the restart's claim on the channel ring and the drain
+before an aborted job's completion, and the tail record's late write), which acf_jobq's own layout above includes.
 Its global route leaves 12 gcell edges one track over capacity. Its worst paths:
 
 | Corner and check | Path | Slack |
@@ -239,7 +240,7 @@ None of these is data corruption or a hang.
 | The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 12 gcell edges one track over capacity. | Detailed routing of 1.1 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
 | Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.153 ns (acf_mem, fast). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 1.91 ns of clock skew lies between the macros and the flip-flops. |
-| Before repair, with ideal clocks, the worst paths of the synthesized block are the bit update's term stage (`tau8_q` into a partial sum of acf_vnu, over 46 cells) and the restart logic's tail record in acf_jobq (-3.396 ns and -3.303 ns). The synthesis estimate with wires and repair has +0.010 ns, and acf_vnu and acf_jobq laid out alone have +4.136 ns and +3.765 ns. | The tau product moved one stage later when tau came with each group, and that stage now sums four scaled terms instead of eight. A register inside the term stage would take the path off, at one more cycle of bit-phase drain, which the `CONTEXTS` = 2 figure above is sensitive to, so it was not added. |
+| Before repair, with ideal clocks, the worst path of the synthesized block is the bit update's term stage (`tau8_q` into a partial sum of acf_vnu, 50 cells, -3.617 ns). acf_jobq's worst is -0.731 ns, from the registered parity flags into a job's outcome, since its tail record (-3.303 ns, the second-worst of the block) no longer waits for the line launcher's pick. The synthesis estimate with wires and repair has +0.020 ns, and acf_vnu and acf_jobq laid out alone have +4.136 ns and +4.001 ns. | The tau product moved one stage later when tau came with each group, and that stage now sums four scaled terms instead of eight. A register inside the term stage would take the path off, at one more cycle of bit-phase drain, which the `CONTEXTS` = 2 figure above is sensitive to, so it was not added. |
 | acf_bund is laid out alone at 30% utilisation. | Its 22,481 interface pins need a die that large. This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
