@@ -1,8 +1,9 @@
 // Ring controller model of one unit for the formal harness of job tracking
 //
 // A start is taken while the unit is not issuing or in the cycle of its last group. The phase
-// issues GROUPS groups from the cycle after the start, and may report done from DONE_DELAY cycles
-// after its last group, in start order and at most one a cycle. When is free (done_go).
+// issues GROUPS groups from the cycle after the start, marks the group before the last as the
+// design's issuer does, and may report done from DONE_DELAY cycles after its last group, in start
+// order and at most one a cycle. When is free (done_go).
 module acf_formal_ring
   import acf_pkg::*;
 #(
@@ -41,6 +42,7 @@ module acf_formal_ring
 
   // Issue of the newest phase
   assign phase.issuing = issue_left != '0;
+  assign phase.issue_next_last = issue_left == ISSUE_WIDTH'(2);
   assign phase.issue_last = issue_left == ISSUE_WIDTH'(1);
   assign taken = enable && rst_n && phase.start && (!phase.issuing || phase.issue_last);
   assign refused = enable && rst_n && phase.start && phase.issuing && !phase.issue_last;

@@ -1544,6 +1544,20 @@ module acf_jobq_formal
     a_phase_accepted :
     assert property (@(posedge clk) !rst_n || (!line_refused && !bit_refused));
 
+    // A context ready for a unit at the group before its last gets its start with the last group
+    logic line_decide_previous;
+    logic bit_decide_previous;
+
+    always_ff @(posedge clk) begin
+      line_decide_previous <= rst_n && line_phase.issue_next_last && u_jobq.line_ready != '0;
+      bit_decide_previous  <= rst_n && bit_phase.issue_next_last && u_jobq.bit_ready != '0;
+    end
+
+    a_phase_no_gap :
+    assert property (@(posedge clk) !rst_n ||
+        ((!line_decide_previous || (line_phase.start && line_phase.issue_last)) &&
+         (!bit_decide_previous || (bit_phase.start && bit_phase.issue_last))));
+
     // A context has one phase at a time, so the two units never work on one context together
     a_phase_context :
     assert property (@(posedge clk) !rst_n ||
@@ -1588,26 +1602,13 @@ module acf_jobq_formal
           !context_live[line_phase.context_id] && taken_previous < {1'b0, contexts_previous};
     end
 
-    // A bit phase starts two cycles or more after the done of its context's line phase. With
-    // the verdict bound of the models, every report of that line phase (PARITY_DRAIN cycles
-    // after its done at the latest) then arrives before the bit phase's verdict.
-    logic [CONTEXT_COUNT-1:0][1:0] line_done_age;
-
-    always_ff @(posedge clk) begin
-      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        if (!rst_n) begin
-          line_done_age[index] <= 2'd2;
-        end else if (line_phase.done && line_phase.done_context == CONTEXT_WIDTH'(index)) begin
-          line_done_age[index] <= 2'd1;
-        end else if (line_done_age[index] != 2'd2) begin
-          line_done_age[index] <= line_done_age[index] + 1'b1;
-        end
-      end
-    end
-
+    // A bit phase starts one cycle or more after the done of its context's line phase, since the
+    // line phase leaves line_flight with its done. With the verdict bound of the models, every
+    // report of that line phase (PARITY_DRAIN cycles after its done at the latest) then arrives
+    // before the bit phase's verdict.
     a_bit_after_line :
     assert property (@(posedge clk) !rst_n || !bit_phase.start ||
-        (line_done_age[bit_phase.context_id] == 2'd2 && !line_flight[bit_phase.context_id]));
+        !line_flight[bit_phase.context_id]);
 
     a_line_start :
     assert property (@(posedge clk) !rst_n || !line_phase.start || line_rules);
@@ -2101,9 +2102,6 @@ module acf_jobq_formal
                 (!bit_flight[index] || lines[job] == bits[job]);
           end
         end
-        contexts_kept[5] = contexts_kept[5] && line_done_age[index] != '0 &&
-            line_done_age[index] != 2'd3 &&
-            (line_done_age[index] == 2'd2 || !line_flight[index]);
         if (line_flight[index] && context_bound[index]) begin
           contexts_kept[5] = contexts_kept[5] &&
               flight_channel[index] == (lines[job] == COUNT_WIDTH'(1));
