@@ -429,9 +429,9 @@ def main():
         if not reached:
             failures.append(f"cover point {name} is not reached by a passing test that demands it")
 
-    # Cover points of the bound checkers: those of acf_jobq_chk from the CHECKER_COVER lines of the
-    # runs, and the cover properties of the others from each run's coverage file. Each must be named
-    # in the CHECKER_COVER entry of some test and reached in a passing run of such a test.
+    # Cover points of the bound checkers: those of the job tracking checkers from the CHECKER_COVER
+    # lines of the runs, and the cover properties of the others from each run's coverage file. Each
+    # must be named in the CHECKER_COVER entry of some test and reached in a passing run of such a test.
     test_list = load_list(ROOT / args.list)
     checker_demands = defaultdict(list)
     for test, listed in test_list.CHECKER_COVER.items():
@@ -467,7 +467,7 @@ def main():
 
     def unit_check(name, bench):
         """State of a point in the unit bench that demands it, and the failure, if any. The job tracking
-        checker fails the bench's own run on a missed demand. A cover property must be reached in every
+        checkers fail the bench's own run on a missed demand. A cover property must be reached in every
         instance that the bench binds, in its passing run here."""
         places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
         measured = name in set(property_name.values())
