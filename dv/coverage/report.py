@@ -467,7 +467,7 @@ def main():
 
     def unit_check(name, bench):
         """State of a point in the unit bench that demands it, and the failure, if any. The job tracking
-        checker fails the bench's own run on a missed demand. A cover property must be reached in every
+        checkers fail the bench's own run on a missed demand. A cover property must be reached in every
         instance that the bench binds, in its passing run here."""
         places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
         measured = name in set(property_name.values())
