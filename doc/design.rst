@@ -203,17 +203,17 @@ Phases in the ring controller
   Each unit has its own phase interface (``line_phase`` and ``bit_phase``) and its own issuer in the ring
   controller. An issuer takes a start pulse and issues the S groups of the phase in S consecutive cycles, the
   first in the cycle after the start and straight from a register, because the issue moves every slot of a ring
-  (up to 19,000 flops). It raises ``issuing`` while groups go out and ``issue_last`` with the last one, and it
-  takes the next start while ``issuing`` is low or in the ``issue_last`` cycle, so a start pulse in that cycle
-  puts the next phase's first group right behind the last one. The controller counts the outstanding groups of
-  each context, issued and not yet back (line groups come back as line messages, bit groups as new LLRs). A
-  phase is done when its issue has ended and its context's count is zero, and ``done`` with ``done_context``
-  pulses one cycle after the last group is back. A unit therefore has one phase issuing and may have others
-  draining, each on a context of its own. A (1023,813) or (255,191) phase issues for longer than the previous
-  one drains, so there are at most two, but four (63,45) groups go out in less time than a drain takes, and a
-  unit can then have a phase in flight on every context. The bit issuer also reads the channel LLR memory at
-  {``group.job``, step}, and the word reaches acf_vnu in the cycle its super values do, because acf_bund's
-  latency (``BUND_LATENCY``) equals the memory's.
+  (up to 19,000 flops). It raises ``issuing`` while groups go out, ``issue_next_last`` with the next-to-last one
+  and ``issue_last`` with the last one, all three from registers, and it takes the next start while ``issuing``
+  is low or in the ``issue_last`` cycle, so a start pulse in that cycle puts the next phase's first group right
+  behind the last one. The controller counts the outstanding groups of each context, issued and not yet back
+  (line groups come back as line messages, bit groups as new LLRs). A phase is done when its issue has ended and
+  its context's count is zero, and ``done`` with ``done_context`` pulses one cycle after the last group is back.
+  A unit therefore has one phase issuing and may have others draining, each on a context of its own. A (1023,813)
+  or (255,191) phase issues for longer than the previous one drains, so there are at most two, but four (63,45)
+  groups go out in less time than a drain takes, and a unit can then have a phase in flight on every context. The
+  bit issuer also reads the channel LLR memory at {``group.job``, step}, and the word reaches acf_vnu in the
+  cycle its super values do, because acf_bund's latency (``BUND_LATENCY``) equals the memory's.
 Groups carry their phase
   Phases of different contexts, jobs and codes follow each other through one pipeline with no gap, so every
   group carries the fields of its phase: context, job, attempt, code, ``from_channel``, shortening, ``tau8`` and
@@ -224,17 +224,24 @@ Groups carry their phase
   takes a bit phase's first group in the cycle after the previous phase's last one, and the soft staging
   packer takes each group's job from the group, so back-to-back bit phases of different jobs keep apart.
 Launchers
-  acf_jobq has one launcher per unit. A launcher decides in a cycle in which its unit can take a start
-  (``issuing`` low and no start just sent, or ``issue_last``), from registered state only, and its start pulse
-  is a register. A context is line-ready when its last bit phase is done and its job goes on (below Kmax, not
-  aborted, attempt not corrupt), speculatively while that bit phase's verdict is pending, or when it is free
-  and a job with a nonzero load verdict waits in the channel ring and fewer than ``CONTEXTS`` contexts are bound.
-  It is bit-ready when its line phase is done and is not a speculative phase whose verdict is still pending. The
-  launcher takes a non-speculative candidate before a speculative one and then the oldest job in soft order,
-  which is the job's position in the soft order queue (a restarting job keeps its place). A context's next
-  phase waits until its previous one is done, so no two phases ever touch one context and the two units never
-  work on one context at once. While work exists, each unit spends S + 1 cycles per phase, 65 for (1023,813),
-  and it is never idle for more than two cycles while a context is ready for it.
+  acf_jobq has one launcher per unit. A launcher decides from registered state only, and its start pulse is a
+  register, so a start lands one cycle after the decision. To get a start into the ``issue_last`` cycle, the
+  launcher decides in the ``issue_next_last`` cycle, and if no context is ready then, again in the ``issue_last``
+  cycle and in every cycle in which its unit issues nothing and no start was just sent. A context that is ready
+  at the next-to-last group thus issues its first group right behind the last one, and one that gets ready only
+  at the last group leaves one idle cycle between the two phases. A context is line-ready when its last bit phase
+  is done and its job goes on (below Kmax, not aborted, attempt not corrupt), speculatively while that bit
+  phase's verdict is pending, or when it is free and a job with a nonzero load verdict waits in the channel ring
+  and fewer than ``CONTEXTS`` contexts are bound. It is bit-ready when its line phase is done and is not a
+  speculative phase whose verdict is still pending. A phase counts as done already in the cycle of its ``done``
+  pulse, which comes from a register of the ring controller, so the context table takes the pulse into that
+  cycle's readiness and the next phase of the context can start in the cycle after the done. The table's own
+  registers (busy, the binding count, the release) see the done a cycle later. The launcher takes a
+  non-speculative candidate before a speculative one and then the oldest job in soft order, which is the job's
+  position in the soft order queue (a restarting job keeps its place). A context's next phase waits until its
+  previous one is done, so no two phases ever touch one context and the two units never work on one context at
+  once. While work exists, each unit spends S cycles per phase, 64 for (1023,813), and it is never idle for more
+  than two cycles while a context is ready for it.
 Binding
   A job waiting in the channel ring binds a context when the line launcher picks its first line phase. It takes
   the lowest-numbered free context, and only while fewer than ``CONTEXTS`` contexts are bound. The context stays
@@ -259,9 +266,10 @@ Steady state
   runs B's, and C waits with its bit phase done. When the line unit issues A's last group it goes on to C, and
   the bit unit goes on to A once A's line phase is done, a few cycles later. B then waits, and the next round is
   B line with C bit while A waits. The bit unit trails the line unit by the line unit's drain, so each context's
-  line phase is done by the time the bit unit comes to it, and both units issue 64 groups in every 65 cycles.
-  Each job gets one iteration every three phase times, and the block finishes a codeword every five, about 330
-  cycles. A lone job alternates the two units with the other idle.
+  line phase is done by the time the bit unit comes to it. Each launcher finds its next context ready at the
+  next-to-last group, so both units issue a group in every cycle. Each job gets one iteration every three phase
+  times, and the block finishes a codeword every five, about 320 cycles. A lone job alternates the two units with
+  the other idle.
 Loading
   The scheduler hands the loader the next soft job (a restart first, then soft order) once the job's last pass
   has closed, its bank has passed the stage-start parity check, and the channel ring is free. The loader reads
@@ -275,7 +283,7 @@ Loading
   channel ring is free again when that line phase is done, or when the job ends or is aborted before it, and a
   job already waiting there keeps its place ahead of a restart. An aborted load still runs all its groups, so
   the ring comes home. The channel ring turns round in about 150 cycles (load and first line phase), well
-  inside the 330 cycles from one context freeing up to the next in back-to-back traffic, so a job is always
+  inside the 320 cycles from one context freeing up to the next in back-to-back traffic, so a job is always
   loaded ahead.
 Hard decisions
   acf_vnu sends each group's decisions to the iterative remainder engine with lane 15 in bit 0 (highest degree
@@ -364,7 +372,7 @@ Flag latency
   ahead of it. Job tracking counts on every line-phase report by ``PARITY_DRAIN`` (four) cycles after done, and on
   every bit-phase report by the verdict of its phase, so a phase's verdict and its parity result are decided
   together. An OK completion does not wait for the last line phase's reports to drain. It relies on those reports
-  arriving before the verdict of the bit phase that follows, which starts two cycles after done at the earliest and
+  arriving before the verdict of the bit phase that follows, which starts one cycle after done at the earliest and
   needs its groups, acf_bund's two cycles, acf_vnu's six and the remainder engine before its verdict. The formal
   harness gives its neighbours free timing and finds the case where that order is broken (see the formal notes).
   The bound checkers of acf_line and acf_bund work out the expected reports from the units' inputs and hold them to
@@ -474,29 +482,32 @@ Budgets
        path needs about 140 (fill 33, step 1 34, step 2 35, verdict 3, output 26 beats, completion 2). Dispatch reads
        the next profile before an index frees.
    * - At most 340 cycles per (1023,813) codeword over back-to-back jobs that all run 5 iterations, ``CONTEXTS`` 3
-     - While work exists each unit spends S + 1 = 65 cycles per phase, and a codeword needs five phases of each
-       unit, so the block finishes one about every 325 to 330 cycles. The channel ring turns round in about 150
-       cycles, so the next job is always loaded when a context frees.
+     - While work exists each unit spends S = 64 cycles per phase, because its launcher decides at the
+       next-to-last group, and a codeword needs five phases of each unit, so the block finishes one about every
+       320 cycles. The channel ring turns round in about 150 cycles, so the next job is always loaded when a
+       context frees.
    * - At most 400 cycles per (1023,813) codeword in the same run, ``CONTEXTS`` 2
      - With two contexts a unit that ends a phase waits for the other context's drain: the 8 cycles from the last
-       issue to the last new LLR of a bit phase (acf_bund 2, acf_vnu 6) or the 4 of a line phase, the done cycle
-       and the launcher's decision and start. A context's iteration takes about 146 cycles, so a phase time is
-       about 73 cycles and five iterations cost about 365 cycles. The channel ring keeps the next job loaded while
+       issue to the last new LLR of a bit phase (acf_bund 2, acf_vnu 6) or the 4 of a line phase, the done cycle,
+       in which the launcher already decides, and the start. Deciding at the next-to-last group gains nothing
+       here. A context's iteration takes about 144 cycles, so a phase time is about 72 cycles and five
+       iterations cost about 360 cycles. The channel ring keeps the next job loaded while
        both contexts iterate, unless their jobs end within an iteration of each other. The second context then
        waits for its next job's load, which starts only once the first context's new job has finished its first
        line phase.
    * - At most 1,000 cycles from the last input beat of a lone codeword to completion
      - One soft stage takes the stage start, 70 cycles of loading, ten phases that each wait for the drain of the
-       one before (about 71 cycles for a line phase and 75 for a bit phase), the verdict, 26 output beats and the
-       completion, about 840 cycles. HARD then SOFT1 adds the HARD verdict, about 915 in all. No job runs two soft
+       one before (about 70 cycles for a line phase and 74 for a bit phase), the verdict, 26 output beats and the
+       completion, about 830 cycles. HARD then SOFT1 adds the HARD verdict, about 905 in all. No job runs two soft
        stages.
    * - 80 MHz at the slow corner
      - SRAM outputs registered, the step-2 count registered, tap wires and division networks kept to one XOR tree per
        cycle, ring taps registered in the units before any logic, the 32-input minimum tree over two stages, the bit
        update's tau products in a stage of their own, its sum over two stages and its lambda product in a stage of
        its own, the dispatch offer and the upcoming job driven from registers, the launchers' start pulses
-       registered and deciding from registered state only, and the soft and load verdicts registered before the
-       scheduler's state update.
+       registered and deciding from registered state only (the ring controller's ``issue_next_last`` and
+       ``done`` included, both registers), and the soft and load verdicts registered before the scheduler's
+       state update.
 
 Size and layout
 ===============

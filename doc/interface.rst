@@ -422,10 +422,15 @@ context is ready
   pending.
 
 When several contexts are ready for one unit, it takes a non-speculative phase before a speculative one, and then
-the job that is oldest in soft order. A context's next phase starts only after its previous phase is done, so no
-context ever has two phases at once. A unit issues one group of 16 positions (or lines) a cycle. While a context
-is ready for it, it is idle for at most two cycles in a row, and a phase that follows another one back to back
-takes S + 1 cycles, where S = (n + 1) / 16 is 4, 16 and 64 for the three codes.
+the job that is oldest in soft order. A context's next phase starts only after its previous phase is done, at the
+earliest in the following cycle, so no context ever has two phases at once. A unit issues one group of 16 positions
+(or lines) a cycle, S groups a phase, where S = (n + 1) / 16 is 4, 16 and 64 for the three codes. It chooses its
+next phase in the cycle in which the current phase issues its next-to-last group. When a context is ready in that
+cycle, its phase issues its first group in the cycle right after the last group of the current one, so a phase that
+follows another one back to back takes S cycles. Otherwise the unit chooses in the cycle of the last group, or in
+the first later cycle in which a context is ready, and the phase chosen issues its first group two cycles after the
+choice. A context that becomes ready only in the cycle of the last group therefore costs the unit one idle cycle.
+While a context is ready for it, a unit is idle for at most two cycles in a row.
 
 Release
 -------
