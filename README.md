@@ -40,8 +40,9 @@ The design notes (``doc/design.rst``) describe the units and the pipelines, and 
 - Min-sum two-step iterative decoder with 16 lanes and up to three codewords iterating, one per context, up to
   eight iterations, and a fourth loaded and waiting. Working LLRs and line messages sit in flop rings with fixed
   taps, one set per context, and the channel LLRs of the next job in one shared channel ring. The line unit and
-  the bit unit each have a launcher of their own and run phases of different contexts back to back, every group
-  carrying its own code, shortening, tau and lambda. `CONTEXTS` (2 or 3, reset value 3) sets how many contexts
+  the bit unit each have a launcher of their own, which picks the next phase at the next-to-last group, so phases
+  of different contexts follow each other with no idle cycle while a context is ready, every group carrying its own
+  code, shortening, tau and lambda. `CONTEXTS` (2 or 3, reset value 3) sets how many contexts
   jobs may take.
 - One-read and three-read soft decoding through the profile's LLR maps, with escalation from HARD to SOFT1 or SOFT3
   and a three-read retry request.
@@ -108,20 +109,21 @@ OpenROAD-flow-scripts.
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Hard-path throughput, 200 back-to-back (1023,813) jobs | at least 28 code bits per cycle | 29.43 | `make throughput` |
-| Iterative path, 200 back-to-back (1023,813) SOFT1 jobs at Kmax 5, each running five iterations, `CONTEXTS` = 2 (two codewords interleaved) | at most 400 cycles per codeword | 362.2 | `make iterative-throughput` |
-| The same with `CONTEXTS` = 3 | at most 340 cycles per codeword (the design's own figure for the third context) | 323.9 | `make iterative-throughput` |
-| Lone (1023,813) codeword at Kmax 5, last input beat to completion, HARD+SOFT1 / SOFT1 / HARD+SOFT3 / SOFT3 | at most 1,000 cycles | 909 / 837 / 845 / 837 | `make lone-latency` |
-| The same at Kmax 8 (reported only) | | 1,344 / 1,272 / 1,280 / 1,272 | `make lone-latency` |
-| Phase length per unit with a ready context waiting, (63,45) / (255,191) / (1023,813) | S + 2 cycles at most (S = 4, 16, 64 groups) | S + 1: 5 / 17 / 65 cycles on both units; start to done S + 6 for a line phase and S + 9 for a bit phase | `make sim-test TESTS=unit_core` |
+| Iterative path, 200 back-to-back (1023,813) SOFT1 jobs at Kmax 5, each running five iterations, `CONTEXTS` = 2 (two codewords interleaved) | at most 400 cycles per codeword | 360.2 | `make iterative-throughput` |
+| The same with `CONTEXTS` = 3 | at most 340 cycles per codeword (the design's own figure for the third context) | 319.0 | `make iterative-throughput` |
+| Lone (1023,813) codeword at Kmax 5, last input beat to completion, HARD+SOFT1 / SOFT1 / HARD+SOFT3 / SOFT3 | at most 1,000 cycles | 905 / 833 / 841 / 833 | `make lone-latency` |
+| The same at Kmax 8 (reported only) | | 1,337 / 1,265 / 1,273 / 1,265 | `make lone-latency` |
+| Phase length per unit with a ready context waiting, (63,45) / (255,191) / (1023,813) | S + 2 cycles at most (S = 4, 16, 64 groups) | S: 4 / 16 / 64 cycles on both units, the next phase's first group right behind the last group of the phase before; start to done S + 6 for a line phase and S + 10 for a bit phase | `make sim-test TESTS=unit_core` |
 | RTL bit for bit against the fixed-point model, 300 AWGN codewords per code with one read and 300 with three reads, Kmax 5 | equal | equal on every job of all three codes | `make sim-test TESTS="top_awgn_63 top_awgn_255 top_awgn_1023"` |
 | Three soft jobs of the three codes iterating at once, four jobs with one waiting loaded, aborts and state parity errors of parked jobs, `CONTEXTS` changes, resets and commits with three contexts busy | every result equal to the model | all ten `top_context_*` tests pass | `make sim-test TESTS="top_context_three_codes ..."` (the `top_context_*` tests) |
 | Three-read jobs with read noise between the reads, every map3 entry in use on every code with no, odd and maximum shortening | equal to the model | equal on all 137 jobs, and each of 68 wrong maps changes the model's result of some job | `make sim-test TESTS=top_soft_map3_entries` |
 | Fixed-point loss at FER 1e-2, (255,191), 5 iterations | at most 0.15 dB | 0.029 dB | `make fixed-point-study` |
 | Fixed-point loss at FER 1e-2, (1023,813), 5 iterations | at most 0.15 dB | 0.058 dB | `make fixed-point-study` |
-| Cost of one restart on a lone (1023,813) codeword at Kmax 5 running every iteration, error in the channel ring found by the first line phase (reported beside the targets) | | 992 cycles from the last input beat against 837 without the error, so 155 cycles | `make sim-test TESTS=top_parity_restart_latency` |
+| Cost of one restart on a lone (1023,813) codeword at Kmax 5 running every iteration, error in the channel ring found by the first line phase (reported beside the targets) | | 988 cycles from the last input beat against 833 without the error, so 155 cycles | `make sim-test TESTS=top_parity_restart_latency` |
 | State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts | data equal to the model and the restart count, status and error counters the interface specification allows | all 22 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values | `make sim-test GROUP=top` (the `top_parity_*` tests) |
 | Flip-flops, cells and area of the third context, whole block at the slow corner | | +25,439 flip-flops, +118,187 cells, +2.10 mm2 against state parity's release | `make synth` |
-| Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | the verdict now ends at job tracking's own register (+11.6 ns from the remainder engine), and the worst path from that register into the scheduler's state (into a job's outcome) has +5.96 ns. Into the restart logic's tail record it has +5.99 ns, up from +4.82 ns before the tail of a line phase picked with its job's zero verdict was written a cycle later, against -3.475 ns before repair in the last release | `make synth`, then a timing query on its netlist |
+| Flip-flops, cells and area of the bit update's term-stage register, the launchers' changes and the tail record's late write, whole block at the slow corner | | +3,721 flip-flops, +13,128 cells, +0.29 mm2 (149,195 flip-flops, 923,094 cells, 15.39 mm2) | `make synth` |
+| Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | not met: the verdict ends at job tracking's own register, and the path from that register into the scheduler's state is now the worst of the block before repair, -1.083 ns over 35 cells, against +4.82 ns in the last release (see the known issues). The estimate with wires and repair has +0.020 ns for the block | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.65% of lines (576 of 578) and 98.81% of branches (829 of 839), every cover point reached by a test that demands it, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
@@ -130,7 +132,7 @@ OpenROAD-flow-scripts.
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included | `make equiv-unit UNIT=name` for each unit |
-| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short` and `context_short` | pass | all pass (10,149, 699, 588 and 293 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"` |
+| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short` and `context_short` | pass | all pass (10,119, 685, 588 and 284 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,402 edges checked), `cpl_restarts` watched | `make gate-x` |
 
 CI (`bash .ci/run`) passed with 426 passed and 0 failed in 1,436 s (24 minutes) of its own wall time, from a fresh
@@ -144,8 +146,9 @@ without which the loss exceeds 0.4 dB.
 
 ## Layout
 
-Synthesis of the whole block gives 908,199 cells with the nine macros, 145,479 flip-flops and 15.10 mm2 at the slow
-corner (`make synth`). The third context had added 118,187 cells, 25,439 flip-flops and 2.10 mm2 to the state-parity
+Synthesis of the whole block gives 923,094 cells with the nine macros, 149,195 flip-flops and 15.39 mm2 at the slow
+corner (`make synth`). The bit update's term-stage register added most of the 3,721 flip-flops and 13,128 cells
+since the last release. The third context had added 118,187 cells, 25,439 flip-flops and 2.10 mm2 to the state-parity
 release (791,779 cells, 120,035 flip-flops and 13.00 mm2), most of them the third context's working LLR and message
 rings with their parity, less the second channel ring, and the wider tap and move muxes of acf_mem. That is past
 the size at which the block is laid out whole, so each unit is laid out on its own at full size from one
@@ -157,14 +160,15 @@ with `CORNERS = slow fast` (1.08 V and 1.32 V) and a hold margin of 0.2 ns. The 
 `make pnr-unit UNIT=name` for each unit and `make pnr-report`, which are the two steps of `make pnr`. The eight
 units that the third context changed were laid out again, each meeting its timing and routing on its first run.
 acf_enc, acf_syn and acf_mlgd use none of the changed definitions, their RTL is unchanged since their last layout,
-and their rows are from that run. acf_jobq was laid out again after the tail record change described under Known
-issues. Run times are the sums of the flow's step times on a machine shared with other
-work, so they are longer than on an idle machine.
+and their rows are from that run. acf_jobq, acf_vnu and acf_mem were laid out again on the final RTL, after the
+launchers' changes, the bit update's term-stage register and the tail record's late write, and acf_vnu's die grew
+from 2,096 to 2,229 um for the term stage's registers. Run times are the sums of the flow's step times on a machine
+shared with other work, so they are longer than on an idle machine.
 
 | Unit | Die (um) | Cells | Util. (%) | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Unrouted nets | Router DRC | Run time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|
 | acf_regs | 820 x 820 | 20,780 | 50.6 | +3.393 | +0.291 | +5.181 | +0.189 | 0 | 0 | 3.5 |
-| acf_jobq | 662 x 662 | 14,564 | 50.8 | +4.001 | +0.241 | +5.180 | +0.192 | 0 | 0 | 1.4 |
+| acf_jobq | 662 x 662 | 14,476 | 50.6 | +3.770 | +0.247 | +5.078 | +0.191 | 0 | 0 | 0.7 |
 | acf_soft | 620 x 620 | 13,092 | 51.6 | +4.388 | +0.229 | +5.339 | +0.189 | 0 | 0 | 2.1 |
 | acf_enc (last release) | 488 x 488 | 7,379 | 47.1 | +5.809 | +0.240 | +7.736 | +0.193 | 0 | 0 | 1.5 |
 | acf_syn (last release) | 565 x 565 | 9,637 | 48.7 | +8.020 | +0.237 | +8.685 | +0.192 | 0 | 0 | 1.4 |
@@ -172,7 +176,7 @@ work, so they are longer than on an idle machine.
 | acf_mlgd (last release) | 1157 x 1157 | 42,495 | 50.0 | +5.383 | +0.242 | +5.743 | +0.183 | 0 | 0 | 7.4 |
 | acf_line | 1303 x 1303 | 60,967 | 54.5 | +6.400 | +0.211 | +8.369 | +0.171 | 0 | 0 | 9.0 |
 | acf_bund | 3183 x 3183 | 215,237 | 29.6 | +2.825 | +0.433 | +6.599 | +0.188 | 0 | 0 | 21.6 |
-| acf_vnu | 2096 x 2096 | 186,758 | 53.5 | +4.136 | +0.210 | +7.255 | +0.187 | 0 | 0 | 18.4 |
+| acf_vnu | 2229 x 2229 | 204,539 | 53.9 | +5.509 | +0.191 | +7.744 | +0.169 | 0 | 0 | 8.2 |
 | acf_mem | 3900 x 3900 | 639,999 | 69.6 | +0.816 | +0.268 | +5.541 | +0.153 | 0 | 0 | 39.3 |
 
 acf_mem's clock tree has 1.91 ns of skew and its hold repair inserts 86,974 buffers (76,698 after the clock tree and
@@ -208,7 +212,7 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 | Unit | Cells | Result | Time (s) |
 |---|---|---|---|
 | acf_regs | 20,780 | equal | 65 |
-| acf_jobq | 14,506 | equal | 5 |
+| acf_jobq | 14,476 | equal | 9 |
 | acf_soft | 13,092 | equal | 37 |
 | acf_enc (last release) | 7,379 | equal | 70 |
 | acf_syn (last release) | 9,637 | equal | 49 |
@@ -216,7 +220,7 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 | acf_out | 21,950 | equal | 71 |
 | acf_line | 60,536 | equal | 39 |
 | acf_bund | 213,533 | equal | 251 |
-| acf_vnu | 185,721 | equal, proved directly | 418 |
+| acf_vnu | 203,705 | equal, proved directly | 883 |
 | acf_mem | 639,896 | equal | 99 |
 
 The times were taken on a machine shared with other work. The direct proof of acf_vnu, which gave no answer in the
@@ -236,14 +240,15 @@ None of these is data corruption or a hang.
 
 | Issue | Reason |
 |---|---|
-| The iterative figure at `CONTEXTS` = 2 (362.2 cycles per codeword against 400) rests on the present timing of the bit phase and the load. In the job tracking bench, one more cycle of bit-phase drain takes it to 398.0, four more to 404.0, and a load one cycle shorter to 395.5. | With two contexts the two jobs end close together, and the second context waits for the shared channel ring, which turns round in its first line phase and a load, about 145 cycles. The non-speculative first line phase of the loaded job then keeps the two contexts in step. A second channel ring, or a second loaded job waiting, would remove the wait. Any change to the bit path or the loader must be checked with `make iterative-throughput`. |
+| The iterative figure at `CONTEXTS` = 2 (360.2 cycles per codeword against 400) rests on the present timing of the bit phase and the load. The bit update's sixth stage alone took it from 362.2 to 396.4, and it came back to 360.2 only when the context table took a phase's done into readiness in its own cycle. | With two contexts the two jobs end close together, and the second context waits for the shared channel ring, which turns round in its first line phase and a load, about 145 cycles. The non-speculative first line phase of the loaded job then keeps the two contexts in step. A second channel ring, or a second loaded job waiting, would remove the wait. Any change to the bit path or the loader must be checked with `make iterative-throughput`. |
 | The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 12 gcell edges one track over capacity. | Detailed routing of 1.1 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
 | Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.153 ns (acf_mem, fast). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 1.91 ns of clock skew lies between the macros and the flip-flops. |
-| Before repair, with ideal clocks, the worst path of the synthesized block is the bit update's term stage (`tau8_q` into a partial sum of acf_vnu, 50 cells, -3.617 ns). acf_jobq's worst is -0.731 ns, from the registered parity flags into a job's outcome, since its tail record (-3.303 ns, the second-worst of the block) no longer waits for the line launcher's pick. The synthesis estimate with wires and repair has +0.020 ns, and acf_vnu and acf_jobq laid out alone have +4.136 ns and +4.001 ns. | The tau product moved one stage later when tau came with each group, and that stage now sums four scaled terms instead of eight. A register inside the term stage would take the path off, at one more cycle of bit-phase drain, which the `CONTEXTS` = 2 figure above is sensitive to, so it was not added. |
+| Before repair, with ideal clocks, the worst paths of the synthesized block are the soft verdict's register into the scheduler's state in acf_jobq (`soft_verdict_job_q` to `soft_state`, 35 cells, -1.083 ns) and the bit update's tau products (`tau8_q` to `terms_q` of acf_vnu, -0.672 ns). The estimate with wires and repair has +0.020 ns for the block, and acf_jobq and acf_vnu laid out alone have +3.770 ns and +5.509 ns. | The register inside the bit update's term stage and the tail record's late write took off the two paths of the last release (-3.396 ns and -3.303 ns). The verdict's path into the state update had +4.82 ns in the last release and is now longer, after the launchers' decision at the next-to-last group and the done cycle's readiness. Its cells were not traced, and it closes only through upsizing. |
 | acf_bund is laid out alone at 30% utilisation. | Its 22,481 interface pins need a die that large. This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
+| Read-threshold tracking from decode statistics is not built. The reference model has the tracker and every decoder's up count, and its drift study (`make drift-study`) met the design's figures on seed 1 for both codes: the tracked offset within 1.97 and 1.74 steps of the best threshold and read 0's raw error rate within 9.1% and 4.4% of its rate there, for (255,191) and (1023,813), against 12 steps and about 5.8 times untracked. | The specification, the RTL and the tests of the feature come next. The study's figures are marginal: at the recommended limits (12 and 40) (255,191) misses the 20% on its seed 2 (21.7%) and (1023,813) the 2 steps on its seed 3 (2.14 steps). |
 | The formal proofs run on the (63,45) code with host tags limited to 32 values. | The requirements ask for the (63,45) code. |
 | The restart properties are not proved for every reachable state. The induction of the `parity` task does not close at depth 3 and that of `parity_progress` at depth 20. `parity_bmc` holds them for 15 cycles from reset and `parity_late` for 28, which end before the first counted error. The deeper soft and parity covers (two contexts bound, a restart, STATE_ERROR) did not finish at depth 36. | `parity` needs an upper bound on the ring models' done and an invariant that limits the dispatches of one job index while a phase of it runs. `parity_progress` starts from a corrupt job that has waited close to its bound, and no invariant ties that wait to its verdict and drain. `make formal` lists both as known issues. The neighbours now keep the design's verdict bound, so `parity_late` finds no counterexample. |
 | acf_line's control logic (valid pipeline, group fields, lane masks) has no planted fault. | It is built of shifts, copies and selections that no operator of the fixed list applies to, so the draw finds no control line there. |
