@@ -133,7 +133,7 @@ OpenROAD-flow-scripts.
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included | `make equiv-unit UNIT=name` for each unit |
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short` and `context_short` | pass | all pass (10,119, 685, 588 and 284 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"` |
-| Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,402 edges checked), `cpl_restarts` watched | `make gate-x` |
+| Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,385 edges checked), `cpl_restarts` watched | `make gate-x` |
 
 CI (`bash .ci/run`) passed with 426 passed and 0 failed in 1,436 s (24 minutes) of its own wall time, from a fresh
 clone with an empty HOME on our 8-core machine while other work kept the load at about 40, against an aim of half an
@@ -177,10 +177,10 @@ shared with other work, so they are longer than on an idle machine.
 | acf_line | 1303 x 1303 | 60,967 | 54.5 | +6.400 | +0.211 | +8.369 | +0.171 | 0 | 0 | 9.0 |
 | acf_bund | 3183 x 3183 | 215,237 | 29.6 | +2.825 | +0.433 | +6.599 | +0.188 | 0 | 0 | 21.6 |
 | acf_vnu | 2229 x 2229 | 204,539 | 53.9 | +5.509 | +0.191 | +7.744 | +0.169 | 0 | 0 | 8.2 |
-| acf_mem | 3900 x 3900 | 639,999 | 69.6 | +0.816 | +0.268 | +5.541 | +0.153 | 0 | 0 | 39.3 |
+| acf_mem | 3900 x 3900 | 635,844 | 69.2 | +1.041 | +0.265 | +5.723 | +0.148 | 0 | 0 | 49.9 |
 
-acf_mem's clock tree has 1.91 ns of skew and its hold repair inserts 86,974 buffers (76,698 after the clock tree and
-10,276 after global route). As in the last release the skew lies between the nine macro clock pins, which are reached
+acf_mem's clock tree has 2.05 ns of skew after routing and its hold repair inserts 82,248 buffers (72,432 after the
+clock tree and 9,816 after global route). As in the last release the skew lies between the nine macro clock pins, which are reached
 first, and the ring flip-flops, and the hold buffers come from the 0.2 ns margin on ring shifts between neighbouring
 flip-flops. The last release's attempt with the flow's clock-tree variables for acf_mem alone gave no less skew, so
 the configuration keeps its settings.
@@ -225,14 +225,14 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 
 The times were taken on a machine shared with other work. The direct proof of acf_vnu, which gave no answer in the
 last two releases, now passes on its own. The synthesized netlist of the whole block passes `hard_decode_1023`
-(10,149 cycles), `awgn_short` (699 cycles), `parity_restart_short` (588 cycles, one (63,45) job that restarts once
-and completes OK) and `context_short` (293 cycles, three (63,45) jobs iterating in the three contexts) with
+(10,119 cycles), `awgn_short` (685 cycles), `parity_restart_short` (588 cycles, one (63,45) job that restarts once
+and completes OK) and `context_short` (284 cycles, three (63,45) jobs iterating in the three contexts) with
 `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"`.
 
 Started from X, every valid and ready, `pready`, `pslverr` and `irq` is known from the first cycle after reset. The
 payload fields without a reset are X until their first transfer, while their valid is low: `m_axis_tdata`,
 `m_axis_tlast`, `m_axis_tuser`, and every `cpl_*` field other than `cpl_valid`, `cpl_restarts` included. `prdata` is
-known in every cycle. This was checked with `make gate-x` (`hard_decode_63` after 2,000 idle cycles, 3,402 edges).
+known in every cycle. This was checked with `make gate-x` (`hard_decode_63` after 2,000 idle cycles, 3,385 edges).
 
 ## Known issues
 
@@ -243,7 +243,7 @@ None of these is data corruption or a hang.
 | The iterative figure at `CONTEXTS` = 2 (360.2 cycles per codeword against 400) rests on the present timing of the bit phase and the load. The bit update's sixth stage alone took it from 362.2 to 396.4, and it came back to 360.2 only when the context table took a phase's done into readiness in its own cycle. | With two contexts the two jobs end close together, and the second context waits for the shared channel ring, which turns round in its first line phase and a load, about 145 cycles. The non-speculative first line phase of the loaded job then keeps the two contexts in step. A second channel ring, or a second loaded job waiting, would remove the wait. Any change to the bit path or the loader must be checked with `make iterative-throughput`. |
 | The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 12 gcell edges one track over capacity. | Detailed routing of 1.1 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
-| Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.153 ns (acf_mem, fast). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 1.91 ns of clock skew lies between the macros and the flip-flops. |
+| Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.148 ns (acf_mem, fast), and in acf_vnu at the slow corner too (+0.191 ns). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.05 ns of clock skew lies between the macros and the flip-flops. |
 | Before repair, with ideal clocks, the worst paths of the synthesized block are the soft verdict's register into the scheduler's state in acf_jobq (`soft_verdict_job_q` to `soft_state`, 35 cells, -1.083 ns) and the bit update's tau products (`tau8_q` to `terms_q` of acf_vnu, -0.672 ns). The estimate with wires and repair has +0.020 ns for the block, and acf_jobq and acf_vnu laid out alone have +3.770 ns and +5.509 ns. | The register inside the bit update's term stage and the tail record's late write took off the two paths of the last release (-3.396 ns and -3.303 ns). The verdict's path into the state update had +4.82 ns in the last release and is now longer, after the launchers' decision at the next-to-last group and the done cycle's readiness. Its cells were not traced, and it closes only through upsizing. |
 | acf_bund is laid out alone at 30% utilisation. | Its 22,481 interface pins need a die that large. This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
@@ -252,6 +252,7 @@ None of these is data corruption or a hang.
 | The formal proofs run on the (63,45) code with host tags limited to 32 values. | The requirements ask for the (63,45) code. |
 | The restart properties are not proved for every reachable state. The induction of the `parity` task does not close at depth 3 and that of `parity_progress` at depth 20. `parity_bmc` holds them for 15 cycles from reset and `parity_late` for 28, which end before the first counted error. The deeper soft and parity covers (two contexts bound, a restart, STATE_ERROR) did not finish at depth 36. | `parity` needs an upper bound on the ring models' done and an invariant that limits the dispatches of one job index while a phase of it runs. `parity_progress` starts from a corrupt job that has waited close to its bound, and no invariant ties that wait to its verdict and drain. `make formal` lists both as known issues. The neighbours now keep the design's verdict bound, so `parity_late` finds no counterexample. |
 | acf_line's control logic (valid pipeline, group fields, lane masks) has no planted fault. | It is built of shifts, copies and selections that no operator of the fixed list applies to, so the draw finds no control line there. |
+| The job tracking bench (`unit_jobq`) no longer kills planted fault M36 (the soft completion register's abort of a waiting record) since the launchers decide at the next-to-last group. | Its row now names `top_abort_waiting_record`, which kills it. Which case of the bench had caught it before was not traced. |
 | One planted fault (M17) is waived rather than killed or proved. | It appears equivalent: bundle slot 17 takes an unused sum during (255,191) words and is never read before the next restart, but neither the equivalence check nor a miter proof finished. The reason is in `dv/mutants/README.rst`. |
 | Review finding 25 asks for a restart when a working LLR slot is upset after its last line tap. The design completes such a job with no error and no restart. | The bit update reads no old working LLR, so the upset word is rewritten unread and the result is correct. `top_parity_llr_after_taps` checks exactly that. |
 | The review's parked context after a held speculative error on (63,45) is not reproduced at the top level. | The bit phase's verdict comes two cycles after its done, before any report of the speculative line phase after it, so no error is held there. The release of a parked corrupt job is tested through at-once flips of bundle totals (`top_context_parked_parity`) and proved in the formal `soft` task. |
