@@ -221,10 +221,12 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 | acf_line | 60,536 | equal | 39 |
 | acf_bund | 213,533 | equal | 251 |
 | acf_vnu | 203,705 | equal, proved directly | 883 |
-| acf_mem | 639,896 | equal | 99 |
+| acf_mem | 635,710 | equal | 1,285 |
 
-The times were taken on a machine shared with other work. The direct proof of acf_vnu, which gave no answer in the
-last two releases, now passes on its own. The synthesized netlist of the whole block passes `hard_decode_1023`
+The times were taken on a machine shared with other work. acf_jobq, acf_vnu and acf_mem were proved against the
+final RTL. `make synth`, the layouts of acf_jobq and acf_mem and the gate-level runs below used the RTL before the
+issuer's two step compares were rewritten to share one step-count signal, the same logic, which the proof of
+acf_mem's routed netlist against the final RTL confirms. The synthesized netlist of the whole block passes `hard_decode_1023`
 (10,119 cycles), `awgn_short` (685 cycles), `parity_restart_short` (588 cycles, one (63,45) job that restarts once
 and completes OK) and `context_short` (284 cycles, three (63,45) jobs iterating in the three contexts) with
 `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"`.
