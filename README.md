@@ -126,18 +126,20 @@ OpenROAD-flow-scripts.
 | Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | not met: the verdict ends at job tracking's own register, and the path from that register into the scheduler's state is now the worst of the block before repair, -1.083 ns over 35 cells, against +4.82 ns in the last release (see the known issues). The estimate with wires and repair has +0.020 ns for the block | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
-| Line and branch coverage of the RTL | at least 90% each | 99.65% of lines (576 of 578) and 98.81% of branches (829 of 839), every cover point reached by a test that demands it, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
-| Formal properties | proved | 320 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles) and the bank-drain tasks, covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
-| Planted faults | every row killed or proved, at most two waived | 77 rows: 64 killed by their tests, 12 proved equivalent, 1 waived (M17). Seven rows left the table because the third context rewrote their lines, and twelve new rows (M72 to M83, six in control logic) are on its lines, all killed. M84 and M85 put the operators of M38 and M60 back on their rewritten lines, and both are killed (run on their own) | `make mutants` |
+| Line and branch coverage of the RTL | at least 90% each | 99.66% of lines (586 of 588) and 98.82% of branches (835 of 845), every cover point reached by a test that demands it, the nine points of phases with no gap by top-level tests and by unit benches, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
+| Formal properties | proved | 321 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles) and the bank-drain tasks, covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
+| Planted faults | every row killed or proved, at most two waived | 77 rows: 64 killed by their tests, 12 proved equivalent, 1 waived (M17). Seven rows left the table because the third context rewrote their lines, and twelve new rows (M72 to M83, six in control logic) are on its lines, all killed. M84 and M85 put the operators of M38 and M60 back on their rewritten lines, and both are killed. In the CI run below every row but M36 was killed or proved; M36 survived the job tracking bench and now names `top_abort_waiting_record`, which kills it (runner on that row alone) | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included | `make equiv-unit UNIT=name` for each unit |
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short` and `context_short` | pass | all pass (10,119, 685, 588 and 284 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,385 edges checked), `cpl_restarts` watched | `make gate-x` |
 
-CI (`bash .ci/run`) passed with 426 passed and 0 failed in 1,436 s (24 minutes) of its own wall time, from a fresh
-clone with an empty HOME on our 8-core machine while other work kept the load at about 40, against an aim of half an
-hour. It prints that wall time before the closing count. The longest lane is the simulation tests, whose longest test
+CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the final RTL (the tree before the M36 row change
+and the README and formal-notes commits after it) and gave 465 passed and 1 failed, the failure being planted fault
+M36 against its old test, in 3,467 s (58 minutes) of its own wall time on our 8-core machine while layouts and other
+runs kept the load between 30 and 56, against an aim of half an hour. The last release's run on a lighter load took
+1,436 s. It prints that wall time before the closing count. The longest lane is the simulation tests, whose longest test
 (`top_soft_abort_interleaved`) alone takes 16 minutes there. The package installation before it is not counted.
 
 The fixed-point study ran 8,000 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
