@@ -22,6 +22,8 @@ if/acf_load_if.sv
 if/acf_inject_if.sv
 if/acf_parity_if.sv
 if/acf_state_error_if.sv
+if/acf_track_if.sv
+if/acf_stamp_if.sv
 -F regs/acf_regs.f
 -F jobq/acf_jobq.f
 -F soft/acf_soft.f

@@ -239,6 +239,7 @@ module acf_enc
   assign done.attempt   = '0;
   assign done.zero      = 1'b1;
   assign done.corrected = '0;
+  assign done.up        = '0;
 
   // Encoder jobs have one attempt only
   logic unused_attempt;

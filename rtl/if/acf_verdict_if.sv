@@ -7,7 +7,23 @@ interface acf_verdict_if;
   logic [  ATTEMPT_WIDTH-1:0] attempt;
   logic                       zero;
   logic [BIT_COUNT_WIDTH-1:0] corrected;
+  logic [BIT_COUNT_WIDTH-1:0] up;
 
-  modport source(output valid, output job, output attempt, output zero, output corrected);
-  modport sink(input valid, input job, input attempt, input zero, input corrected);
+  modport source(
+      output valid,
+      output job,
+      output attempt,
+      output zero,
+      output corrected,
+      output up
+  );
+
+  modport sink(
+      input valid,
+      input job,
+      input attempt,
+      input zero,
+      input corrected,
+      input up
+  );
 endinterface

@@ -12,6 +12,7 @@ interface acf_word_if #(
   logic                             last;
   word_meta_t                       meta;
   logic       [BIT_COUNT_WIDTH-1:0] count;
+  logic       [BIT_COUNT_WIDTH-1:0] up;
 
   modport source(
       output valid,
@@ -21,7 +22,8 @@ interface acf_word_if #(
       output first,
       output last,
       output meta,
-      output count
+      output count,
+      output up
   );
 
   modport sink(
@@ -32,7 +34,8 @@ interface acf_word_if #(
       input first,
       input last,
       input meta,
-      input count
+      input count,
+      input up
   );
 
   modport monitor(
@@ -43,6 +46,7 @@ interface acf_word_if #(
       input first,
       input last,
       input meta,
-      input count
+      input count,
+      input up
   );
 endinterface

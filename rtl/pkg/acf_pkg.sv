@@ -58,6 +58,18 @@ package acf_pkg;
   localparam logic [CONTEXTS_WIDTH-1:0] CONTEXTS_MIN = 2'd2;
   localparam logic [CONTEXTS_WIDTH-1:0] CONTEXTS_RESET = 2'd3;
 
+  // Read-threshold tracking. The accumulator holds less than the largest limit in magnitude
+  // between completions, and one job adds at most a whole wire length, so 12 signed bits hold
+  // every sum.
+  localparam int unsigned OFFSET_WIDTH = 8;
+  localparam int unsigned BOUND_WIDTH = OFFSET_WIDTH - 1;
+  localparam logic [BOUND_WIDTH-1:0] BOUND_RESET = '1;
+  localparam int unsigned LIMIT_WIDTH = 10;
+  localparam int unsigned LIMIT_FIELD_WIDTH = 16;
+  localparam int unsigned ACCUMULATOR_WIDTH = 12;
+  typedef logic signed [OFFSET_WIDTH-1:0] offset_t;
+  typedef logic signed [ACCUMULATOR_WIDTH-1:0] accumulator_t;
+
   typedef enum logic [CODE_WIDTH-1:0] {
     CODE_63_45    = 2'd0,
     CODE_255_191  = 2'd1,
@@ -192,6 +204,7 @@ package acf_pkg;
   localparam int unsigned CFG_POLICY_LSB = 28;
   localparam logic [WORD_WIDTH-1:0] CFG_WRITABLE_MASK = 32'h7FFF_3FF3;
   localparam logic [WORD_WIDTH-1:0] MAP_WRITABLE_MASK = 32'h1F1F_1F1F;
+  localparam int unsigned MAP1_LIMIT_LSB = 16;
 
   localparam int unsigned POLICY_WIDTH = 3;
   localparam int unsigned POLICY_HARD = 0;
@@ -211,6 +224,7 @@ package acf_pkg;
     profile_cfg_t                                cfg;
     logic [MAP1_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] map1;
     logic [MAP3_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] map3;
+    logic [LIMIT_WIDTH-1:0]                      limit;
   } profile_t;
 
   // Reset contents of every profile bank and staging profile
@@ -230,6 +244,7 @@ package acf_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_RESTART_LIMIT = 12'h01C;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_STATE_INJECT = 12'h020;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_CONTEXTS = 12'h024;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_TRACK_BOUND = 12'h028;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_LIVE_BASE = 12'h040;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_PROFILE_BASE = 12'h100;
   localparam int unsigned PROFILE_SLOT_STRIDE = 'h40;
@@ -240,6 +255,8 @@ package acf_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_STATUS = 12'h400;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_ENABLE = 12'h404;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_STATE_ERROR_LAST = 12'h408;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_TRACK_OFFSET_BASE = 12'h440;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_TRACK_ACCUMULATOR_BASE = 12'h460;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_COUNTER_BASE = 12'h500;
   localparam int unsigned COUNTER_SLOT_STRIDE = 'h40;
   localparam int unsigned COUNTER_CORRECTED_OFFSET = 'h00;
@@ -247,6 +264,7 @@ package acf_pkg;
   localparam int unsigned COUNTER_HISTOGRAM_OFFSET = 'h08;
   localparam int unsigned HISTOGRAM_BINS = MAX_ITERATIONS + 1;
   localparam int unsigned COUNTER_STATE_ERRORS_OFFSET = 'h2C;
+  localparam int unsigned COUNTER_UP_OFFSET = 'h30;
 
   // STATE_INJECT fields
   localparam int unsigned INJECT_INDEX_LSB = 0;
@@ -264,13 +282,14 @@ package acf_pkg;
   localparam logic [WORD_WIDTH-1:0] BLOCK_ID = 32'h4143_4631;
 
   // Interrupt status bits
-  localparam int unsigned IRQ_WIDTH = 6;
+  localparam int unsigned IRQ_WIDTH = 7;
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_UNCORRECTABLE = 1;
   localparam int unsigned IRQ_ERROR = 2;
   localparam int unsigned IRQ_DROP = 3;
   localparam int unsigned IRQ_COMMIT = 4;
   localparam int unsigned IRQ_STATE = 5;
+  localparam int unsigned IRQ_TRACK = 6;
 
   // Where a job's output data comes from
   typedef enum logic [2:0] {
@@ -308,9 +327,12 @@ package acf_pkg;
     stage_e                     stage;
     logic [ITER_WIDTH-1:0]      iterations;
     logic [BIT_COUNT_WIDTH-1:0] corrected;
+    logic [BIT_COUNT_WIDTH-1:0] up;
     logic [RESTART_WIDTH-1:0]   restarts;
     logic [SLOT_WIDTH-1:0]      slot;
     logic                       bank;
+    logic [LIMIT_WIDTH-1:0]     limit;
+    logic                       stamp;
     source_e                    source;
     logic [BIT_COUNT_WIDTH-1:0] bit_count;
   } done_t;
@@ -432,6 +454,14 @@ package acf_pkg;
     return 1'b1;
   endfunction
 
+  // The one-read map word also holds the tracking limit in its upper half
+  function automatic logic map1_word_valid(logic [WORD_WIDTH-1:0] word);
+    logic [LIMIT_FIELD_WIDTH-1:0] limit;
+    limit = word[MAP1_LIMIT_LSB+:LIMIT_FIELD_WIDTH];
+    if (32'(limit) >= (1 << LIMIT_WIDTH)) return 1'b0;
+    return map_word_valid({LIMIT_FIELD_WIDTH'(0), word[MAP1_LIMIT_LSB-1:0]}, MAP1_ENTRIES);
+  endfunction
+
   // Unpack the four profile words
   function automatic profile_t profile_unpack(logic [PROFILE_WORDS-1:0][WORD_WIDTH-1:0] words);
     profile_t profile;
@@ -448,6 +478,7 @@ package acf_pkg;
       profile.map3[entry] = words[PROFILE_MAP3_WORD+entry/MAP_ENTRIES_PER_WORD]
           [(entry%MAP_ENTRIES_PER_WORD)*MAP_ENTRY_STRIDE+:CHAN_LLR_WIDTH];
     end
+    profile.limit = words[PROFILE_MAP1_WORD][MAP1_LIMIT_LSB+:LIMIT_WIDTH];
     return profile;
   endfunction
 
