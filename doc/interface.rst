@@ -19,11 +19,13 @@ instance. The block is reset in every cycle in which ``rst_n`` is sampled low at
 ``clk``. The first cycle after reset is the first cycle in which ``rst_n`` is high.
 
 While ``rst_n`` is low, ``pready``, ``pslverr``, ``cmd_ready``, ``s_axis_tready``, ``m_axis_tvalid``,
-``cpl_valid`` and ``irq`` are low, so no port accepts or offers a transfer. Reset empties the pending
-queue and every in-flight job without completing them, clears all counters, the drop count and the
-interrupt status and enable, ``STATE_ERROR_LAST`` and waiting state injections, frees every context and the
-channel ring, sets ``RESTART_LIMIT`` to 1 and ``CONTEXTS`` to 3, cancels pending commits, selects bank 0 as the
-admission bank of every slot, and loads every staging profile and bank with the reset profile and correct parity.
+``cpl_valid`` and ``irq`` are low, so no port accepts or offers a transfer, and ``read_offset`` is zero. Reset
+empties the pending queue and every in-flight job without completing them, clears all counters, the drop count and
+the interrupt status and enable, ``STATE_ERROR_LAST`` and waiting state injections, frees every context and the
+channel ring, sets ``RESTART_LIMIT`` to 1, ``CONTEXTS`` to 3 and ``TRACK_BOUND`` to 127, cancels pending commits,
+selects bank 0 as the admission bank of every slot, and loads every staging profile and bank with the reset profile
+and correct parity. It also sets the tracking offset, accumulator and write bit of each slot to zero, so
+``read_offset`` stays zero after reset until software writes an offset or the tracker takes a step.
 Jobs that were in the block when reset was asserted produce no further beats or completions, so the host resets
 its own view of them at the same time.
 
@@ -161,6 +163,10 @@ Ports
      - out
      - 11
      - Bits changed by the decoder
+   * - ``cpl_up``
+     - out
+     - 11
+     - Bits of ``cpl_corrected`` decoded 1 where read 0 gave 0
    * - ``cpl_slot``
      - out
      - 3
@@ -173,6 +179,10 @@ Ports
      - out
      - 2
      - Restarts of the soft stage after a state parity error (see State parity)
+   * - ``read_offset``
+     - out
+     - 64
+     - Read-threshold offsets, slot s's signed offset in [8s+7:8s] (see Read-threshold tracking)
    * - ``irq``
      - out
      - 1
@@ -499,7 +509,7 @@ soft stage, which never starts for a job with a framing error or an INVALID comm
 ABORTED (an abort wins) and PROFILE_ERROR (a failed parity check at a restart ends the job as PROFILE_ERROR).
 
 A completion without data (PROFILE_ERROR, FRAMING_ERROR, INVALID, ABORTED and STATE_ERROR) reports ``cpl_stage``
-NONE and zero ``cpl_retry``, ``cpl_iterations`` and ``cpl_corrected``.
+NONE and zero ``cpl_retry``, ``cpl_iterations``, ``cpl_corrected`` and ``cpl_up``.
 
 ``cpl_restarts`` is the number of times the job's soft stage was restarted after a state parity error, 0 to 3,
 whatever the status. It is zero for every job that never reached a soft stage. It has nothing to do with
@@ -513,6 +523,12 @@ iterations of the soft stage's final attempt (0 when its initial hard decisions 
 ``kmax`` when it failed), and zero when no soft stage ran. An OK soft completion returns the information
 bits of its final hard decisions. ``cpl_bank`` is the bank the
 job was bound to at admission. Success is reported only with a zero syndrome.
+
+``cpl_up`` counts the positions among those of ``cpl_corrected`` that were decoded 1 while read 0 gave 0, so
+``cpl_corrected`` - ``cpl_up`` positions were decoded 0 where read 0 gave 1. The comparison is with the bit of read 0
+at each wire position, also for a SOFT3 job, and not with the sign of a channel LLR. ``cpl_up`` is zero for any
+completion other than an OK DECODE (ENCODE, UNCORRECTABLE and the statuses without data), and it is at most
+``cpl_corrected``.
 
 A job's output beats are contiguous, carry its tag in ``m_axis_tuser`` and end with ``m_axis_tlast``.
 A job's output and completion start only after the ingress has closed its last pass. Its completion is
@@ -538,6 +554,214 @@ not been presented in cycle t + 1 or earlier, the job completes as ABORTED with 
 abort has no effect. An abort naming a tag that is not live has no effect. An aborted job still consumes
 its passes and completes in its path's order after its last pass has closed. An aborted soft job releases its
 context as soon as none of its phases is in flight, and the other contexts carry on (see Release).
+
+Read-threshold tracking
+=======================
+
+A NAND cell's threshold voltage drifts with retention, wear and temperature, so a fixed read reference sends more and
+more cells to the wrong side. The block keeps a read-threshold offset for each profile slot and moves it by the errors
+that OK decodes of that slot have corrected. The flash sequencer applies the offset to its reads of the slot's pages,
+so the raw error rate of read 0 stays near its minimum and fewer jobs escalate to the soft stages. An offset counts
+steps of the sequencer's threshold DAC, positive towards higher voltage.
+
+Up and down errors
+------------------
+
+Read 0 of a command is taken at the slot's tracked threshold, and reads 1 and 2 of a three-read command sit below and
+above it, as the sequencer places them. A cell reads as 1 when its voltage is below the threshold. An up error is a
+wire position decoded 1 that read 0 gave as 0. Its cell's voltage was above the threshold, so the threshold is too
+low. A down error is a position decoded 0 that read 0 gave as 1, and there the threshold is too high. A completion
+reports its up count in ``cpl_up``, and its down count is ``cpl_corrected`` - ``cpl_up`` (see Completion).
+
+Tracker
+-------
+
+Every slot has an offset (8 bits, signed, always within -bound to +bound, where bound is the value of
+``TRACK_BOUND``), an accumulator (12 bits, signed) and a write bit. A completion feeds the tracker when all of these
+hold:
+
+- its status is OK and it is a DECODE, so ``cpl_stage`` is HARD, SOFT1 or SOFT3,
+- the limit L that the job latched at dispatch (see Profiles) is not 0,
+- the write bit that the job latched at admission equals its slot's write bit in the update cycle (see Stale reads).
+
+Such a completion forms sum = A + up - down = A + 2 ``cpl_up`` - ``cpl_corrected``, where A is the accumulator of
+its slot, and updates the slot as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Sum
+     - Offset
+     - Accumulator
+   * - sum >= L
+     - Offset + 1, clamped to +bound
+     - 0
+   * - sum <= -L
+     - Offset - 1, clamped to -bound
+     - 0
+   * - Otherwise
+     - Unchanged
+     - sum
+
+The first two cases are steps. A step is taken even when the offset already sits at the bound it moves towards. The
+offset then stays where it is, and the accumulator still restarts from zero. A completion takes at most one step,
+however far its sum passes the limit, so a single page with a burst of errors cannot move the threshold far.
+
+No other completion changes tracker state. UNCORRECTABLE, PROFILE_ERROR, FRAMING_ERROR, INVALID, ABORTED and
+STATE_ERROR completions, encodes, jobs whose limit is 0 and stale jobs leave the accumulators and offsets as they
+were and raise no interrupt. ``UP[s]`` still counts the OK ones among them (see Register map).
+
+The tracker takes completions in the order in which they leave the completion port, at most one per cycle. A
+completion whose handshake is in cycle t updates its slot in cycle t + 1, and the new offset and accumulator are seen
+on ``read_offset``, ``TRACK_OFFSET[s]`` and ``TRACK_ACCUMULATOR[s]`` from cycle t + 2. A step whose offset ends at
++bound or -bound sets ``IRQ_STATUS.TRACK`` in its update cycle, whether it moved onto the bound or was clamped
+there, so with a bound of 0 each step sets it. Offset writes and bound writes do not set TRACK.
+
+Example
+-------
+
+A slot runs (255,191) jobs with L = 12 and ``TRACK_BOUND`` = 4, and its offset is +3 with an accumulator of 0.
+Four OK completions of the slot then leave the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cpl_corrected``
+     - ``cpl_up``
+     - Sum
+     - Offset
+     - Accumulator
+     - TRACK
+   * - 9
+     - 7
+     - 0 + 7 - 2 = +5
+     - +3
+     - +5
+     -
+   * - 4
+     - 0
+     - 5 + 0 - 4 = +1
+     - +3
+     - +1
+     -
+   * - 16
+     - 14
+     - 1 + 14 - 2 = +13
+     - +4
+     - 0
+     - set
+   * - 60
+     - 0
+     - 0 + 0 - 60 = -60
+     - +3
+     - 0
+     -
+
+The third completion steps onto the bound and sets TRACK. The fourth passes -L five times over and still takes a
+single step.
+
+Offset port
+-----------
+
+``read_offset`` carries slot s's offset in two's complement in bits [8s+7:8s]. It is driven from registers that
+always hold the current offsets, the values that ``TRACK_OFFSET[s]`` reads. A change made at the end of cycle t shows on the port from
+cycle t + 1. The flash sequencer samples the slot's offset when it starts a command's reads and takes every read of
+that command at it. Which offset a job is read at therefore depends on completion timing, because its reads can
+start while earlier jobs of its slot are still pending or in flight, and their steps reach only later jobs.
+
+Offset writes and the bound
+---------------------------
+
+Software writes ``TRACK_OFFSET[s]`` to seed a slot, at boot, after a reset or after a block refresh. The write data
+is a 32-bit two's complement value (0xFFFF_FFFE is -2), and a value outside -bound to +bound, with the bound that
+``TRACK_BOUND`` holds when the write is made, gets PSLVERR and changes nothing, like a write with ``pstrb`` other
+than 0xF. An accepted write sets the offset to the value, clears the slot's accumulator and toggles its write bit,
+all in the first cycle of the write's access phase, so the port shows the new value from the next cycle. When the
+tracker updates the same slot in that cycle, the write wins and the update is lost, its accumulator change and its
+interrupt included. Updates of other slots are made as usual.
+
+A read of ``TRACK_OFFSET[s]`` or ``TRACK_ACCUMULATOR[s]`` samples the register in the first cycle of its access
+phase and answers in the second. A read whose first access cycle is an update cycle of the slot returns the value
+before the update.
+
+A write to ``TRACK_BOUND`` takes effect at the end of its access cycle, since it has no wait state. The tracker
+already uses the new bound in that cycle. Every offset outside it is clamped to it at the same edge at which
+``TRACK_BOUND`` changes, and a step made in that cycle is clamped to the new bound and sets TRACK when it ends at
+the new bound. The clamp of a bound write changes no accumulator and no write bit, and raises no interrupt. Raising
+the bound moves no offset.
+
+Stale reads
+-----------
+
+A job admitted before an offset write may have been read at an older offset, so its counts say nothing about the
+new one. Every job latches its slot's write bit at its command handshake, as the bit stands in that cycle.
+A completion whose latched bit differs from its slot's write bit in the update cycle changes no tracker state. A
+write toggles the bit at the end of its first access cycle, so a command accepted in that same cycle latches the old
+bit and its completion is ignored. INVALID commands latch the bit too, although their completions do not feed the
+tracker.
+
+One bit has a known limit. Two writes of a slot's offset while a job of that slot is live make the job's bit match
+again, and its completion is taken although the job was read at an older offset. Software that writes a slot's
+offset twice must therefore let the jobs of the slot that were live at the first write complete before it makes the
+second. Waiting until both counts of ``LIVE[s]`` have been zero is enough.
+
+Protection
+----------
+
+The offsets steer all later reads of their slots, so the block corrects a single upset of a stored offset bit
+rather than only detecting it. Each offset is stored under a single-error-correcting code and rewritten in every
+cycle from its corrected value. An upset of any one stored bit, data or check bit, does not reach ``read_offset``,
+``TRACK_OFFSET[s]`` or a step, and the stored word is repaired at the next clock edge. Accumulators and write bits
+are not protected. An upset accumulator costs at most one wrong step, and an upset write bit makes the completions
+of the slot's live jobs stale.
+
+Choosing the limit
+------------------
+
+L sets how many more errors of one sign than of the other move the offset by a step. A small limit follows a fast
+drift but lets the offset swing through the delay of the jobs that are still pending or in flight, and a large one
+lags the drift. We recommend these limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Recommended L
+   * - (63,45)
+     - 3
+   * - (255,191)
+     - 12
+   * - (1023,813)
+     - 40
+
+The limits of (255,191) and (1023,813) come from the reference model's drift study (``make drift-study``), and the
+limit of (63,45) only follows the same proportion of the code length. The study reads 3,000 jobs of each code from
+two Gaussian states of equal spread, one step being a tenth of the spread. The programmed state drifts 24 steps
+towards the erased one, so the threshold of fewest errors moves 12 steps and its raw error rate rises from about
+2e-4 to 1e-2. Every job is read at the offset left by all but the last 20 completions before it, as the 16 pending
+and 4 in-flight jobs allow, and decoded with HARD then SOFT1. The design aims to keep the offset within 2 steps of the
+best threshold after the first 300 jobs, and read 0's raw errors within 20 % of those at the best threshold in
+every window of 250 jobs. The study gives the following figures on its three seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code, L
+     - Largest distance from the best threshold, seeds 1, 2, 3
+     - Worst window's raw error ratio, seeds 1, 2, 3
+     - Untracked, seed 1
+   * - (255,191), 12
+     - 1.97, 1.68, 1.71 steps
+     - 1.091, 1.217, 1.150
+     - 12.00 steps, 5.797
+   * - (1023,813), 40
+     - 1.74, 2.00, 2.14 steps
+     - 1.044, 1.038, 1.106
+     - 12.00 steps, 5.763
+
+Seed 1 meets both aims for both codes. (255,191) misses the error ratio on seed 2 and (1023,813) the distance on
+seed 3, so the recommended limits leave little margin on this channel.
 
 State parity
 ============
@@ -679,6 +903,9 @@ parity bit, written with the word and checked on every read.
    * - 1 MAP1
      - [4:0], [12:8]
      - One-read map entries 0 and 1
+   * -
+     - [31:16]
+     - ``limit``, tracking limit L, 0 to 1023 (see Read-threshold tracking)
    * - 2 MAP3_LO
      - [8i+4:8i]
      - Three-read map entries 0 to 3
@@ -689,10 +916,17 @@ parity bit, written with the word and checked on every read.
 Map entries are 5-bit two's complement values from -15 to +15. Every other bit is reserved and must be
 written as zero. A write that would leave a field out of range, a reserved bit set or a map entry at
 -16 is refused with PSLVERR and changes nothing. The check applies to the word after merging ``pstrb``.
+A MAP1 word with a ``limit`` of 1024 or more is refused in the same way. The limit stops there because of the
+tracker's 12-bit signed accumulator. Between completions an accumulator is smaller in magnitude than the limit that
+wrote it, at most 1022, and one job adds at most 1023 in magnitude, so every sum stays within -2045 to +2045.
 
 The reset profile is CFG 0x7445_0002 ((1023,813), no shortening, Kmax 5, tau and lambda 4/8, all
 three stages), MAP1 0x0000_1A06 (+6 and -6), MAP3_LO 0x1C04_040C and MAP3_HI 0x141C_1C04 (+12, +4,
-+4, -4, +4, -4, -4, -12).
++4, -4, +4, -4, -4, -12). The reset profile's limit is 0, so tracking is off after reset.
+
+Dispatch latches ``limit`` from the bound bank with the job's other profile fields, and the job keeps it up to its
+completion. A commit therefore changes the limit only for jobs admitted under the new bank, while the slot's offset
+and accumulator carry on across the commit.
 
 Software writes only the staging profile, and a bank changes only by a commit, which copies the staging
 profile into the slot's other bank and makes it the admission bank. Writes to a bank word always get
@@ -730,8 +964,8 @@ Register map
 Registers are 32 bits wide at word-aligned byte addresses. Addresses from 0x400 to 0x7FF answer with one
 wait state, and all others with none. An address that is not word aligned is unmapped. A read of a write-only register returns zero.
 An access to an unmapped address gets PSLVERR, and so does a write to a read-only register. Writes to
-``ABORT``, ``COMMIT`` and ``PARITY_INJECT`` with ``pstrb`` other than 0xF get PSLVERR and have no
-effect. Reading a profile word whose parity fails returns the stored data with PSLVERR.
+``ABORT``, ``COMMIT``, ``PARITY_INJECT`` and ``TRACK_OFFSET[s]`` with ``pstrb`` other than 0xF get PSLVERR and
+have no effect. Reading a profile word whose parity fails returns the stored data with PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -782,6 +1016,10 @@ effect. Reading a profile word whose parity fails returns the stored data with P
      - ``CONTEXTS``
      - RW
      - [1:0] contexts that may be bound at once, 2 or 3, reset value 3
+   * - 0x028
+     - ``TRACK_BOUND``
+     - RW
+     - [6:0] bound of the tracking offsets, 0 to 127, reset value 127
    * - 0x040 + 4 s
      - ``LIVE[s]``
      - RO
@@ -801,7 +1039,7 @@ effect. Reading a profile word whose parity fails returns the stored data with P
    * - 0x400
      - ``IRQ_STATUS``
      - RW1C
-     - [0] DONE, [1] UNCORRECTABLE, [2] ERROR, [3] DROP, [4] COMMIT, [5] STATE
+     - [0] DONE, [1] UNCORRECTABLE, [2] ERROR, [3] DROP, [4] COMMIT, [5] STATE, [6] TRACK
    * - 0x404
      - ``IRQ_ENABLE``
      - RW
@@ -811,6 +1049,14 @@ effect. Reading a profile word whose parity fails returns the stored data with P
      - RO
      - [7:0] tag, [13:12] store, [17:16] context, [20] found in a bit phase (0 line phase), [31] an error was
        recorded since reset
+   * - 0x440 + 4 s
+     - ``TRACK_OFFSET[s]``
+     - RW
+     - Tracking offset of slot s, two's complement, sign-extended to 32 bits (see Read-threshold tracking)
+   * - 0x460 + 4 s
+     - ``TRACK_ACCUMULATOR[s]``
+     - RO
+     - Tracking accumulator of slot s, two's complement, sign-extended to 32 bits
    * - 0x500 + 0x40 s
      - ``CORRECTED[s]``
      - RW
@@ -828,8 +1074,12 @@ effect. Reading a profile word whose parity fails returns the stored data with P
      - ``STATE_ERRORS[s]``
      - RW
      - State parity errors counted for jobs bound to slot s (see State parity); any write clears it
+   * - 0x530 + 0x40 s
+     - ``UP[s]``
+     - RW
+     - Sum of ``cpl_up`` over OK completions of slot s; any write clears it
 
-``RESTART_LIMIT`` and ``CONTEXTS`` hold their fields in byte 0. A write to either with ``pstrb[0]`` clear changes
+``RESTART_LIMIT``, ``CONTEXTS`` and ``TRACK_BOUND`` hold their fields in byte 0. A write to either with ``pstrb[0]`` clear changes
 nothing and gets no PSLVERR. With ``pstrb[0]`` set, a write gets PSLVERR and has no effect when it sets a reserved
 bit in a byte whose ``pstrb`` bit is set, and for ``CONTEXTS`` also when its value is 0 or 1. Bits of bytes whose
 ``pstrb`` bit is clear are ignored.
@@ -843,7 +1093,8 @@ accepted. A write to ``DROP_COUNT`` clears it in its access cycle, and a clear w
 
 A live count counts the jobs bound to a bank, pending and in flight alike. Like a live tag, a job counts from
 the cycle after its command handshake up to and including the cycle of its completion handshake. The counters are
-32 bits and saturate. A counter is updated in the cycle after the completion handshake, and a write clears it in the
+32 bits and saturate. ``UP[s]`` counts all OK completions of the slot, including those that the tracker ignores
+because their limit is 0 or their write bit is stale. A counter is updated in the cycle after the completion handshake, and a write clears it in the
 first cycle of the write's access phase. When the two fall in one cycle the clear wins and that update is lost.
 
 Interrupt
@@ -851,7 +1102,8 @@ Interrupt
 
 ``IRQ_STATUS`` bits are set by events: DONE at every completion handshake, UNCORRECTABLE at an
 UNCORRECTABLE completion, ERROR at a PROFILE_ERROR, FRAMING_ERROR, INVALID or STATE_ERROR completion, DROP at
-every stray beat, COMMIT at every flip of an admission bank, and STATE at every counted state parity error. Writing 1 clears a bit, and an event in the
+every stray beat, COMMIT at every flip of an admission bank, STATE at every counted state parity error, and TRACK at
+every tracker step whose offset ends at the bound (see Read-threshold tracking). Writing 1 clears a bit, and an event in the
 same cycle as its clear leaves it set. A write to ``IRQ_STATUS`` clears its bits in the first cycle of the
 write's access phase. Both interrupt registers hold their bits in byte 0, so a write to either with ``pstrb[0]``
 clear changes nothing and gets no PSLVERR. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
@@ -957,6 +1209,27 @@ Where requests meet
      - PSLVERR, no effect, for every store.
    * - Second ``STATE_INJECT`` on the next write into the channel ring, with another context field
      - It replaces the waiting one, because there is one channel ring.
+   * - Offset write and a tracker update of the same slot in one cycle
+     - The write wins. The update, its accumulator change and its interrupt are lost. Updates of other slots are
+       made.
+   * - Offset write in the cycle of a completion handshake of that slot
+     - The completion's write bit no longer matches in its update cycle, so it changes no tracker state.
+   * - Offset write in the cycle of an admission naming that slot
+     - The job latches the old write bit, so its completion changes no tracker state.
+   * - Offset write beyond the bound, or with ``pstrb`` other than 0xF
+     - PSLVERR, no effect. The write bit is unchanged.
+   * - ``TRACK_BOUND`` write and a step in one cycle
+     - The step is clamped to the new bound and sets TRACK when it ends there. Every other offset is clamped to the
+       new bound at the same edge.
+   * - ``TRACK_BOUND`` write with a reserved bit set in a strobed byte
+     - PSLVERR, no effect.
+   * - ``TRACK_OFFSET[s]`` or ``TRACK_ACCUMULATOR[s]`` read in the update cycle of that slot
+     - The read returns the value before the update.
+   * - Commit changing the limit while jobs of the old bank are live
+     - Every job uses the limit of the bank it was admitted to. The slot's offset and accumulator carry on.
+   * - Reset with offsets away from zero
+     - Every offset, accumulator and write bit is zero from the first cycle after reset, and ``read_offset`` is zero
+       during and after reset.
 
 Performance
 ===========
