@@ -22,7 +22,7 @@ Units
              +----+-----+                        |             v
                   | dispatch, pass events,       |        +---------+
                   | verdicts, load requests      |        | acf_out |--> output stream
-                  v                              v        |         |--> completion, irq
+                  v                              v        |         |--> completion, irq, offsets
    input  +----------+ aligned words +----------+  words +---------+  verdicts
    stream | acf_soft |------------+->| acf_mlgd |------->| acf_syn |---> jobq
    ------>| ingress, |            |  +----------+        +---------+
@@ -80,8 +80,8 @@ Units
        packers that turn the
        loader's and acf_vnu's hard decisions into soft staging words.
    * - acf_out
-     - Output arbiter, completion port, per-slot counters (state parity errors included), ``STATE_ERROR_LAST`` and
-       the interrupt.
+     - Output arbiter, completion port, per-slot counters (state parity errors and up errors included),
+       ``STATE_ERROR_LAST``, the interrupt and the read-threshold tracker.
 
 Units talk through SystemVerilog interfaces with modports, defined in ``rtl/if``.
 
@@ -429,6 +429,85 @@ Restarts in the scheduler
 Cost
   Without errors nothing changes in throughput or latency, cycle for cycle. A restart costs its job a stage start,
   a load and all its phases again. The figures are in the README.
+
+Read-threshold tracking
+=======================
+
+Every OK decode tells us on which side of read 0's threshold its errors fell. The tracker in acf_out turns those
+counts into one offset per slot, which the flash sequencer applies to its next reads of that slot, and the interface
+specification gives its rules. This section covers where the counts are made, how the tracker updates an offset and
+how the offsets are protected.
+
+Up counts
+  Each unit that counts the positions where a decoded word differs from read 0 counts the up errors beside that
+  count, in the same cycle and with the same lane masks, so shortened positions and masked lanes stay out of both
+  and the down count is the difference. acf_mlgd counts in step 2, where a flip of a received 0 is an up error. The
+  soft loader counts a soft job's initial hard decisions, the signs of its channel LLRs, which decide the job when
+  they already form a codeword. acf_vnu counts each bit phase's new hard decisions against the read 0 bit that the
+  channel LLR memory keeps beside every LLR (``vnu_chan.read0``). We compare with that bit rather than with the
+  channel LLR's sign, because a three-read map can put its sign boundary at read 1 or read 2, and the counts would
+  then balance around that read and park read 0 a read spacing away from the best threshold.
+Carrying the counts
+  The word streams (``acf_word_if``) carry ``up`` beside ``count`` with the same timing, and acf_syn hands it on
+  with the verdict (``acf_verdict_if``), where the encoder drives 0. Job tracking takes the up count of the verdict
+  that gives the job's corrected count and writes it into the completion record (``done_t.up``) in the same way, so
+  it is zero for anything but an OK DECODE. The record also carries the limit that dispatch latched from the bound
+  bank with the job's other profile fields (``profile_t.limit``) and the write bit that the job took at admission
+  (``done_t.stamp``). Admission reads the write bits from acf_out through ``acf_stamp_if``. acf_out presents the
+  up count as ``cpl_up`` and adds it to ``UP[s]`` beside ``CORRECTED[s]``.
+The tracker
+  ``acf_out_track`` (instance ``u_track`` of acf_out) keeps, per slot, the coded offset, a 12-bit accumulator and the
+  write bit. It registers every completion handshake with the fields it needs, and forms up - down = 2 up -
+  corrected before that register. The update cycle then has one add of the slot's accumulator and two compares of
+  the sum with L and -L, and a step adds or subtracts one from the slot's offset. All eight next offsets go through
+  a clamp to the bound of the cycle, which is the ``TRACK_BOUND`` value from acf_regs (``acf_track_if``), or the
+  value being written while ``bound_write`` is high. A lowered bound therefore clamps every offset at the edge at
+  which the register takes it, and a step in that cycle lands inside the new bound.
+Writes and stale completions
+  An offset write reaches the tracker from the register decode of acf_out, which has already checked it against the
+  bound. It replaces the slot's next offset, clears the accumulator and toggles the write bit, and it masks the
+  update of its own slot, so that update's accumulator change and ``at_bound`` pulse are lost. The update compares
+  the completion's write bit with the slot's registered bit in the update cycle. A write in the handshake cycle has
+  toggled that bit by then, and a write in the update cycle wins, so either one drops the completion. ``at_bound``
+  pulses for a step whose clamped result sits at either bound, and sets ``IRQ_STATUS.TRACK``.
+Protection
+  A wrong offset would steer every later read of its slot, and with the slot's jobs turning uncorrectable nothing
+  would bring it back, so the offsets are corrected rather than only checked. Each offset is stored as 12 bits in
+  ``u_out.u_track.offset_code_q[s]``, the eight data bits in the low bits and four check bits above them. The code
+  corrects one error, and every data bit's column has at least two ones, so a flipped check bit is never taken for
+  a data bit. Every cycle the tracker decodes the stored words, computes the next offsets from the corrected values
+  and writes them back encoded, also when nothing changes. An upset is therefore corrected on its way out and
+  scrubbed at the next edge. The port register of ``read_offset`` loads the same next values, so the port always
+  shows corrected offsets.
+
+  A test flips bit b (0 to 11) of ``u_dut.u_out.u_track.offset_code_q[s]`` with a force held for one or more
+  cycles. While the bit is held wrong the decoded offset, the port and every step stay right, and the edge after
+  the release repairs the word. The port register and the data bits of the stored words load the same values, so
+  synthesis could merge them, and an upset of a merged flop would reach the port for a cycle. The closure runs
+  therefore check the synthesized acf_out for all 96 stored bits beside the 64 port flops, as well as proving it
+  equal to its RTL.
+
+  Accumulators and write bits are not protected. An upset accumulator can cause at most one wrong step before it
+  restarts from zero, and an upset write bit drops the completions of the jobs of its slot that were live at the
+  time. Later completions make good either loss, whereas an upset of bit 6 of an offset would move the threshold 64
+  steps, where every job is uncorrectable and feeds nothing back.
+Cost and timing
+  The tracker holds a few hundred flops: the coded offsets, their port copy, the accumulators, the write bits and
+  the completion register. ``UP[s]`` adds eight 32-bit counters, and every job record gains its up count, limit
+  and write bit. The decoders only gain an up count beside each difference count. The update cycle runs from the
+  completion register, the accumulators and the stored offsets through the slot mux, the add, the compares, the
+  step, the clamp and the encoder back into the same flops. The one tracker path that starts at a port is the bound
+  of the cycle, which comes from ``psel`` and ``penable`` through the register decode into the clamp. Synthesis and
+  timing have not been run on the tracked design yet.
+Checker and proofs
+  ``acf_out_track_chk``, bound to acf_out_track, holds every offset within the bound in every cycle, allows at most
+  one step per update and no change of an offset without an update, a write or a bound clamp, holds the port equal
+  to the decoded stored offsets, keeps the accumulators within -1023 to +1023 between completions and every sum
+  within -2045 to +2045, and allows ``at_bound`` only with a step. Its cover points are ``c_step_up``,
+  ``c_step_down``, ``c_clamp_high``, ``c_clamp_low``, ``c_bound_lowered_clamp``, ``c_stale_dropped``,
+  ``c_write_meets_update`` and ``c_limit_zero``. ``formal/acf_out_track.sby``, with the harness
+  ``formal/acf_out_track_formal.sv``, proves the bound, the one-step property, the port equal to the stored offsets
+  and no change without a cause by induction.
 
 Memories
 ========
