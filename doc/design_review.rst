@@ -7,8 +7,8 @@ the requirements and the plan alone. They worked concrete cases through the plan
 show. A second review of the plan later added three cases, entered below from row 18 on, and the design of the
 iterative path (its rings, phase slots and scheduler) had a review of its own, entered from row 21 on. State parity
 with restart was reviewed the same way before its RTL, by a reviewer who worked cases through its plan where it meets
-the released design, and its findings start at row 25. The third codeword context was reviewed in the same way,
-and its findings are in the last section. Each row gives the failing case, its severity, the fix now in the design,
+the released design, and its findings start at row 25. The third codeword context and read-threshold tracking
+were reviewed in the same way, and their findings are in the last two sections. Each row gives the failing case, its severity, the fix now in the design,
 and the test or run that covers it. Tests named ``top_*`` are top-level tests and ``unit_*`` are unit benches, all in
 the simulation test list (``make test``).
 
@@ -255,3 +255,64 @@ turnaround, the lone latency and the clock held. The two findings below continue
        measured on the back-to-back run with ``CONTEXTS`` = 2, where about 360 cycles are expected.
      - ``make iterative-throughput`` (``CONTEXTS`` = 2 and 3, every job running 5 iterations) and
        ``top_context_switch`` (``CONTEXTS`` changed under traffic)
+
+Read-threshold tracking
+=======================
+
+Read-threshold tracking was reviewed before its RTL by a reviewer who had no part in its plan, read the requirements
+and the whole plan, and worked cases through the tracking section where it meets the released design. The sign of
+the estimate, completions out of order across the two paths, commits while jobs of the old bank are live, restarts,
+uncorrectable and aborted jobs and shortened codes held. The flops (about 550), the widths and the update of one
+completion per cycle at 80 MHz were recomputed and held. The five findings below continue the numbering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 31
+     - An upset flips bit 6 of a slot's offset. Every later read of the slot is taken 64 steps off, every job is
+       UNCORRECTABLE, uncorrectable jobs feed no statistics, and the offset never comes back.
+     - serious
+     - Each offset is stored under a single-error-correcting code and rewritten every cycle from its corrected value,
+       which the port register also loads. Reset clears the offsets, so software keeps a copy to restore, and it
+       re-seeds a slot whose jobs turn uncorrectable.
+     - ``top_track_offset_upset`` (a stored bit forced wrong, port and later steps unchanged), and in the closure
+       runs ``make equiv-unit UNIT=acf_out`` with every stored code bit present in the netlist
+   * - 32
+     - A SOFT3-only profile whose three-read map puts its sign boundary at read 1. Counting errors against the sign of
+       the channel LLR balances them around read 1 and parks read 0 a read spacing above the best threshold, at
+       several times the lowest error rate.
+     - serious
+     - Up and down errors are counted against read 0's own bit, which the channel LLR memory keeps beside each LLR.
+     - ``top_track_soft3_read1`` (up counts equal to the model's against read 0)
+   * - 33
+     - The RTL was to match a timing-free model's offsets step for step, but the offset a job is read at depends on
+       whether earlier completions have handshaken, so the two diverge under backpressure. A scoreboard tracker fed
+       with the completions' own counts would also copy a fault of the up count.
+     - serious
+     - The model gives the expected results of every job at every offset a test can reach, and the scoreboard takes
+       those of the offset actually used. Its own tracker takes the model's counts in the order in which completions
+       leave. Tests use a small bound, and the 2-step figure is a figure of the model's drift study.
+     - ``top_track_drift_hard`` and ``top_track_drift_soft`` with random backpressure, and in the closure runs a
+       planted fault that swaps up and down in a decoder, run against them
+   * - 34
+     - Software writes an offset beyond the bound, or lowers the bound below a slot's offset. The next step clamps
+       from outside the bound, a jump of many steps the wrong way, or the offset wraps in 8 bits.
+     - minor
+     - An offset write beyond the bound gets PSLVERR, and a bound write clamps every offset at the edge at which it
+       takes effect.
+     - ``top_track_bounds`` (a step at each bound, a write beyond the bound, the bound lowered below an offset, a
+       reserved bit), ``unit_track``
+   * - 35
+     - After a block refresh software seeds offset 0 where the slot stood at +30. Up to twenty jobs admitted earlier
+       were read at +30, and each completes with a large down count that steps the fresh seed away.
+     - minor
+     - Each job latches its slot's write bit at admission, and a completion whose bit no longer matches changes no
+       tracker state. Two writes with a job of the slot live in between make the bit match again, and the interface
+       specification asks software to avoid that.
+     - ``top_track_seed_in_flight``
