@@ -29,6 +29,7 @@ module acf_mlgd
   logic                               out_last;
   word_meta_t                         out_meta;
   logic       [  BIT_COUNT_WIDTH-1:0] out_count;
+  logic       [  BIT_COUNT_WIDTH-1:0] out_up;
   logic                               stage_valid;
   logic       [REGION_ADDR_WIDTH-1:0] stage_addr;
   logic       [       WORD_WIDTH-1:0] stage_data;
@@ -51,6 +52,7 @@ module acf_mlgd
   word_meta_t                         word_meta;
   logic       [       WORD_WIDTH-1:0] word_data;
   logic       [       FLIP_WIDTH-1:0] word_flips;
+  logic       [       FLIP_WIDTH-1:0] word_ups;
 
   assign in_valid         = words.valid;
   assign words.ready      = in_ready;
@@ -68,6 +70,7 @@ module acf_mlgd
   assign syn_words.last   = out_last;
   assign syn_words.meta   = out_meta;
   assign syn_words.count  = out_count;
+  assign syn_words.up     = out_up;
 
   assign staging_wr.valid = stage_valid;
   assign staging_wr.addr  = stage_addr;
@@ -117,7 +120,8 @@ module acf_mlgd
       .word_index(word_index),
       .word_meta (word_meta),
       .word_data (word_data),
-      .word_flips(word_flips)
+      .word_flips(word_flips),
+      .word_ups  (word_ups)
   );
 
   acf_mlgd_realign u_realign (
@@ -130,6 +134,7 @@ module acf_mlgd
       .word_meta  (word_meta),
       .word_data  (word_data),
       .word_flips (word_flips),
+      .word_ups   (word_ups),
       .queued     (queued),
       .out_valid  (out_valid),
       .out_ready  (out_ready),
@@ -138,6 +143,7 @@ module acf_mlgd
       .out_last   (out_last),
       .out_meta   (out_meta),
       .out_count  (out_count),
+      .out_up     (out_up),
       .stage_valid(stage_valid),
       .stage_addr (stage_addr),
       .stage_data (stage_data)

@@ -1,6 +1,6 @@
 // Output side of the majority-logic decoder. Corrected aligned words go through a short queue
-// to the remainder unit, with the running flip count. The information words are shifted back
-// to raw format, one word behind, and written to hard staging. When the information ends in
+// to the remainder unit, with the running flip and up counts. The information words are shifted
+// back to raw format, one word behind, and written to hard staging. When the information ends in
 // the last aligned word, its final raw word is held and written in the following cycle, which
 // is free because the next job's first word never writes.
 module acf_mlgd_realign
@@ -16,6 +16,7 @@ module acf_mlgd_realign
     input  word_meta_t                         word_meta,
     input  logic       [       WORD_WIDTH-1:0] word_data,
     input  logic       [       FLIP_WIDTH-1:0] word_flips,
+    input  logic       [       FLIP_WIDTH-1:0] word_ups,
     output logic       [QUEUE_COUNT_WIDTH-1:0] queued,
     output logic                               out_valid,
     input  logic                               out_ready,
@@ -24,6 +25,7 @@ module acf_mlgd_realign
     output logic                               out_last,
     output word_meta_t                         out_meta,
     output logic       [  BIT_COUNT_WIDTH-1:0] out_count,
+    output logic       [  BIT_COUNT_WIDTH-1:0] out_up,
     output logic                               stage_valid,
     output logic       [REGION_ADDR_WIDTH-1:0] stage_addr,
     output logic       [       WORD_WIDTH-1:0] stage_data
@@ -37,6 +39,7 @@ module acf_mlgd_realign
     logic                       last;
     word_meta_t                 meta;
     logic [BIT_COUNT_WIDTH-1:0] count;
+    logic [BIT_COUNT_WIDTH-1:0] up;
   } entry_t;
 
   entry_t                         queue         [QUEUE_DEPTH];
@@ -45,6 +48,8 @@ module acf_mlgd_realign
   logic                           pop;
   logic   [  BIT_COUNT_WIDTH-1:0] flip_total;
   logic   [  BIT_COUNT_WIDTH-1:0] running_flips;
+  logic   [  BIT_COUNT_WIDTH-1:0] up_total;
+  logic   [  BIT_COUNT_WIDTH-1:0] running_ups;
 
   logic   [       WORD_WIDTH-1:0] previous;
   logic   [  BIT_COUNT_WIDTH-1:0] info_length;
@@ -61,12 +66,14 @@ module acf_mlgd_realign
   logic   [REGION_ADDR_WIDTH-1:0] held_addr;
   logic   [       WORD_WIDTH-1:0] held_data;
 
-  // Flip count
+  // Flip and up counts
   assign flip_total = (word_first ? '0 : running_flips) + BIT_COUNT_WIDTH'(word_flips);
+  assign up_total   = (word_first ? '0 : running_ups) + BIT_COUNT_WIDTH'(word_ups);
 
   always_ff @(posedge clk) begin
     if (word_valid) begin
       running_flips <= flip_total;
+      running_ups   <= up_total;
       previous      <= word_data;
     end
   end
@@ -79,6 +86,7 @@ module acf_mlgd_realign
   assign out_last  = queue[read_index].last;
   assign out_meta  = queue[read_index].meta;
   assign out_count = queue[read_index].count;
+  assign out_up    = queue[read_index].up;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,7 +111,8 @@ module acf_mlgd_realign
           first: word_first,
           last: word_last,
           meta: word_meta,
-          count: flip_total
+          count: flip_total,
+          up: up_total
       };
     end
   end

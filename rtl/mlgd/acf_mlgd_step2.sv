@@ -21,7 +21,8 @@ module acf_mlgd_step2
     output logic       [ WORD_INDEX_WIDTH-1:0] word_index,
     output word_meta_t                         word_meta,
     output logic       [       WORD_WIDTH-1:0] word_data,
-    output logic       [       FLIP_WIDTH-1:0] word_flips
+    output logic       [       FLIP_WIDTH-1:0] word_flips,
+    output logic       [       FLIP_WIDTH-1:0] word_ups
 );
 
   logic                                              running;
@@ -51,6 +52,8 @@ module acf_mlgd_step2
   logic       [           LANES-1:0]                 pinned_a;
   logic       [           LANES-1:0]                 flip_a;
   logic       [      FLIP_WIDTH-1:0]                 flip_count_a;
+  logic       [           LANES-1:0]                 up_a;
+  logic       [      FLIP_WIDTH-1:0]                 up_count_a;
 
   // Frame control
   assign on_word = frame >= skip;
@@ -154,6 +157,16 @@ module acf_mlgd_step2
       .count(flip_count_a)
   );
 
+  // Flips from 0 to 1
+  assign up_a = flip_a & ~bits_a;
+
+  acf_mlgd_popcount #(
+      .WIDTH(LANES)
+  ) u_up_count (
+      .bits (up_a),
+      .count(up_count_a)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       word_valid <= 1'b0;
@@ -170,6 +183,7 @@ module acf_mlgd_step2
       word_meta  <= meta_a;
       word_data  <= (bits_a ^ flip_a) & ~pinned_a;
       word_flips <= flip_count_a;
+      word_ups   <= up_count_a;
     end
   end
 
