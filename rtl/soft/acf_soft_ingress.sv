@@ -43,6 +43,7 @@ module acf_soft_ingress
     logic                       last;
     word_meta_t                 meta;
     logic [BIT_COUNT_WIDTH-1:0] count;
+    logic [BIT_COUNT_WIDTH-1:0] up;
   } stream_word_t;
 
   localparam int unsigned STREAM_WORD_WIDTH = $bits(stream_word_t);
@@ -230,6 +231,7 @@ module acf_soft_ingress
     stream_word.meta.code       = head.code;
     stream_word.meta.shortening = head.shortening;
     stream_word.count           = '0;
+    stream_word.up              = '0;
   end
 
   always_ff @(posedge clk) begin
@@ -310,6 +312,7 @@ module acf_soft_ingress
   assign hard_words.last  = hard_out.last;
   assign hard_words.meta  = hard_out.meta;
   assign hard_words.count = hard_out.count;
+  assign hard_words.up    = hard_out.up;
 
   assign enc_words.data   = enc_out.data;
   assign enc_words.raw    = enc_out.raw;
@@ -317,6 +320,7 @@ module acf_soft_ingress
   assign enc_words.last   = enc_out.last;
   assign enc_words.meta   = enc_out.meta;
   assign enc_words.count  = enc_out.count;
+  assign enc_words.up     = enc_out.up;
 
   // Read buffer writes
   always_ff @(posedge clk) begin

@@ -217,8 +217,11 @@ module acf_soft_load
   logic [      LANE_COUNT-1:0]                     lane_hard;
   logic [      LANE_COUNT-1:0]                     lane_valid;
   logic [LANE_COUNT_WIDTH-1:0]                     differ_count;
+  logic [LANE_COUNT_WIDTH-1:0]                     up_count;
   logic [ BIT_COUNT_WIDTH-1:0]                     job_count;
+  logic [ BIT_COUNT_WIDTH-1:0]                     job_up;
   logic [ BIT_COUNT_WIDTH-1:0]                     next_count;
+  logic [ BIT_COUNT_WIDTH-1:0]                     next_up;
   logic                                            emit_first;
   logic                                            emit_last;
 
@@ -235,15 +238,21 @@ module acf_soft_load
       lane_hard[lane] = lane_llr[lane][CHAN_LLR_WIDTH-1] && lane_valid[lane];
     end
     differ_count = '0;
+    up_count = '0;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       differ_count += LANE_COUNT_WIDTH'(lane_llr[lane][CHAN_LLR_WIDTH-1] != lane_read0[lane]);
+      up_count += LANE_COUNT_WIDTH'(lane_llr[lane][CHAN_LLR_WIDTH-1] && !lane_read0[lane]);
     end
   end
 
   assign next_count = (emit_first ? '0 : job_count) + BIT_COUNT_WIDTH'(differ_count);
+  assign next_up = (emit_first ? '0 : job_up) + BIT_COUNT_WIDTH'(up_count);
 
   always_ff @(posedge clk) begin
-    if (emit) job_count <= next_count;
+    if (emit) begin
+      job_count <= next_count;
+      job_up <= next_up;
+    end
   end
 
   // Group outputs
@@ -285,6 +294,7 @@ module acf_soft_load
       load_words.last <= emit_last;
       load_words.meta <= '{job: job, attempt: attempt, code: code, shortening: shortening};
       load_words.count <= emit_last ? next_count : '0;
+      load_words.up <= emit_last ? next_up : '0;
     end
   end
 
