@@ -2,8 +2,9 @@
 // them and its channel LLR into U over four register stages, and scales U by lambda in a fifth. The output stage pins
 // shortened positions to +63, adds the even parity bit of every new LLR for the working LLR ring
 // and sends the hard decisions to the remainder engine, with the number of positions that differ
-// from read 0 on the phase's last word. Bit phases of different jobs and codes follow each other
-// with no gap, so each stage takes tau, lambda, the code and the shortening from its own group.
+// from read 0 and the number of those decided 1 over a read 0 bit of 0 on the phase's last word.
+// Bit phases of different jobs and codes follow each other with no gap, so each stage takes tau,
+// lambda, the code and the shortening from its own group.
 // The latency is fixed, so the ring controller only counts the groups that come back.
 module acf_vnu
   import acf_pkg::*;
@@ -128,6 +129,7 @@ module acf_vnu
   logic [LANE_COUNT-1:0] parity_next;
   logic [LANE_COUNT-1:0] hard_next;
   logic [LANE_COUNT-1:0] differs;
+  logic [LANE_COUNT-1:0] ups;
 
   for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_output
     logic counted;
@@ -147,28 +149,37 @@ module acf_vnu
     assign parity_next[lane] = ^llr_next[lane];
     assign hard_next[lane] = counted && hard_decision(scaled_llr[lane]);
     assign differs[lane] = counted && hard_next[lane] != scale_read0_q[lane];
+    assign ups[lane] = hard_next[lane] && !scale_read0_q[lane];
   end
 
-  // Differences from read 0 over the phase
+  // Differences and up errors against read 0 over the phase
   logic [ LANE_SUM_WIDTH-1:0] group_differences;
+  logic [ LANE_SUM_WIDTH-1:0] group_ups;
   logic [BIT_COUNT_WIDTH-1:0] phase_differences;
+  logic [BIT_COUNT_WIDTH-1:0] phase_ups;
   logic [BIT_COUNT_WIDTH-1:0] differences_q;
+  logic [BIT_COUNT_WIDTH-1:0] ups_q;
 
   always_comb begin
     group_differences = '0;
+    group_ups = '0;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       group_differences += LANE_SUM_WIDTH'(differs[lane]);
+      group_ups += LANE_SUM_WIDTH'(ups[lane]);
     end
   end
 
   assign phase_differences = (scale_group_q.first ? '0 : differences_q) +
       BIT_COUNT_WIDTH'(group_differences);
+  assign phase_ups = (scale_group_q.first ? '0 : ups_q) + BIT_COUNT_WIDTH'(group_ups);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       differences_q <= '0;
+      ups_q         <= '0;
     end else if (scale_valid_q) begin
       differences_q <= phase_differences;
+      ups_q         <= phase_ups;
     end
   end
 
@@ -184,6 +195,7 @@ module acf_vnu
       llr.parity          <= parity_next;
       llr.hard            <= hard_next;
       syn_words.count     <= scale_group_q.last ? phase_differences : '0;
+      syn_words.up        <= scale_group_q.last ? phase_ups : '0;
     end
   end
 
