@@ -39,11 +39,13 @@ module acf_syn
       .word_attempt     (hard_words.meta.attempt),
       .word_code        (hard_words.meta.code),
       .word_count       (hard_words.count),
+      .word_up          (hard_words.up),
       .verdict_valid    (hard_verdict.valid),
       .verdict_job      (hard_verdict.job),
       .verdict_attempt  (hard_verdict.attempt),
       .verdict_zero     (hard_verdict.zero),
-      .verdict_corrected(hard_verdict.corrected)
+      .verdict_corrected(hard_verdict.corrected),
+      .verdict_up       (hard_verdict.up)
   );
 
   acf_syn_engine #(
@@ -60,11 +62,13 @@ module acf_syn
       .word_attempt     (soft_words.meta.attempt),
       .word_code        (soft_words.meta.code),
       .word_count       (soft_words.count),
+      .word_up          (soft_words.up),
       .verdict_valid    (soft_verdict.valid),
       .verdict_job      (soft_verdict.job),
       .verdict_attempt  (soft_verdict.attempt),
       .verdict_zero     (soft_verdict.zero),
-      .verdict_corrected(soft_verdict.corrected)
+      .verdict_corrected(soft_verdict.corrected),
+      .verdict_up       (soft_verdict.up)
   );
 
   acf_syn_engine #(
@@ -81,11 +85,13 @@ module acf_syn
       .word_attempt     (load_words.meta.attempt),
       .word_code        (load_words.meta.code),
       .word_count       (load_words.count),
+      .word_up          (load_words.up),
       .verdict_valid    (load_verdict.valid),
       .verdict_job      (load_verdict.job),
       .verdict_attempt  (load_verdict.attempt),
       .verdict_zero     (load_verdict.zero),
-      .verdict_corrected(load_verdict.corrected)
+      .verdict_corrected(load_verdict.corrected),
+      .verdict_up       (load_verdict.up)
   );
 
 endmodule

@@ -22,13 +22,15 @@ module acf_syn_engine
     input  logic  [  ATTEMPT_WIDTH-1:0] word_attempt,
     input  code_e                       word_code,
     input  logic  [BIT_COUNT_WIDTH-1:0] word_count,
+    input  logic  [BIT_COUNT_WIDTH-1:0] word_up,
 
     // Verdict
     output logic                       verdict_valid,
     output logic [JOB_INDEX_WIDTH-1:0] verdict_job,
     output logic [  ATTEMPT_WIDTH-1:0] verdict_attempt,
     output logic                       verdict_zero,
-    output logic [BIT_COUNT_WIDTH-1:0] verdict_corrected
+    output logic [BIT_COUNT_WIDTH-1:0] verdict_corrected,
+    output logic [BIT_COUNT_WIDTH-1:0] verdict_up
 );
 
   // Entry stage
@@ -40,6 +42,7 @@ module acf_syn_engine
   logic  [  ATTEMPT_WIDTH-1:0] entry_attempt;
   code_e                       entry_code;
   logic  [BIT_COUNT_WIDTH-1:0] entry_count;
+  logic  [BIT_COUNT_WIDTH-1:0] entry_up;
 
   // Division state
   logic  [     MAX_PARITY-1:0] remainder;
@@ -51,6 +54,7 @@ module acf_syn_engine
   logic  [JOB_INDEX_WIDTH-1:0] check_job;
   logic  [  ATTEMPT_WIDTH-1:0] check_attempt;
   logic  [BIT_COUNT_WIDTH-1:0] check_count;
+  logic  [BIT_COUNT_WIDTH-1:0] check_up;
 
   assign word_ready = 1'b1;
 
@@ -72,6 +76,7 @@ module acf_syn_engine
       entry_attempt <= word_attempt;
       entry_code    <= word_code;
       entry_count   <= word_count;
+      entry_up      <= word_up;
     end
   end
 
@@ -107,12 +112,14 @@ module acf_syn_engine
       check_job     <= entry_job;
       check_attempt <= entry_attempt;
       check_count   <= entry_count;
+      check_up      <= entry_up;
     end
     if (check_valid) begin
       verdict_job       <= check_job;
       verdict_attempt   <= check_attempt;
       verdict_zero      <= ~|remainder;
       verdict_corrected <= check_count;
+      verdict_up        <= check_up;
     end
   end
 
