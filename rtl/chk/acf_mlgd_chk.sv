@@ -18,6 +18,7 @@ module acf_mlgd_chk
     input logic                               out_last,
     input word_meta_t                         out_meta,
     input logic       [  BIT_COUNT_WIDTH-1:0] out_count,
+    input logic       [  BIT_COUNT_WIDTH-1:0] out_up,
     input logic                               stage_valid,
     input logic       [REGION_ADDR_WIDTH-1:0] stage_addr,
     input logic                               fill_full,
@@ -30,7 +31,7 @@ module acf_mlgd_chk
 
   localparam int unsigned JOB_COUNT = 2 ** JOB_INDEX_WIDTH;
   localparam int unsigned IN_PAYLOAD_WIDTH = WORD_WIDTH + unsigned'($bits(word_meta_t)) + 2;
-  localparam int unsigned OUT_PAYLOAD_WIDTH = IN_PAYLOAD_WIDTH + BIT_COUNT_WIDTH;
+  localparam int unsigned OUT_PAYLOAD_WIDTH = IN_PAYLOAD_WIDTH + 2 * BIT_COUNT_WIDTH;
   localparam logic [QUEUE_COUNT_WIDTH-1:0] QUEUE_LIMIT = QUEUE_COUNT_WIDTH'(QUEUE_DEPTH);
 
   logic                                in_accept;
@@ -68,7 +69,7 @@ module acf_mlgd_chk
   assign in_payload  = {in_data, in_first, in_last, in_meta};
   assign in_words    = pass_words(in_meta.code, in_meta.shortening, OP_DECODE);
   assign out_accept  = out_valid && out_ready;
-  assign out_payload = {out_data, out_first, out_last, out_meta, out_count};
+  assign out_payload = {out_data, out_first, out_last, out_meta, out_count, out_up};
   assign out_words   = pass_words(out_meta.code, out_meta.shortening, OP_DECODE);
 
   function automatic logic [WORD_INDEX_WIDTH:0] pass_words(
@@ -151,6 +152,11 @@ module acf_mlgd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     out_accept && out_last |-> jobs_out != jobs_in)
   else fail("more jobs out than in");
+
+  // Up errors are a part of the flips
+  a_out_up :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_up <= out_count)
+  else fail("more up errors than flips");
 
   // Shortened and pad positions of the first word are never set
   assign out_pad  = pad_bits(pass_bits(out_meta.code, out_meta.shortening, OP_DECODE));

@@ -172,7 +172,7 @@ module acf_soft_chk
       hard_words.valid && !hard_words.ready |=> hard_words.valid
       && $stable(
       {hard_words.data, hard_words.raw, hard_words.first, hard_words.last,
-                  hard_words.meta, hard_words.count}
+                  hard_words.meta, hard_words.count, hard_words.up}
   ));
 
   a_enc_stable :
@@ -180,7 +180,7 @@ module acf_soft_chk
       enc_words.valid && !enc_words.ready |=> enc_words.valid
       && $stable(
       {enc_words.data, enc_words.raw, enc_words.first, enc_words.last,
-                  enc_words.meta, enc_words.count}
+                  enc_words.meta, enc_words.count, enc_words.up}
   ));
 
   // Exactly W words per routed pass
@@ -224,6 +224,10 @@ module acf_soft_chk
   a_unused_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!hard_words.valid || hard_words.count == '0) && (!enc_words.valid || enc_words.count == '0));
+
+  a_unused_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!hard_words.valid || hard_words.up == '0) && (!enc_words.valid || enc_words.up == '0));
 
   // The hard path and the encoder have one attempt only
   a_stream_attempt_zero :
@@ -370,7 +374,12 @@ module acf_soft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       load_words.valid |-> load_words.data == load_hard_wire && load_words.raw == load_words.data
       && load_words.first == load_chan.group.first && load_words.last == load_chan.group.last
-      && load_words.meta == load_chan.meta && (load_words.last || load_words.count == '0));
+      && load_words.meta == load_chan.meta && (load_words.last || load_words.count == '0)
+      && (load_words.last || load_words.up == '0));
+
+  a_load_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_words.valid |-> load_words.up <= load_words.count);
 
   // Reads: only for the job being loaded, inside its pass, every word once
   for (genvar bank = 0; bank < PASS_COUNT; bank++) begin : g_load_reads

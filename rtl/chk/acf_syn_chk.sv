@@ -15,11 +15,13 @@ module acf_syn_chk
     input logic  [  ATTEMPT_WIDTH-1:0] word_attempt,
     input code_e                       word_code,
     input logic  [BIT_COUNT_WIDTH-1:0] word_count,
+    input logic  [BIT_COUNT_WIDTH-1:0] word_up,
     input logic                        verdict_valid,
     input logic  [JOB_INDEX_WIDTH-1:0] verdict_job,
     input logic  [  ATTEMPT_WIDTH-1:0] verdict_attempt,
     input logic                        verdict_zero,
-    input logic  [BIT_COUNT_WIDTH-1:0] verdict_corrected
+    input logic  [BIT_COUNT_WIDTH-1:0] verdict_corrected,
+    input logic  [BIT_COUNT_WIDTH-1:0] verdict_up
 );
 
   localparam int unsigned VERDICT_LATENCY = 3;
@@ -54,7 +56,7 @@ module acf_syn_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     word_valid && !word_ready |=> word_valid &&
       $stable(
-      {word_data, word_first, word_last, word_job, word_attempt, word_code, word_count}
+      {word_data, word_first, word_last, word_job, word_attempt, word_code, word_count, word_up}
   ));
 
   a_word_known :
@@ -80,7 +82,18 @@ module acf_syn_chk
       word_attempt, VERDICT_LATENCY
   ) && verdict_corrected == $past(
       word_count, VERDICT_LATENCY
+  ) && verdict_up == $past(
+      word_up, VERDICT_LATENCY
   ));
+
+  // Up errors are a part of the count, on the last word and in the verdict
+  a_word_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    word_take && word_last |-> word_up <= word_count);
+
+  a_verdict_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    verdict_valid |-> verdict_up <= verdict_corrected);
 
   // A pass of another job right behind the last word, whose verdict must still be the old job's
   c_back_to_back :
@@ -97,7 +110,7 @@ module acf_syn_chk
 
   a_verdict_known :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> !$isunknown(
-      {verdict_job, verdict_attempt, verdict_zero, verdict_corrected}
+      {verdict_job, verdict_attempt, verdict_zero, verdict_corrected, verdict_up}
   ));
 
 endmodule

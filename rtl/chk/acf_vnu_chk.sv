@@ -47,11 +47,13 @@ module acf_vnu_chk
       llr.group.group_base, llr.meta.code, llr.meta.shortening
   );
 
-  // Difference count from the outputs and the read 0 bits that came in with the group
+  // Difference and up counts from the outputs and the read 0 bits that came in with the group
   logic [    VNU_LATENCY-1:0][LANE_COUNT-1:0] read0_q;
   logic [     LANE_COUNT-1:0]                 read0_out;
   logic [BIT_COUNT_WIDTH-1:0]                 shadow_count;
   logic [BIT_COUNT_WIDTH-1:0]                 shadow_count_q;
+  logic [BIT_COUNT_WIDTH-1:0]                 shadow_up;
+  logic [BIT_COUNT_WIDTH-1:0]                 shadow_up_q;
 
   always_ff @(posedge clk) begin
     read0_q <= {read0_q[VNU_LATENCY-2:0], chan.read0};
@@ -61,16 +63,20 @@ module acf_vnu_chk
 
   always_comb begin
     shadow_count = llr.group.first ? '0 : shadow_count_q;
+    shadow_up = llr.group.first ? '0 : shadow_up_q;
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       shadow_count += BIT_COUNT_WIDTH'(counted[lane] && llr.hard[lane] != read0_out[lane]);
+      shadow_up += BIT_COUNT_WIDTH'(counted[lane] && llr.hard[lane] && !read0_out[lane]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_count_q <= '0;
+      shadow_up_q    <= '0;
     end else if (llr.valid) begin
       shadow_count_q <= shadow_count;
+      shadow_up_q    <= shadow_up;
     end
   end
 
@@ -240,6 +246,14 @@ module acf_vnu_chk
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n)
     llr.valid |-> syn_words.count == (llr.group.last ? shadow_count : '0));
+
+  a_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr.valid |-> syn_words.up == (llr.group.last ? shadow_up : '0));
+
+  a_up_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr.valid |-> syn_words.up <= syn_words.count);
 
   // The remainder engine never stalls the bit update
   a_engine_ready :
