@@ -23,6 +23,7 @@ module acf_mlgd_tb;
     logic                       last;
     word_meta_t                 meta;
     logic [BIT_COUNT_WIDTH-1:0] count;
+    logic [BIT_COUNT_WIDTH-1:0] up;
   } out_word_t;
 
   typedef struct packed {
@@ -52,6 +53,7 @@ module acf_mlgd_tb;
   int unsigned                      vec_words     [ MAX_VECTORS];
   int unsigned                      vec_info_words[ MAX_VECTORS];
   int unsigned                      vec_flips     [ MAX_VECTORS];
+  int unsigned                      vec_up        [ MAX_VECTORS];
   logic            [WORD_WIDTH-1:0] vec_in        [ MAX_VECTORS] [MAX_WORDS];
   logic            [WORD_WIDTH-1:0] vec_raw       [ MAX_VECTORS] [MAX_WORDS];
   logic            [WORD_WIDTH-1:0] vec_out       [ MAX_VECTORS] [MAX_WORDS];
@@ -87,13 +89,14 @@ module acf_mlgd_tb;
       index = vector_index_t'(base + v);
       if ($fscanf(
               fd,
-              "%d %d %d %d %d",
+              "%d %d %d %d %d %d",
               code,
               vec_shortening[index],
               vec_words[index],
               vec_info_words[index],
-              vec_flips[index]
-          ) != 5) begin
+              vec_flips[index],
+              vec_up[index]
+          ) != 6) begin
         $fatal(1, "bad header of vector %0d in %s", v, path);
       end
       vec_code[index] = code_e'(code);
@@ -135,7 +138,8 @@ module acf_mlgd_tb;
   endfunction
 
   // Expected words and staging writes of one vector
-  function automatic void expect_vector(vector_index_t v, job_t job, int unsigned flips);
+  function automatic void expect_vector(vector_index_t v, job_t job, int unsigned flips,
+                                        int unsigned up);
     out_word_t    word;
     stage_write_t write;
     for (int unsigned w = 0; w < vec_words[v]; w++) begin
@@ -144,6 +148,7 @@ module acf_mlgd_tb;
       word.last  = w == vec_words[v] - 1;
       word.meta  = meta_of(v, job);
       word.count = BIT_COUNT_WIDTH'(flips);
+      word.up    = BIT_COUNT_WIDTH'(up);
       expect_out.push_back(word);
       words_due[job]++;
     end
@@ -163,17 +168,19 @@ module acf_mlgd_tb;
     words.last  = 1'bx;
     words.meta  = 'x;
     words.count = 'x;
+    words.up    = 'x;
   endtask
 
   // Job indices are reused only once the previous job's words and writes are all out
   task automatic drive_vector(vector_index_t v, bit gaps);
-    drive_errors(v, gaps, '{default: '0}, '{default: '0}, vec_flips[v]);
+    drive_errors(v, gaps, '{default: '0}, '{default: '0}, vec_flips[v], vec_up[v]);
   endtask
 
-  // A vector with extra bit errors (masks over its aligned and raw words) and the flips they cost
+  // A vector with extra bit errors (masks over its aligned and raw words) and the flips and up
+  // errors they cost
   task automatic drive_errors(
       vector_index_t v, bit gaps, input logic [WORD_WIDTH-1:0] error_in[MAX_WORDS],
-      input logic [WORD_WIDTH-1:0] error_raw[MAX_WORDS], int unsigned flips);
+      input logic [WORD_WIDTH-1:0] error_raw[MAX_WORDS], int unsigned flips, int unsigned up);
     job_t job;
     job = next_job;
     next_job++;
@@ -181,7 +188,7 @@ module acf_mlgd_tb;
       @(posedge clk);
       #1;
     end
-    expect_vector(v, job, flips);
+    expect_vector(v, job, flips, up);
     for (int unsigned w = 0; w < vec_words[v]; w++) begin
       if (gaps && $urandom_range(0, 3) == 0) begin
         idle_inputs();
@@ -195,6 +202,7 @@ module acf_mlgd_tb;
       words.last  = w == vec_words[v] - 1;
       words.meta  = meta_of(v, job);
       words.count = '0;
+      words.up    = '0;
       do @(posedge clk); while (!words.ready);
       last_in_cycle = cycle;
       #1;
@@ -211,6 +219,7 @@ module acf_mlgd_tb;
     seen.last  = syn_words.last;
     seen.meta  = syn_words.meta;
     seen.count = syn_words.count;
+    seen.up    = syn_words.up;
     if (expect_out.size() == 0) begin
       $error("unexpected output word %h", seen.data);
       errors++;
@@ -218,16 +227,17 @@ module acf_mlgd_tb;
     end
     wanted = expect_out.pop_front();
     words_due[wanted.meta.job]--;
-    // count is defined on the last word only
+    // count and up are defined on the last word only
     if (!wanted.last) begin
       seen.count = wanted.count;
+      seen.up    = wanted.up;
     end
     checks++;
     if (seen != wanted) begin
       $error(
-          "output word: got data %h first %b last %b meta %h count %0d, expected %h %b %b %h %0d",
-          seen.data, seen.first, seen.last, seen.meta, seen.count, wanted.data, wanted.first,
-          wanted.last, wanted.meta, wanted.count);
+          "output word %h first %b last %b meta %h count %0d up %0d, expected %h %b %b %h %0d %0d",
+          seen.data, seen.first, seen.last, seen.meta, seen.count, seen.up, wanted.data,
+          wanted.first, wanted.last, wanted.meta, wanted.count, wanted.up);
       errors++;
     end
     if (seen.last) begin
@@ -278,13 +288,14 @@ module acf_mlgd_tb;
   end
 
   // Every weight-3 pattern on the sweep codewords in turn, which must all decode to the codeword with
-  // three flips
+  // three flips. The up errors are the pattern's positions where the codeword holds a 1.
   task automatic sweep_weight_3(int unsigned base, int unsigned count,
                                 output int unsigned patterns);
     logic          [WORD_WIDTH-1:0] error_in [   MAX_WORDS];
     logic          [WORD_WIDTH-1:0] error_raw[   MAX_WORDS];
     int unsigned                    positions[SWEEP_WEIGHT];
     int unsigned                    pad;
+    int unsigned                    up;
     vector_index_t                  v;
     patterns = 0;
     for (positions[0] = 0; positions[0] < SWEEP_N; positions[0]++) begin
@@ -294,11 +305,13 @@ module acf_mlgd_tb;
           pad = vec_words[v] * WORD_WIDTH - SWEEP_N;
           error_in = '{default: '0};
           error_raw = '{default: '0};
+          up = 0;
           foreach (positions[e]) begin
             error_in[(positions[e]+pad)/WORD_WIDTH][(positions[e]+pad)%WORD_WIDTH] = 1'b1;
             error_raw[positions[e]/WORD_WIDTH][positions[e]%WORD_WIDTH] = 1'b1;
+            up += vec_raw[v][positions[e]/WORD_WIDTH][positions[e]%WORD_WIDTH];
           end
-          drive_errors(v, 1'b0, error_in, error_raw, SWEEP_WEIGHT);
+          drive_errors(v, 1'b0, error_in, error_raw, SWEEP_WEIGHT, up);
           patterns++;
         end
       end
@@ -354,7 +367,8 @@ module acf_mlgd_tb;
       $fatal(1, "%s holds no codewords for the weight-3 sweep", vector_path);
     end
     for (int unsigned v = sweep_base; v < sweep_base + sweep_count; v++) begin
-      if (vec_code[v] != CODE_63_45 || vec_shortening[v] != '0 || vec_flips[v] != 0) begin
+      if (vec_code[v] != CODE_63_45 || vec_shortening[v] != '0 || vec_flips[v] != 0 ||
+          vec_up[v] != 0) begin
         $fatal(1, "sweep codeword %0d is not an unshortened (63,45) codeword", v - sweep_base);
       end
     end

@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
-from acfmodel import bits, codes, encoder, mlgd  # noqa: E402
+from acfmodel import bits, codes, encoder, mlgd, tracking  # noqa: E402
 
 WORD_BITS = 32
 
@@ -35,6 +35,9 @@ class VectorSet:
         code = codes.CODES[code_id]
         received = np.asarray(received, dtype=np.uint8)
         decoded, flips = mlgd.decode(code_id, shortening, received)
+        corrected, up = tracking.error_counts(decoded, received)
+        if corrected != flips:
+            raise RuntimeError(f"model's flips {flips} differ from its corrected count {corrected}")
         if codeword is not None and not np.array_equal(decoded, codeword):
             raise RuntimeError(
                 f"model left a correctable pattern uncorrected: code {code_id}, s {shortening}, {kind}"
@@ -49,6 +52,7 @@ class VectorSet:
                 "out": aligned_words(decoded),
                 "info": bits.pack(info),
                 "flips": flips,
+                "up": up,
             }
         )
         self.tally[kind] = self.tally.get(kind, 0) + 1
@@ -69,7 +73,8 @@ class VectorSet:
             out.write(f"{len(self.records)}\n")
             for rec in self.records:
                 out.write(
-                    f"{rec['code']} {rec['shortening']} {len(rec['in'])} {len(rec['info'])} {rec['flips']}\n"
+                    f"{rec['code']} {rec['shortening']} {len(rec['in'])} {len(rec['info'])} {rec['flips']} "
+                    f"{rec['up']}\n"
                 )
                 for key in ("in", "raw", "out", "info"):
                     out.write(" ".join(f"{value:08x}" for value in rec[key]) + "\n")
@@ -113,6 +118,13 @@ def functional(rng):
                 for _ in range(repeats):
                     word = vs.codeword(code_id, shortening)
                     vs.add(code_id, shortening, vs.with_errors(word, weight), "correctable", word)
+
+        # Every error in one direction, so that up and down differ as far as they can
+        for shortening in (0, odd):
+            for read_as in (0, 1):
+                word = vs.codeword(code_id, shortening)
+                received = vs.with_errors(word, correctable, np.flatnonzero(word != read_as))
+                vs.add(code_id, shortening, received, "one direction", word)
 
         # Heavier patterns
         for shortening in (0, odd):
