@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
-from acfmodel import bits, codes, minsum  # noqa: E402
+from acfmodel import bits, codes, minsum, tracking  # noqa: E402
 
 LANES = 16
 CHAN_LLR_MAX = 15
@@ -65,6 +65,14 @@ def expected_groups(code_id, shortening, reads, map1, map3):
         groups.append((llrs, read0_mask, data))
     wire_hard = bits.degree_to_wire(hard_by_degree, n, shortening)
     count = int(np.count_nonzero(wire_hard != reads[0]))
+    # The bench counts the up errors from the groups' LLRs and read 0 bits, which must give the
+    # tracking model's count, and the acf_mem bench reads the same file, so it carries no up field
+    corrected, up = tracking.llr_error_counts(n, shortening, chan_by_degree, reads[0])
+    group_up = sum(
+        1 for llrs, read0_mask, _ in groups for lane in range(LANES) if llrs[lane] < 0 and not read0_mask >> lane & 1
+    )
+    if corrected != count or group_up != up:
+        raise RuntimeError("tracking model's counts differ from the groups against read 0")
     staging = bits.pack(wire_hard)
     return groups, count, staging
 
@@ -77,12 +85,28 @@ def shortening_choices(rng, k):
     return sorted({value for value in picks if value < k})
 
 
-def write_case(handle, rng, index, code_id, shortening, three, contention):
+def one_sided_maps(rng, sign):
+    """Maps whose every entry has the given sign, so that every hard decision is 1 (sign -1: every
+    difference an up error) or 0 (sign +1: none)."""
+    map1 = [sign * int(value) for value in rng.integers(1, CHAN_LLR_MAX + 1, 2)]
+    map3 = [sign * int(value) for value in rng.integers(1, CHAN_LLR_MAX + 1, 8)]
+    return map1, map3
+
+
+def read1_map(rng):
+    """A three-read map whose sign follows read 1 alone (index bit 1), so the hard decisions count
+    against read 0 and not against their own sign boundary."""
+    return [(-1 if index & 2 else 1) * int(rng.integers(1, CHAN_LLR_MAX + 1)) for index in range(8)]
+
+
+def write_case(handle, rng, index, code_id, shortening, three, contention, maps=None):
     code = codes.CODES[code_id]
     length = code.n - shortening
     reads = random_reads(rng, length, three)
     map1 = random_map(rng, 2)
     map3 = random_map(rng, 8)
+    if maps is not None:
+        map1, map3 = maps
     groups, count, staging = expected_groups(code_id, shortening, reads, map1, map3)
     words = (length + 31) // 32
     # Consecutive cases use different job indices, so one can be preloaded while the other loads
@@ -113,19 +137,28 @@ def main():
     for code_id in codes.CODES:
         for shortening in shortening_choices(rng, codes.CODES[code_id].k):
             for three in (False, True):
-                cases.append((code_id, shortening, three))
+                cases.append((code_id, shortening, three, None))
     for _ in range(args.random_cases):
         code_id = int(rng.integers(0, len(codes.CODES)))
-        cases.append((code_id, int(rng.integers(0, codes.CODES[code_id].k)), bool(rng.integers(0, 2))))
+        cases.append((code_id, int(rng.integers(0, codes.CODES[code_id].k)), bool(rng.integers(0, 2)), None))
+
+    # Every difference from read 0 in one direction, and a sign boundary at read 1
+    for code_id in codes.CODES:
+        shortening = int(rng.integers(0, codes.CODES[code_id].k))
+        for three in (False, True):
+            for sign in (-1, 1):
+                cases.append((code_id, shortening, three, one_sided_maps(rng, sign)))
+        map3 = read1_map(rng)
+        cases.append((code_id, shortening, True, (random_map(rng, 2), map3)))
 
     args.out.mkdir(parents=True, exist_ok=True)
     path = args.out / "load_vectors.txt"
     with path.open("w") as handle:
         handle.write(f"{len(cases)}\n")
-        for index, (code_id, shortening, three) in enumerate(cases):
+        for index, (code_id, shortening, three, maps) in enumerate(cases):
             # Contention from the output unit's reads of bank 0, in percent of cycles
             contention = [0, 50, 100][index % 3]
-            write_case(handle, rng, index, code_id, shortening, three, contention)
+            write_case(handle, rng, index, code_id, shortening, three, contention, maps)
     print(f"{len(cases)} load cases written to {path}")
 
 

@@ -200,6 +200,7 @@ module soft_tb;
         seen.shortening = int'(hard_words.meta.shortening);
         hard_cycle.push_back(cycle);
         check(hard_words.count == '0, "hard word count not zero");
+        check(hard_words.up == '0, "hard word up count not zero");
         check(hard_words.meta.attempt == '0, "hard word attempt not zero");
         if (expect_hard.size() == 0) begin
           fail($sformatf("unexpected hard word %s", word_text(seen)));
@@ -220,6 +221,7 @@ module soft_tb;
         seen.shortening = int'(enc_words.meta.shortening);
         enc_cycle.push_back(cycle);
         check(enc_words.count == '0, "encoder word count not zero");
+        check(enc_words.up == '0, "encoder word up count not zero");
         check(enc_words.meta.attempt == '0, "encoder word attempt not zero");
         if (expect_enc.size() == 0) begin
           fail($sformatf("unexpected encoder word %s", word_text(seen)));

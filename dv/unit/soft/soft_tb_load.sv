@@ -32,6 +32,7 @@ module soft_tb_load
     int          words;
     int          steps;
     int          count;
+    int          up;
     int          map[10];
     logic [31:0] bank[3][$];
     logic [31:0] staging[$];
@@ -51,6 +52,7 @@ module soft_tb_load
     int          shortening;
     bit          last;
     int          count;
+    int          up;
     int          case_index;
   } load_group_t;
 
@@ -118,12 +120,16 @@ module soft_tb_load
         void'($fscanf(file, "%h", value));
         item.staging.push_back(value);
       end
+      // A negative channel LLR over a read 0 bit of 0 is an up error. Shortened positions and the
+      // masked lane come as +15 with read 0 clear, so they never count.
+      item.up = 0;
       for (int step = 0; step < item.steps; step++) begin
         int llrs[16];
         logic [15:0] read0;
         logic [15:0] data;
         for (int lane = 0; lane < LANE_COUNT; lane++) void'($fscanf(file, "%d", llrs[lane]));
         void'($fscanf(file, "%h %h", read0, data));
+        for (int lane = 0; lane < LANE_COUNT; lane++) item.up += llrs[lane] < 0 && !read0[lane];
         item.llr.push_back(llrs);
         item.read0.push_back(read0);
         item.data.push_back(data);
@@ -284,6 +290,13 @@ module soft_tb_load
                 load_words.count,
                 want.last ? want.count : 0
                 ));
+          check(load_words.up == (want.last ? want.up : 0), $sformatf(
+                "case %0d step %0d: up %0d, expected %0d",
+                want.case_index,
+                want.step,
+                load_words.up,
+                want.last ? want.up : 0
+                ));
           if (want.last) last_cycle.push_back(cycle);
         end
       end
@@ -314,6 +327,7 @@ module soft_tb_load
       group.shortening = item.shortening;
       group.last = step == item.steps - 1;
       group.count = item.count;
+      group.up = item.up;
       group.case_index = index;
       expect_groups.push_back(group);
     end
