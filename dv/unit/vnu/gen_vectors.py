@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
-from acfmodel import bits, codes, encoder, minsum  # noqa: E402
+from acfmodel import bits, codes, encoder, minsum, tracking  # noqa: E402
 
 FIXED = minsum.DEFAULT_FIXED
 
@@ -29,9 +29,15 @@ def pack_messages(code, llr, lines):
     return packed
 
 
-def expected_count(code, shortening, llr_out, read0):
+def expected_counts(code, shortening, llr_out, read0):
+    """Difference and up counts of the new hard decisions against read 0, both in degree order."""
     wire = code.n - shortening
-    return int(np.count_nonzero((llr_out[:wire] < 0).astype(np.uint8) != read0[:wire]))
+    count = int(np.count_nonzero((llr_out[:wire] < 0).astype(np.uint8) != read0[:wire]))
+    read0_wire = bits.degree_to_wire(read0.astype(np.uint8), code.n, shortening)
+    corrected, up = tracking.llr_error_counts(code.n, shortening, llr_out, read0_wire)
+    if corrected != count:
+        raise RuntimeError(f"tracking model's count {corrected} differs from the bit phase's {count}")
+    return count, up
 
 
 class Writer:
@@ -51,12 +57,14 @@ class Writer:
         for _ in range(iterations):
             lines = minsum.fixed_line_phase(code, llr, tau8, FIXED)
             llr_out = minsum.fixed_bit_phase(code, shortening, llr, widened, lines, tau8, lambda8, FIXED)
+            count, up = expected_counts(code, shortening, llr_out, read0)
             phases.append(
                 {
                     "taps": llr.copy(),
                     "msgs": pack_messages(code, llr, lines),
                     "llr": llr_out.copy(),
-                    "count": expected_count(code, shortening, llr_out, read0),
+                    "count": count,
+                    "up": up,
                 }
             )
             llr = llr_out
@@ -94,7 +102,7 @@ class Writer:
                         out.write("taps " + " ".join(str(int(v)) for v in phase["taps"]) + "\n")
                     out.write("msgs " + " ".join(f"{int(v):05x}" for v in phase["msgs"]) + "\n")
                     out.write("llr " + " ".join(str(int(v)) for v in phase["llr"]) + "\n")
-                    out.write(f"count {phase['count']}\n")
+                    out.write(f"count {phase['count']} up {phase['up']}\n")
 
 
 def shortened_channel(code, shortening, chan):
@@ -150,6 +158,12 @@ def directed_jobs(writer, rng, code_id, shortening):
     # Saturation at both ends: every line at 63, totals of 31 x 63 and U at 60 + 32 x 63
     add("sat_high", np.full(n, top), random_chan(rng, code, shortening, FIXED.chan_max), 8, 8)
     add("sat_low", np.full(n, -top), random_chan(rng, code, shortening, -FIXED.chan_max, -FIXED.chan_max), 8, 8)
+
+    # Saturated decisions against a read 0 that differs in half the wire positions, so every
+    # difference is an up error or none is
+    half = (n - shortening) // 2
+    add("up_only", np.full(n, -top), random_chan(rng, code, shortening, -FIXED.chan_max, -FIXED.chan_max), 8, 8, half)
+    add("down_only", np.full(n, top), random_chan(rng, code, shortening, FIXED.chan_max), 8, 8, half)
 
     # One negative point on every line of bundle 0 drives that bundle's total to -31 x 63
     llr = np.full(n, top)

@@ -110,6 +110,7 @@ module vnu_tb;
   int unsigned msgs_base    [$];
   int unsigned llr_base     [$];
   int unsigned phase_count  [$];
+  int unsigned phase_up     [$];
   int          taps_data    [$];
   line_msg_t   msgs_data    [$];
   int          llr_data     [$];
@@ -216,6 +217,9 @@ module vnu_tb;
         expect_word(file, "count");
         void'($fscanf(file, "%d", value));
         phase_count.push_back(value);
+        expect_word(file, "up");
+        void'($fscanf(file, "%d", value));
+        phase_up.push_back(value);
       end
       jobs.push_back(job);
     end
@@ -570,6 +574,14 @@ module vnu_tb;
              llr_step,
              soft_words.count,
              vnu_llr.group.last ? phase_count[phase] : 0
+             ));
+        note(soft_words.up == (vnu_llr.group.last ? BIT_COUNT_WIDTH'(phase_up[phase]) : '0),
+             $sformatf(
+             "%s: step %0d up %0d, expected %0d",
+             job.name,
+             llr_step,
+             soft_words.up,
+             vnu_llr.group.last ? phase_up[phase] : 0
              ));
         if (llr_step + 1 == steps_of(job.code)) begin
           void'(llr_queue.pop_front());
