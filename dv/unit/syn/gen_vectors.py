@@ -82,9 +82,11 @@ def main():
             zero = int(encoder.syndrome_is_zero(code_id, shortening, word))
             zero_count += zero
             count = int(rng.integers(0, COUNT_LIMIT))
+            # Up counts of none, all and some of the count, so a swap of the two shows
+            up = [0, count, int(rng.integers(0, count + 1))][int(rng.integers(0, 3))]
             wide = group_words(word, 32)
             narrow = group_words(word, 16)
-            handle.write(f"{code_id} {shortening} {zero} {count} {len(wide)} {len(narrow)}\n")
+            handle.write(f"{code_id} {shortening} {zero} {count} {up} {len(wide)} {len(narrow)}\n")
             handle.write(" ".join(f"{value:08x}" for value in wide) + "\n")
             handle.write(" ".join(f"{value:04x}" for value in narrow) + "\n")
     print(f"{len(jobs)} jobs ({zero_count} codewords) written to {args.out}")

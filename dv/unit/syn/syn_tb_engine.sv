@@ -27,12 +27,14 @@ module syn_tb_engine
     logic [ATTEMPT_WIDTH-1:0] attempt;
     logic zero;
     logic [BIT_COUNT_WIDTH-1:0] count;
+    logic [BIT_COUNT_WIDTH-1:0] up;
   } expect_t;
 
   int unsigned job_code[$];
   int unsigned job_shortening[$];
   logic job_zero[$];
   int unsigned job_count[$];
+  int unsigned job_up[$];
   int unsigned job_words[$];
   int unsigned job_base[$];
   logic [WIDTH-1:0] word_list[$];
@@ -49,26 +51,35 @@ module syn_tb_engine
   task automatic load_vectors();
     string path;
     int fd;
-    int unsigned header[6];
+    int unsigned header[7];
     logic [WORD_WIDTH-1:0] wide;
     logic [LANE_COUNT-1:0] narrow;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors=<file> given");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fscanf(
-        fd, "%d %d %d %d %d %d", header[0], header[1], header[2], header[3], header[4], header[5]
-    ) == 6) begin
+        fd,
+        "%d %d %d %d %d %d %d",
+        header[0],
+        header[1],
+        header[2],
+        header[3],
+        header[4],
+        header[5],
+        header[6]
+    ) == 7) begin
       job_code.push_back(header[0]);
       job_shortening.push_back(header[1]);
       job_zero.push_back(header[2] != 0);
       job_count.push_back(header[3]);
-      job_words.push_back(WIDTH == WORD_WIDTH ? header[4] : header[5]);
+      job_up.push_back(header[4]);
+      job_words.push_back(WIDTH == WORD_WIDTH ? header[5] : header[6]);
       job_base.push_back(word_list.size());
-      for (int unsigned index = 0; index < header[4]; index++) begin
+      for (int unsigned index = 0; index < header[5]; index++) begin
         if ($fscanf(fd, "%h", wide) != 1) $fatal(1, "short word list in %s", path);
         if (WIDTH == WORD_WIDTH) word_list.push_back(WIDTH'(wide));
       end
-      for (int unsigned index = 0; index < header[5]; index++) begin
+      for (int unsigned index = 0; index < header[6]; index++) begin
         if ($fscanf(fd, "%h", narrow) != 1) $fatal(1, "short word list in %s", path);
         if (WIDTH == LANE_COUNT) word_list.push_back(WIDTH'(narrow));
       end
@@ -86,6 +97,7 @@ module syn_tb_engine
     words.last  = 1'b0;
     words.meta  = 'x;
     words.count = 'x;
+    words.up    = 'x;
   endtask
 
   // Returns 0 when reset cut the job short
@@ -114,6 +126,7 @@ module syn_tb_engine
       words.last = index == job_words[job] - 1;
       words.meta = meta;
       words.count = index == job_words[job] - 1 ? BIT_COUNT_WIDTH'(job_count[job]) : 'x;
+      words.up = index == job_words[job] - 1 ? BIT_COUNT_WIDTH'(job_up[job]) : 'x;
       do begin
         #1 accepted = words.ready;
         @(posedge clk);
@@ -190,6 +203,7 @@ module syn_tb_engine
         entry.attempt = drive_attempt;
         entry.zero = job_zero[drive_job];
         entry.count = words.count;
+        entry.up = words.up;
         expected.push_back(entry);
       end
       if (verdict.valid) begin
@@ -199,11 +213,12 @@ module syn_tb_engine
           entry = expected.pop_front();
           checks++;
           if (verdict.job != entry.region || verdict.attempt !== entry.attempt ||
-              verdict.zero !== entry.zero || verdict.corrected !== entry.count) begin
+              verdict.zero !== entry.zero || verdict.corrected !== entry.count ||
+              verdict.up !== entry.up) begin
             fail($sformatf(
                  {
-                   "job %0d code %0d s %0d: verdict job %0d attempt %0d zero %0b count %0d, ",
-                   "expected %0d %0d %0b %0d"
+                   "job %0d code %0d s %0d: verdict job %0d attempt %0d zero %0b count %0d up %0d, ",
+                   "expected %0d %0d %0b %0d %0d"
                  },
                  entry.job,
                  job_code[entry.job],
@@ -212,10 +227,12 @@ module syn_tb_engine
                  verdict.attempt,
                  verdict.zero,
                  verdict.corrected,
+                 verdict.up,
                  entry.region,
                  entry.attempt,
                  entry.zero,
-                 entry.count
+                 entry.count,
+                 entry.up
                  ));
           end
         end
