@@ -116,6 +116,7 @@ module core_tb;
   int line_values[$];
   int llr_out_values[$];
   int count_values[$];
+  int up_values[$];
 
   // Scheduler state. A job gets a job index when it is loaded into the channel ring and a context
   // at its first line phase, the lowest free one, and gives both back after its last phase.
@@ -346,6 +347,7 @@ module core_tb;
         "lines": read_values(fd, code_n[job_code[last_job]] * LINE_FIELDS, line_values);
         "llrout": read_values(fd, code_n[job_code[last_job]], llr_out_values);
         "count": read_values(fd, 1, count_values);
+        "up": read_values(fd, 1, up_values);
         "end": break;
         default: $fatal(1, "unknown record '%s' in %s", key, path);
       endcase
@@ -1091,12 +1093,20 @@ module core_tb;
             ));
         if (step == steps_of(code) - 1) begin
           automatic int expected_count = count_values[job_count_base[job]+entry.phase];
+          automatic int expected_up = up_values[job_count_base[job]+entry.phase];
           check(syn_words.count == BIT_COUNT_WIDTH'(expected_count), $sformatf(
                 "hard decisions job %0d phase %0d: count %0d, expected %0d",
                 job,
                 entry.phase,
                 syn_words.count,
                 expected_count
+                ));
+          check(syn_words.up == BIT_COUNT_WIDTH'(expected_up), $sformatf(
+                "hard decisions job %0d phase %0d: up %0d, expected %0d",
+                job,
+                entry.phase,
+                syn_words.up,
+                expected_up
                 ));
           void'(syn_queue.pop_front());
           syn_step = 0;

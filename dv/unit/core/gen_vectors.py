@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
-from acfmodel import bits, codes, encoder, minsum  # noqa: E402
+from acfmodel import bits, codes, encoder, minsum, tracking  # noqa: E402
 
 KMAX = 5
 CHANNEL_SCALE = 8.0
@@ -88,11 +88,14 @@ class Job:
         own_sign = (llr_in < 0).astype(int)
         table = np.stack([own_sign, lines["sign_product"].astype(int), lines["min1"], lines["min2"],
                           lines["min_index"], super_value], axis=1)
-        count = None
+        count = up = None
         if llr_out is not None:
             read0 = bits.wire_to_degree(self.read0_wire, code.n, self.shortening, fill=0)
             count = int(((llr_out < 0).astype(int) != read0).sum())
-        return llr_in, table, llr_out, count
+            corrected, up = tracking.llr_error_counts(code.n, self.shortening, llr_out, self.read0_wire)
+            if corrected != count:
+                raise RuntimeError(f"tracking model's count {corrected} differs from the bit phase's {count}")
+        return llr_in, table, llr_out, count, up
 
 
 def draw_word(rng, code_id, shortening, outcome, tau8, lambda8):
@@ -143,6 +146,12 @@ def main():
         number = len(jobs)
         tau8, lambda8 = (4, 4) if number % 3 == 0 else (int(rng.integers(3, 9)), int(rng.integers(3, 9)))
         chan, read0 = draw_word(rng, code_id, shortening, outcome, tau8, lambda8)
+        # Read 0 steers no decision, only the counts. Some jobs get a read 0 of all zeros (every
+        # difference an up error) or all ones (none), so that up and down counts differ widely.
+        if number % 5 == 1:
+            read0 = np.zeros_like(read0)
+        elif number % 5 == 3:
+            read0 = np.ones_like(read0)
         jobs.append(Job(number, code_id, shortening, tau8, lambda8, speculative, chan, read0))
 
     args.out.mkdir(parents=True, exist_ok=True)
@@ -158,12 +167,13 @@ def main():
                                                               fill=minsum.DEFAULT_FIXED.chan_max))
             write_values(handle, "read0", bits.wire_to_degree(job.read0_wire, code.n, job.shortening, fill=0))
             for phase in range(job.line_phases):
-                llr_in, table, llr_out, count = job.phase_record(phase)
+                llr_in, table, llr_out, count, up = job.phase_record(phase)
                 write_values(handle, "llrin", llr_in)
                 write_values(handle, "lines", table)
                 if llr_out is not None:
                     write_values(handle, "llrout", llr_out)
                     handle.write(f"count {count}\n")
+                    handle.write(f"up {up}\n")
         handle.write("end 0\n")
 
     summary = ", ".join(f"job {job.number} ({job.code.n},{job.code.k}) s={job.shortening} "
