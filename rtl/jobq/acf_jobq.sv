@@ -38,7 +38,8 @@ module acf_jobq
     acf_parity_if.sink      line_parity,
     acf_parity_if.sink      acc_parity,
     acf_parity_if.sink      bit_parity,
-    acf_state_error_if.jobq state_error
+    acf_state_error_if.jobq state_error,
+    acf_stamp_if.jobq       stamp
 );
 
   // Register file
@@ -53,6 +54,9 @@ module acf_jobq
   logic [JOB_INDEX_WIDTH:0] flight_count;
   logic [RESTART_WIDTH-1:0] restart_limit;
   logic [CONTEXTS_WIDTH-1:0] contexts;
+
+  // Offset-write bits of the output unit's tracker
+  logic [SLOT_COUNT-1:0] slot_stamp;
 
   // Abort
   logic abort_valid;
@@ -97,6 +101,7 @@ module acf_jobq
   logic [JOB_INDEX_WIDTH-1:0] hard_verdict_job;
   logic hard_verdict_zero;
   logic [BIT_COUNT_WIDTH-1:0] hard_verdict_corrected;
+  logic [BIT_COUNT_WIDTH-1:0] hard_verdict_up;
   logic enc_verdict_valid;
   logic [JOB_INDEX_WIDTH-1:0] enc_verdict_job;
   logic load_verdict_valid;
@@ -104,11 +109,13 @@ module acf_jobq
   logic [ATTEMPT_WIDTH-1:0] load_verdict_attempt;
   logic load_verdict_zero;
   logic [BIT_COUNT_WIDTH-1:0] load_verdict_corrected;
+  logic [BIT_COUNT_WIDTH-1:0] load_verdict_up;
   logic soft_verdict_valid;
   logic [JOB_INDEX_WIDTH-1:0] soft_verdict_job;
   logic [ATTEMPT_WIDTH-1:0] soft_verdict_attempt;
   logic soft_verdict_zero;
   logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected;
+  logic [BIT_COUNT_WIDTH-1:0] soft_verdict_up;
 
   // Loader and launchers
   logic load_valid;
@@ -197,6 +204,7 @@ module acf_jobq
   job_info_t [FLIGHT_COUNT-1:0] job_info;
   job_result_t [FLIGHT_COUNT-1:0] job_result;
   logic [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] job_corrected;
+  logic [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] job_up;
 
   // Read in full only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
@@ -245,6 +253,8 @@ module acf_jobq
   assign restart_limit = admit.restart_limit;
   assign contexts = admit.contexts;
 
+  assign slot_stamp = stamp.stamp;
+
   assign abort_valid = abort.valid;
   assign abort_tag = abort.tag;
 
@@ -277,6 +287,7 @@ module acf_jobq
   assign hard_verdict_job = hard_verdict.job;
   assign hard_verdict_zero = hard_verdict.zero;
   assign hard_verdict_corrected = hard_verdict.corrected;
+  assign hard_verdict_up = hard_verdict.up;
   assign enc_verdict_valid = enc_verdict.valid;
   assign enc_verdict_job = enc_verdict.job;
 
@@ -285,11 +296,13 @@ module acf_jobq
   assign load_verdict_attempt = load_verdict.attempt;
   assign load_verdict_zero = load_verdict.zero;
   assign load_verdict_corrected = load_verdict.corrected;
+  assign load_verdict_up = load_verdict.up;
   assign soft_verdict_valid = soft_verdict.valid;
   assign soft_verdict_job = soft_verdict.job;
   assign soft_verdict_attempt = soft_verdict.attempt;
   assign soft_verdict_zero = soft_verdict.zero;
   assign soft_verdict_corrected = soft_verdict.corrected;
+  assign soft_verdict_up = soft_verdict.up;
 
   assign load.valid = load_valid;
   assign load_ready = load.ready;
@@ -428,6 +441,7 @@ module acf_jobq
       .slot_hold     (slot_hold),
       .admit_valid   (admit_valid),
       .admit_slot    (admit_slot),
+      .slot_stamp    (slot_stamp),
       .tag_free_valid(tag_free_valid),
       .tag_free      (tag_free),
       .pending_full  (pending_full),
@@ -504,6 +518,7 @@ module acf_jobq
       .hard_verdict_job      (hard_verdict_job),
       .hard_verdict_zero     (hard_verdict_zero),
       .hard_verdict_corrected(hard_verdict_corrected),
+      .hard_verdict_up       (hard_verdict_up),
       .enc_verdict_valid     (enc_verdict_valid),
       .enc_verdict_job       (enc_verdict_job),
       .abort_valid           (abort_valid),
@@ -517,7 +532,8 @@ module acf_jobq
       .job_finished          (job_finished),
       .job_info              (job_info),
       .job_result            (job_result),
-      .job_corrected         (job_corrected)
+      .job_corrected         (job_corrected),
+      .job_up                (job_up)
   );
 
   acf_jobq_order u_order (
@@ -532,6 +548,7 @@ module acf_jobq
       .job_info     (job_info),
       .job_result   (job_result),
       .job_corrected(job_corrected),
+      .job_up       (job_up),
       .abort_valid  (abort_valid),
       .abort_tag    (abort_tag),
       .done_valid   (done_valid),
@@ -574,11 +591,13 @@ module acf_jobq
       .load_verdict_attempt   (load_verdict_attempt),
       .load_verdict_zero      (load_verdict_zero),
       .load_verdict_corrected (load_verdict_corrected),
+      .load_verdict_up        (load_verdict_up),
       .soft_verdict_valid     (soft_verdict_valid),
       .soft_verdict_job       (soft_verdict_job),
       .soft_verdict_attempt   (soft_verdict_attempt),
       .soft_verdict_zero      (soft_verdict_zero),
       .soft_verdict_corrected (soft_verdict_corrected),
+      .soft_verdict_up        (soft_verdict_up),
       .line_start             (line_start),
       .line_start_context     (line_start_context),
       .line_start_job         (line_start_job),

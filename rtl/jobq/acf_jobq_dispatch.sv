@@ -63,6 +63,7 @@ module acf_jobq_dispatch
   logic                               stage_valid_next;
   plan_t                              stage_plan;
   plan_t                              next_plan;
+  logic         [    LIMIT_WIDTH-1:0] stage_limit;
   // Kmax, tau and lambda are for the soft stages
   // verilator lint_off UNUSEDSIGNAL
   profile_cfg_t                       rsp_cfg;
@@ -160,7 +161,8 @@ module acf_jobq_dispatch
   // Hold the offered index, because a lower one may free while the offer waits
   always_ff @(posedge clk) begin
     if (profile_rsp_valid && !dispatch_valid) begin
-      stage_plan <= next_plan;
+      stage_plan  <= next_plan;
+      stage_limit <= profile_unpack(profile_rsp_words).limit;
     end
     if (!offer_hold || take) begin
       offer_job <= free_job;
@@ -174,6 +176,8 @@ module acf_jobq_dispatch
     job_write_info.slot = head_entry.slot;
     job_write_info.bank = head_entry.bank;
     job_write_info.encode = head_entry.encode;
+    job_write_info.stamp = head_entry.stamp;
+    job_write_info.limit = stage_limit;
     job_write_info.plan = stage_plan;
   end
   assign job_write_aborted = head_aborted || (abort_valid && abort_tag == head_entry.tag);
@@ -185,6 +189,7 @@ module acf_jobq_dispatch
     order_entry.job   = head_entry.invalid ? '0 : dispatch_job;
     order_entry.tag   = head_entry.tag;
     order_entry.slot  = head_entry.slot;
+    order_entry.stamp = head_entry.stamp;
   end
 
 endmodule

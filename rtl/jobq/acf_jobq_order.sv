@@ -25,6 +25,7 @@ module acf_jobq_order
     input job_info_t   [FLIGHT_COUNT-1:0]                      job_info,
     input job_result_t [FLIGHT_COUNT-1:0]                      job_result,
     input logic        [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] job_corrected,
+    input logic        [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] job_up,
 
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
@@ -66,9 +67,14 @@ module acf_jobq_order
   assign head_abort = abort_valid && job_info[head.job].tag == abort_tag;
   assign head_ready = head_valid && (!head.bound || job_finished[head.job]);
   assign head_rec = head.bound ? job_record(
-      job_info[head.job], job_result[head.job], job_corrected[head.job], head.job, head_abort
+      job_info[head.job],
+      job_result[head.job],
+      job_corrected[head.job],
+      job_up[head.job],
+      head.job,
+      head_abort
   ) : invalid_record(
-      head.tag, head.slot
+      head.tag, head.slot, head.stamp
   );
   assign skip = head_valid && head_dropped;
   assign load = head_ready && !head_dropped && (!done_valid || done_ready);

@@ -29,6 +29,7 @@ package acf_jobq_pkg;
     logic [TAG_WIDTH-1:0]  tag;
     logic [SLOT_WIDTH-1:0] slot;
     logic                  bank;
+    logic                  stamp;
   } pending_t;
 
   // Stage decision taken from the bound profile
@@ -46,11 +47,13 @@ package acf_jobq_pkg;
 
   // Fixed fields of a job in flight
   typedef struct packed {
-    logic [TAG_WIDTH-1:0]  tag;
-    logic [SLOT_WIDTH-1:0] slot;
-    logic                  bank;
-    logic                  encode;
-    plan_t                 plan;
+    logic [TAG_WIDTH-1:0]   tag;
+    logic [SLOT_WIDTH-1:0]  slot;
+    logic                   bank;
+    logic                   encode;
+    logic                   stamp;
+    logic [LIMIT_WIDTH-1:0] limit;
+    plan_t                  plan;
   } job_info_t;
 
   // Outcome of a job in flight so far
@@ -114,6 +117,7 @@ package acf_jobq_pkg;
     logic                       ok;
     logic [ITER_WIDTH-1:0]      iterations;
     logic [BIT_COUNT_WIDTH-1:0] corrected;
+    logic [BIT_COUNT_WIDTH-1:0] up;
   } soft_outcome_t;
 
   // Place in the hard completion order
@@ -122,6 +126,7 @@ package acf_jobq_pkg;
     logic [JOB_INDEX_WIDTH-1:0] job;
     logic [TAG_WIDTH-1:0]       tag;
     logic [SLOT_WIDTH-1:0]      slot;
+    logic                       stamp;
   } order_t;
 
   function automatic logic [PASS_WIDTH-1:0] pass_total(logic encode, logic three_reads);
@@ -180,6 +185,8 @@ package acf_jobq_pkg;
     rec.tag = info.tag;
     rec.slot = info.slot;
     rec.bank = info.bank;
+    rec.limit = info.limit;
+    rec.stamp = info.stamp;
     rec.status = STATUS_OK;
     rec.stage = STAGE_NONE;
     rec.source = SOURCE_NONE;
@@ -187,9 +194,9 @@ package acf_jobq_pkg;
   endfunction
 
   // Record of a job that completes in the hard path
-  function automatic done_t job_record(job_info_t info, job_result_t result,
-                                       logic [BIT_COUNT_WIDTH-1:0] corrected,
-                                       logic [JOB_INDEX_WIDTH-1:0] job, logic abort_now);
+  function automatic done_t job_record(
+      job_info_t info, job_result_t result, logic [BIT_COUNT_WIDTH-1:0] corrected,
+      logic [BIT_COUNT_WIDTH-1:0] up, logic [JOB_INDEX_WIDTH-1:0] job, logic abort_now);
     done_t rec;
 
     rec = bound_record(info, job);
@@ -214,6 +221,7 @@ package acf_jobq_pkg;
     end else begin
       rec.stage = STAGE_HARD;
       rec.corrected = corrected;
+      rec.up = up;
       rec.source = SOURCE_HARD_STAGING;
       rec.bit_count = info.plan.data_bits;
     end
@@ -243,6 +251,7 @@ package acf_jobq_pkg;
       rec.bit_count = info.plan.data_bits;
       if (outcome.ok) begin
         rec.corrected = outcome.corrected;
+        rec.up = outcome.up;
         rec.source = SOURCE_SOFT_STAGING;
       end else begin
         rec.status = STATUS_UNCORRECTABLE;
@@ -256,11 +265,13 @@ package acf_jobq_pkg;
   // verilator lint_on UNUSEDSIGNAL
 
   // Record of a command refused at admission
-  function automatic done_t invalid_record(logic [TAG_WIDTH-1:0] tag, logic [SLOT_WIDTH-1:0] slot);
+  function automatic done_t invalid_record(logic [TAG_WIDTH-1:0] tag, logic [SLOT_WIDTH-1:0] slot,
+                                           logic stamp);
     done_t rec;
     rec = '0;
     rec.tag = tag;
     rec.slot = slot;
+    rec.stamp = stamp;
     rec.status = STATUS_INVALID;
     rec.stage = STAGE_NONE;
     rec.source = SOURCE_NONE;
@@ -276,6 +287,7 @@ package acf_jobq_pkg;
     result.stage = STAGE_NONE;
     result.iterations = '0;
     result.corrected = '0;
+    result.up = '0;
     result.source = SOURCE_NONE;
     result.bit_count = '0;
     return result;

@@ -57,11 +57,13 @@ module acf_jobq_soft
     input logic [  ATTEMPT_WIDTH-1:0] load_verdict_attempt,
     input logic                       load_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] load_verdict_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] load_verdict_up,
     input logic                       soft_verdict_valid,
     input logic [JOB_INDEX_WIDTH-1:0] soft_verdict_job,
     input logic [  ATTEMPT_WIDTH-1:0] soft_verdict_attempt,
     input logic                       soft_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_up,
 
     // Line unit
     output logic                        line_start,
@@ -155,9 +157,11 @@ module acf_jobq_soft
   logic          [JOB_INDEX_WIDTH-1:0]                      load_verdict_job_q;
   logic                                                     load_verdict_zero_q;
   logic          [BIT_COUNT_WIDTH-1:0]                      load_verdict_corrected_q;
+  logic          [BIT_COUNT_WIDTH-1:0]                      load_verdict_up_q;
   logic          [JOB_INDEX_WIDTH-1:0]                      soft_verdict_job_q;
   logic                                                     soft_verdict_zero_q;
   logic          [BIT_COUNT_WIDTH-1:0]                      soft_verdict_corrected_q;
+  logic          [BIT_COUNT_WIDTH-1:0]                      soft_verdict_up_q;
   logic                                                     load_verdict_take;
   logic                                                     load_verdict_end;
   logic                                                     verdict_take;
@@ -248,11 +252,13 @@ module acf_jobq_soft
       .load_verdict_attempt    (load_verdict_attempt),
       .load_verdict_zero       (load_verdict_zero),
       .load_verdict_corrected  (load_verdict_corrected),
+      .load_verdict_up         (load_verdict_up),
       .soft_verdict_valid      (soft_verdict_valid),
       .soft_verdict_job        (soft_verdict_job),
       .soft_verdict_attempt    (soft_verdict_attempt),
       .soft_verdict_zero       (soft_verdict_zero),
       .soft_verdict_corrected  (soft_verdict_corrected),
+      .soft_verdict_up         (soft_verdict_up),
       .soft_state              (soft_state),
       .verdict_due             (verdict_due),
       .job_attempt             (job_attempt),
@@ -260,9 +266,11 @@ module acf_jobq_soft
       .load_verdict_job_q      (load_verdict_job_q),
       .load_verdict_zero_q     (load_verdict_zero_q),
       .load_verdict_corrected_q(load_verdict_corrected_q),
+      .load_verdict_up_q       (load_verdict_up_q),
       .soft_verdict_job_q      (soft_verdict_job_q),
       .soft_verdict_zero_q     (soft_verdict_zero_q),
       .soft_verdict_corrected_q(soft_verdict_corrected_q),
+      .soft_verdict_up_q       (soft_verdict_up_q),
       .load_verdict_take       (load_verdict_take),
       .load_verdict_end        (load_verdict_end),
       .verdict_take            (verdict_take)
@@ -560,10 +568,12 @@ module acf_jobq_soft
       .load_verdict_job_q      (load_verdict_job_q),
       .load_verdict_zero_q     (load_verdict_zero_q),
       .load_verdict_corrected_q(load_verdict_corrected_q),
+      .load_verdict_up_q       (load_verdict_up_q),
       .verdict_take            (verdict_take),
       .soft_verdict_job_q      (soft_verdict_job_q),
       .soft_verdict_zero_q     (soft_verdict_zero_q),
       .soft_verdict_corrected_q(soft_verdict_corrected_q),
+      .soft_verdict_up_q       (soft_verdict_up_q),
       .aborted                 (aborted),
       .job_corrupt             (job_corrupt),
       .job_more                (job_more),

@@ -38,7 +38,10 @@ module acf_jobq_soft_start
 
   logic     start_ready;
   logic     start_request;
+  // The tracking limit was latched at dispatch
+  // verilator lint_off UNUSEDSIGNAL
   profile_t rsp_profile;
+  // verilator lint_on UNUSEDSIGNAL
 
   // One profile read at a time, answered in the next cycle. A restart reads first.
   assign start_ready = start_valid && job_closed[start_job] && !read_pending &&

@@ -24,10 +24,12 @@ module acf_jobq_soft_update
     input logic [JOB_INDEX_WIDTH-1:0] load_verdict_job_q,
     input logic                       load_verdict_zero_q,
     input logic [BIT_COUNT_WIDTH-1:0] load_verdict_corrected_q,
+    input logic [BIT_COUNT_WIDTH-1:0] load_verdict_up_q,
     input logic                       verdict_take,
     input logic [JOB_INDEX_WIDTH-1:0] soft_verdict_job_q,
     input logic                       soft_verdict_zero_q,
     input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected_q,
+    input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_up_q,
 
     // Job conditions
     input logic [FLIGHT_COUNT-1:0] aborted,
@@ -128,6 +130,7 @@ module acf_jobq_soft_update
         state_next[job] = SOFT_DONE;
         outcome_next[job].ok = 1'b1;
         outcome_next[job].corrected = load_verdict_corrected_q;
+        outcome_next[job].up = load_verdict_up_q;
       end else if (aborted[job]) begin
         state_next[job] = SOFT_DONE;
       end else begin
@@ -149,6 +152,7 @@ module acf_jobq_soft_update
         outcome_next[job].ok = 1'b1;
         outcome_next[job].iterations = iteration_next[job];
         outcome_next[job].corrected = soft_verdict_corrected_q;
+        outcome_next[job].up = soft_verdict_up_q;
       end else if (soft_state[job] == SOFT_FINAL) begin
         state_next[job] = SOFT_DONE;
         outcome_next[job].iterations = iteration_next[job];

@@ -12,11 +12,13 @@ module acf_jobq_soft_verdicts
     input logic [  ATTEMPT_WIDTH-1:0] load_verdict_attempt,
     input logic                       load_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] load_verdict_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] load_verdict_up,
     input logic                       soft_verdict_valid,
     input logic [JOB_INDEX_WIDTH-1:0] soft_verdict_job,
     input logic [  ATTEMPT_WIDTH-1:0] soft_verdict_attempt,
     input logic                       soft_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_up,
 
     // Job state
     input soft_state_e [FLIGHT_COUNT-1:0]                    soft_state,
@@ -28,9 +30,11 @@ module acf_jobq_soft_verdicts
     output logic [JOB_INDEX_WIDTH-1:0] load_verdict_job_q,
     output logic                       load_verdict_zero_q,
     output logic [BIT_COUNT_WIDTH-1:0] load_verdict_corrected_q,
+    output logic [BIT_COUNT_WIDTH-1:0] load_verdict_up_q,
     output logic [JOB_INDEX_WIDTH-1:0] soft_verdict_job_q,
     output logic                       soft_verdict_zero_q,
     output logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected_q,
+    output logic [BIT_COUNT_WIDTH-1:0] soft_verdict_up_q,
     output logic                       load_verdict_take,
     output logic                       load_verdict_end,
     output logic                       verdict_take
@@ -56,10 +60,12 @@ module acf_jobq_soft_verdicts
     load_verdict_attempt_q <= load_verdict_attempt;
     load_verdict_zero_q <= load_verdict_zero;
     load_verdict_corrected_q <= load_verdict_corrected;
+    load_verdict_up_q <= load_verdict_up;
     soft_verdict_job_q <= soft_verdict_job;
     soft_verdict_attempt_q <= soft_verdict_attempt;
     soft_verdict_zero_q <= soft_verdict_zero;
     soft_verdict_corrected_q <= soft_verdict_corrected;
+    soft_verdict_up_q <= soft_verdict_up;
   end
 
   assign load_verdict_take = load_verdict_q && soft_state[load_verdict_job_q] == SOFT_LOAD &&

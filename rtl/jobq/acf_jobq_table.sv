@@ -29,6 +29,7 @@ module acf_jobq_table
     input logic [JOB_INDEX_WIDTH-1:0] hard_verdict_job,
     input logic                       hard_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] hard_verdict_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] hard_verdict_up,
     input logic                       enc_verdict_valid,
     input logic [JOB_INDEX_WIDTH-1:0] enc_verdict_job,
 
@@ -48,7 +49,8 @@ module acf_jobq_table
     output logic        [FLIGHT_COUNT-1:0]                      job_finished,
     output job_info_t   [FLIGHT_COUNT-1:0]                      job_info,
     output job_result_t [FLIGHT_COUNT-1:0]                      job_result,
-    output logic        [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] job_corrected
+    output logic        [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] job_corrected,
+    output logic        [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] job_up
 );
 
   logic [FLIGHT_COUNT-1:0] job_verdict_seen;
@@ -111,7 +113,7 @@ module acf_jobq_table
     end
   end
 
-  // Fixed fields and corrected count
+  // Fixed fields and error counts
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
       if (job_write && job_write_index == JOB_INDEX_WIDTH'(index)) begin
@@ -119,6 +121,7 @@ module acf_jobq_table
       end
       if (hard_verdict_valid && hard_verdict_job == JOB_INDEX_WIDTH'(index)) begin
         job_corrected[index] <= hard_verdict_corrected;
+        job_up[index] <= hard_verdict_up;
       end
     end
   end
