@@ -21,6 +21,7 @@ module acf_jobq_chk
     input logic [ SLOT_WIDTH-1:0] release_slot,
     input logic                   release_bank,
     input logic [  TAG_COUNT-1:0] tag_live,
+    input logic [ SLOT_COUNT-1:0] slot_stamp,
 
     // Queues
     input logic                             push_valid,
@@ -39,8 +40,10 @@ module acf_jobq_chk
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
 
-    input logic profile_req_valid,
-    input logic profile_rsp_valid,
+    input logic                                     profile_req_valid,
+    input logic                                     profile_rsp_valid,
+    input logic                                     dispatch_rsp_valid,
+    input logic [PROFILE_WORDS-1:0][WORD_WIDTH-1:0] profile_rsp_words,
 
     // Ingress
     input logic                         dispatch_valid,
@@ -65,6 +68,7 @@ module acf_jobq_chk
     input logic [JOB_INDEX_WIDTH-1:0] hard_verdict_job,
     input logic                       hard_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] hard_verdict_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] hard_verdict_up,
     input logic                       enc_verdict_valid,
     input logic [JOB_INDEX_WIDTH-1:0] enc_verdict_job,
 
@@ -343,6 +347,7 @@ module acf_jobq_chk
   int unsigned                                         handed_last;
   int unsigned                                         admit_rank        [TAG_COUNT];
   logic        [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] verdict_corrected;
+  logic        [FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] verdict_up;
   logic                                                dispatch_due;
   logic                                                dispatch_unique;
 
@@ -374,6 +379,7 @@ module acf_jobq_chk
     end
     if (hard_verdict_valid) begin
       verdict_corrected[hard_verdict_job] <= hard_verdict_corrected;
+      verdict_up[hard_verdict_job] <= hard_verdict_up;
     end
   end
 
@@ -387,7 +393,8 @@ module acf_jobq_chk
   a_done_ok_detail :
   assert property (@(posedge clk) disable iff (!rst_n)
     done_valid && done_rec.status == STATUS_OK |-> !framing_seen[done_rec.job] &&
-        (done_rec.stage != STAGE_HARD || done_rec.corrected == verdict_corrected[done_rec.job]))
+        (done_rec.stage != STAGE_HARD || (done_rec.corrected == verdict_corrected[done_rec.job] &&
+        done_rec.up == verdict_up[done_rec.job])))
   else failed("a_done_ok_detail");
   a_skip_invalid :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -397,6 +404,68 @@ module acf_jobq_chk
   a_dispatch_offer :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_due |-> ##[0:4] dispatch_valid)
   else failed("a_dispatch_offer");
+
+  // Tracking fields. A bound job carries the stamp bit of its admission cycle and the limit of
+  // the profile read that gave its stage decision. An INVALID command keeps its stamp bit, and
+  // its records leave in admission order.
+  localparam int unsigned INVALID_DEPTH = 32;
+  localparam int unsigned INVALID_INDEX_WIDTH = $clog2(INVALID_DEPTH);
+
+  logic [          TAG_COUNT-1:0]                  stamp_of_tag;
+  logic [        LIMIT_WIDTH-1:0]                  offer_limit;
+  logic [       FLIGHT_COUNT-1:0][LIMIT_WIDTH-1:0] limit_of_job;
+  logic [      INVALID_DEPTH-1:0]                  invalid_stamp;
+  logic [INVALID_INDEX_WIDTH-1:0]                  invalid_write;
+  logic [INVALID_INDEX_WIDTH-1:0]                  invalid_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      invalid_write <= '0;
+      invalid_read  <= '0;
+    end else begin
+      if (push_valid && !admit_valid) begin
+        invalid_stamp[invalid_write] <= slot_stamp[cmd_slot];
+        invalid_write <= invalid_write + 1'b1;
+      end
+      if (done_valid && done_ready && !done_rec.bound) begin
+        invalid_read <= invalid_read + 1'b1;
+      end
+    end
+    if (admit_valid) begin
+      stamp_of_tag[cmd_tag] <= slot_stamp[cmd_slot];
+    end
+    if (dispatch_rsp_valid && !dispatch_valid) begin
+      offer_limit <= profile_unpack(profile_rsp_words).limit;
+    end
+    if (dispatch_valid && dispatch_ready) begin
+      limit_of_job[dispatch_job] <= offer_limit;
+    end
+  end
+
+  a_done_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> done_rec.bound ? done_rec.stamp == stamp_of_tag[done_rec.tag] &&
+        done_rec.limit == limit_of_job[done_rec.job] :
+        done_rec.stamp == invalid_stamp[invalid_read] && done_rec.limit == '0)
+  else failed("a_done_stamp");
+  a_soft_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid |-> soft_done_rec.stamp == stamp_of_tag[soft_done_rec.tag] &&
+        soft_done_rec.limit == limit_of_job[soft_done_rec.job])
+  else failed("a_soft_stamp");
+
+  // Up counts are part of the corrected count, and only an OK decode has one
+  a_done_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> done_rec.up <= done_rec.corrected &&
+        (done_rec.up == '0 || (done_rec.status == STATUS_OK && done_rec.stage != STAGE_NONE)))
+  else failed("a_done_up");
+  a_soft_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid |-> soft_done_rec.up <= soft_done_rec.corrected &&
+        (soft_done_rec.up == '0 ||
+         (soft_done_rec.status == STATUS_OK && soft_done_rec.stage != STAGE_NONE)))
+  else failed("a_soft_up");
 
 endmodule
 

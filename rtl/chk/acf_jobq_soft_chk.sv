@@ -42,10 +42,12 @@ module acf_jobq_soft_chk
     input logic [JOB_INDEX_WIDTH-1:0] load_verdict_job,
     input logic                       load_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] load_verdict_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] load_verdict_up,
     input logic                       soft_verdict_valid,
     input logic [JOB_INDEX_WIDTH-1:0] soft_verdict_job,
     input logic                       soft_verdict_zero,
     input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_up,
 
     // Launchers and the two units
     input logic                       line_start,
@@ -117,10 +119,12 @@ module acf_jobq_soft_chk
   logic        [ FLIGHT_COUNT-1:0]                      load_seen;
   logic        [ FLIGHT_COUNT-1:0]                      load_zero;
   logic        [ FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] load_corrected;
+  logic        [ FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] load_up;
   logic        [ FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] bit_phases;
   logic        [ FLIGHT_COUNT-1:0][    COUNT_WIDTH-1:0] soft_verdicts;
   logic        [ FLIGHT_COUNT-1:0]                      soft_zero;
   logic        [ FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] soft_corrected;
+  logic        [ FLIGHT_COUNT-1:0][BIT_COUNT_WIDTH-1:0] soft_up;
   logic                                                 load_take;
   logic                                                 soft_hold;
   logic                                                 soft_hit;
@@ -257,6 +261,7 @@ module acf_jobq_soft_chk
       load_seen[load_verdict_job] <= 1'b1;
       load_zero[load_verdict_job] <= load_verdict_zero;
       load_corrected[load_verdict_job] <= load_verdict_corrected;
+      load_up[load_verdict_job] <= load_verdict_up;
     end
     if (bit_start) begin
       bit_phases[bit_start_job] <= bit_phases[bit_start_job] + 1'b1;
@@ -266,6 +271,7 @@ module acf_jobq_soft_chk
       if (soft_verdict_zero) begin
         soft_zero[soft_verdict_job] <= 1'b1;
         soft_corrected[soft_verdict_job] <= soft_verdict_corrected;
+        soft_up[soft_verdict_job] <= soft_verdict_up;
       end
     end
     if (dispatch_valid && dispatch_ready) begin
@@ -483,10 +489,12 @@ module acf_jobq_soft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_done_valid && soft_done_rec.status == STATUS_OK |-> !framing_seen[soft_done_rec.job] &&
         ((load_zero[soft_done_rec.job] && soft_done_rec.iterations == '0 &&
-          soft_done_rec.corrected == load_corrected[soft_done_rec.job]) ||
+          soft_done_rec.corrected == load_corrected[soft_done_rec.job] &&
+          soft_done_rec.up == load_up[soft_done_rec.job]) ||
          (soft_zero[soft_done_rec.job] &&
           COUNT_WIDTH'(soft_done_rec.iterations) == bit_phases[soft_done_rec.job] &&
-          soft_done_rec.corrected == soft_corrected[soft_done_rec.job])))
+          soft_done_rec.corrected == soft_corrected[soft_done_rec.job] &&
+          soft_done_rec.up == soft_up[soft_done_rec.job])))
   else failed("a_soft_ok");
   a_soft_failed :
   assert property (@(posedge clk) disable iff (!rst_n)
