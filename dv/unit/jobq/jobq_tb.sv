@@ -12,10 +12,12 @@ module jobq_tb;
     bit [2:0] framing;
     bit       zero;
     int       corrected;
+    int       up;
     int       verdict_delay;
     bit       load_zero;
     int       soft_zero_at;
     int       soft_corrected;
+    int       soft_up;
   } script_t;
 
   typedef struct {
@@ -25,6 +27,7 @@ module jobq_tb;
     bit [OP_WIDTH-1:0]    op;
     bit                   invalid;
     bit                   bank;
+    bit                   stamp;
     int                   admit_cycle;
     script_t              script;
     bit [WORD_WIDTH-1:0]  cfg;
@@ -53,6 +56,7 @@ module jobq_tb;
     int                   context_id;
     int                   lines_done;
     int                   limit;
+    int                   track_limit;
     int                   load_cycle;
     bit                   loaded;
     int                   leave_cycle;
@@ -105,6 +109,7 @@ module jobq_tb;
   acf_parity_if acc_parity ();
   acf_parity_if bit_parity ();
   acf_state_error_if state_error ();
+  acf_stamp_if stamp ();
 
   acf_jobq dut (
       .clk         (clk),
@@ -132,7 +137,8 @@ module jobq_tb;
       .line_parity (line_parity.sink),
       .acc_parity  (acc_parity.sink),
       .bit_parity  (bit_parity.sink),
-      .state_error (state_error.jobq)
+      .state_error (state_error.jobq),
+      .stamp       (stamp.jobq)
   );
 
   // Parity flags, from the directed cases or from the stand-ins in random traffic
@@ -199,6 +205,8 @@ module jobq_tb;
   int                       random_bank_pct;
   int                       random_hold_pct;
   int                       tag_pool;
+  int                       random_stamp_pct;
+  bit                       stamp_flip_on_admit;
   script_t                  next_script;
 
   // Sequencer drives
@@ -211,6 +219,7 @@ module jobq_tb;
   done_t                    manual_complete_rec;
 
   // Stand-in drives
+  logic    [SLOT_COUNT-1:0] env_stamp;
   logic                     env_abort_valid;
   logic    [ TAG_WIDTH-1:0] env_abort_tag;
   logic    [SLOT_COUNT-1:0] env_bank;
@@ -236,10 +245,12 @@ module jobq_tb;
   assign hard_done.complete_rec = complete_manual ? manual_complete_rec : env_complete_rec;
   assign soft_done.complete_rec = complete_manual ? manual_complete_rec : env_complete_rec;
   assign pass.drop = 1'b0;
+  assign stamp.stamp = env_stamp;
 
   // Profiles of the register file stand-in
   logic     [WORD_WIDTH-1:0] profile_cfg         [  SLOT_COUNT] [BANK_COUNT];
   bit                        profile_parity_ok   [  SLOT_COUNT] [BANK_COUNT];
+  int                        profile_limit       [  SLOT_COUNT] [BANK_COUNT];
 
   // Scoreboard
   command_t                  commands            [ MaxCommands];
@@ -383,6 +394,7 @@ module jobq_tb;
     rec = '0;
     rec.tag = commands[id].tag;
     rec.slot = commands[id].slot;
+    rec.stamp = commands[id].stamp;
     rec.status = STATUS_INVALID;
     rec.stage = STAGE_NONE;
     rec.source = SOURCE_NONE;
@@ -392,6 +404,7 @@ module jobq_tb;
     rec.bound = 1'b1;
     rec.owner = 1'b1;
     rec.bank = commands[id].bank;
+    rec.limit = LIMIT_WIDTH'(commands[id].track_limit);
     code = cfg_code(commands[id].cfg);
     shortening = cfg_shortening(commands[id].cfg);
     framing = |(commands[id].script.framing & ((3'b001 << commands[id].passes) - 3'b001));
@@ -426,12 +439,14 @@ module jobq_tb;
       end else if (commands[id].script.load_zero) begin
         rec.status = STATUS_OK;
         rec.corrected = BIT_COUNT_WIDTH'(commands[id].script.corrected);
+        rec.up = BIT_COUNT_WIDTH'(commands[id].script.up);
         rec.source = SOURCE_SOFT_STAGING;
       end else if (commands[id].script.soft_zero_at >= 1 &&
                    commands[id].script.soft_zero_at <= cfg_kmax(commands[id].cfg)) begin
         rec.status = STATUS_OK;
         rec.iterations = ITER_WIDTH'(commands[id].script.soft_zero_at);
         rec.corrected = BIT_COUNT_WIDTH'(commands[id].script.soft_corrected);
+        rec.up = BIT_COUNT_WIDTH'(commands[id].script.soft_up);
         rec.source = SOURCE_SOFT_STAGING;
       end else begin
         rec.status = STATUS_UNCORRECTABLE;
@@ -443,6 +458,7 @@ module jobq_tb;
       rec.status = STATUS_OK;
       rec.stage = STAGE_HARD;
       rec.corrected = BIT_COUNT_WIDTH'(commands[id].script.corrected);
+      rec.up = BIT_COUNT_WIDTH'(commands[id].script.up);
       rec.source = SOURCE_HARD_STAGING;
       rec.bit_count = BIT_COUNT_WIDTH'(int'(code_k(code)) - shortening);
     end else begin
@@ -480,11 +496,14 @@ module jobq_tb;
         rec.stage
     );
     tail = $sformatf(
-        "iter %0d corr %0d slot %0d bank %0b source %0d bits %0d",
+        "iter %0d corr %0d up %0d slot %0d bank %0b limit %0d stamp %0b source %0d bits %0d",
         rec.iterations,
         rec.corrected,
+        rec.up,
         rec.slot,
         rec.bank,
+        rec.limit,
+        rec.stamp,
         rec.source,
         rec.bit_count
     );
@@ -943,6 +962,7 @@ module jobq_tb;
     commands[id].op = cmd_op;
     commands[id].invalid = invalid;
     commands[id].bank = invalid ? 1'b0 : admit.admission_bank[cmd_slot];
+    commands[id].stamp = stamp.stamp[cmd_slot];
     commands[id].admit_cycle = cycle;
     commands[id].script = next_script;
     commands[id].job = -1;
@@ -1016,6 +1036,7 @@ module jobq_tb;
     commands[id].dispatched = 1'b1;
     commands[id].dispatch_cycle = cycle;
     commands[id].limit = int'(seq_restart_limit);
+    commands[id].track_limit = profile_limit[commands[id].slot][commands[id].bank];
     commands[id].job = job;
     commands[id].next_close_cycle = cycle + commands[id].script.pass_gap;
     last_dispatch_cycle = cycle;
@@ -1128,6 +1149,7 @@ module jobq_tb;
       bit_phase.issue_next_last <= 1'b0;
       bit_phase.issue_last <= 1'b0;
       env_flag_valid <= 1'b0;
+      env_stamp <= '0;
     end else begin
       check_state();
       on_done(1'b0);
@@ -1188,6 +1210,7 @@ module jobq_tb;
         load_verdict.attempt <= commands[id].load_attempt;
         load_verdict.zero <= commands[id].script.load_zero;
         load_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.corrected);
+        load_verdict.up <= BIT_COUNT_WIDTH'(commands[id].script.up);
       end
       for (int index = 0; index < soft_verdicts.size(); index++) begin
         if (soft_verdicts[index].due <= cycle + 1) begin
@@ -1198,14 +1221,25 @@ module jobq_tb;
           soft_verdict.attempt <= verdict.attempt;
           soft_verdict.zero <= verdict.zero;
           soft_verdict.corrected <= BIT_COUNT_WIDTH'(commands[verdict.id].script.soft_corrected);
+          soft_verdict.up <= BIT_COUNT_WIDTH'(commands[verdict.id].script.soft_up);
           break;
         end
+      end
+
+      // Tracker: an offset write toggles its slot's stamp bit from the next cycle on
+      if (stamp_flip_on_admit && cmd_valid && cmd_ready) begin
+        env_stamp[cmd_slot] <= !env_stamp[cmd_slot];
+      end else if (percent(random_stamp_pct)) begin
+        env_stamp <= env_stamp ^ (SLOT_COUNT'(1) << $urandom_range(7));
       end
 
       // Register file: profile read, admission banks and holds
       profile.rsp_valid <= profile.req_valid;
       profile.rsp_words[0] <= profile_cfg[profile.req_slot][profile.req_bank];
-      profile.rsp_words[1] <= PROFILE_RESET_MAP1;
+      profile.rsp_words[1] <= {
+        LIMIT_FIELD_WIDTH'(profile_limit[profile.req_slot][profile.req_bank]),
+        PROFILE_RESET_MAP1[MAP1_LIMIT_LSB-1:0]
+      };
       profile.rsp_words[2] <= PROFILE_RESET_MAP3_LO;
       profile.rsp_words[3] <= PROFILE_RESET_MAP3_HI;
       profile.rsp_parity_ok <= profile_parity_ok[profile.req_slot][profile.req_bank];
@@ -1251,6 +1285,7 @@ module jobq_tb;
           hard_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
           hard_verdict.zero <= commands[id].script.zero;
           hard_verdict.corrected <= BIT_COUNT_WIDTH'(commands[id].script.corrected);
+          hard_verdict.up <= BIT_COUNT_WIDTH'(commands[id].script.up);
           hard_verdict.attempt <= '0;
         end
         id = take_verdict(enc_verdict_ids, enc_verdict_due);
@@ -1259,6 +1294,7 @@ module jobq_tb;
           enc_verdict.job <= JOB_INDEX_WIDTH'(commands[id].job);
           enc_verdict.zero <= 1'b1;
           enc_verdict.corrected <= '0;
+          enc_verdict.up <= '0;
           enc_verdict.attempt <= '0;
         end
       end
@@ -1450,6 +1486,8 @@ module jobq_tb;
     random_abort_pct = 0;
     random_bank_pct = 0;
     random_hold_pct = 0;
+    random_stamp_pct = 5;
+    stamp_flip_on_admit = 1'b0;
     seq_bank = '0;
     seq_hold = '0;
     next_script = '{
@@ -1457,10 +1495,12 @@ module jobq_tb;
         framing: 3'b000,
         zero: 1'b1,
         corrected: 0,
+        up: 0,
         verdict_delay: 4,
         load_zero: 1'b0,
         soft_zero_at: 2,
-        soft_corrected: 9
+        soft_corrected: 9,
+        soft_up: 4
     };
   endtask
 
@@ -1470,6 +1510,7 @@ module jobq_tb;
     next_script.framing = framing;
     next_script.zero = zero;
     next_script.corrected = corrected;
+    next_script.up = corrected - corrected / 3;
     next_script.verdict_delay = verdict_delay;
   endtask
 
@@ -1477,6 +1518,7 @@ module jobq_tb;
     next_script.load_zero = load_zero;
     next_script.soft_zero_at = soft_zero_at;
     next_script.soft_corrected = soft_corrected;
+    next_script.soft_up = soft_corrected / 2;
   endtask
 
   task automatic default_profiles();
@@ -1484,6 +1526,7 @@ module jobq_tb;
       for (int bank = 0; bank < BANK_COUNT; bank++) begin
         profile_cfg[slot][bank] = make_cfg(CODE_1023_813, 0, 3'b101);
         profile_parity_ok[slot][bank] = 1'b1;
+        profile_limit[slot][bank] = 1 + 37 * slot + 500 * bank;
       end
     end
   endtask
@@ -1999,6 +2042,79 @@ module jobq_tb;
     expect_outcome(ids[0], STATUS_OK, STAGE_HARD, 1'b0);
   endtask
 
+  // Tracking fields: the stamp bit as it stands in the handshake cycle, the limit of the bound
+  // bank and the up count of the verdict that gives the corrected count
+  task automatic test_tracking();
+    int ids[8];
+    bit old_stamp;
+    $display("[%0d] stamp, limit and up count", cycle);
+    default_knobs();
+    default_profiles();
+    random_stamp_pct = 0;
+    set_profile(1, 0, CODE_255_191, 0, 3'b001, 1'b1);
+    set_profile(1, 1, CODE_255_191, 0, 3'b010, 1'b1);
+    set_profile(2, 0, CODE_63_45, 0, 3'b011, 1'b1);
+    profile_limit[1][0] = 1023;
+    profile_limit[1][1] = 0;
+    profile_limit[2][0] = 517;
+
+    // Toggled at the edge that ends the handshake cycle: the job keeps the old bit
+    script(2, 3'b000, 1'b1, 12, 4);
+    old_stamp = env_stamp[1];
+    stamp_flip_on_admit = 1'b1;
+    decode(8'h60, 1, 2'd1, ids[0]);
+    stamp_flip_on_admit = 1'b0;
+    check(env_stamp[1] == !old_stamp, "stamp bit of slot 1 not toggled at the admission");
+
+    // Toggled at the edge that starts the handshake cycle: the job takes the new bit
+    seq_hold = 8'h02;
+    present(8'h61, 1, 2'd1, 2'd0);
+    @(posedge clk);
+    env_stamp[1] <= old_stamp;
+    @(negedge clk);
+    seq_hold = '0;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    ids[1] = admitted_total - 1;
+    check(commands[ids[1]].tag == 8'h61, "held command not admitted after the hold");
+
+    // Bank 1 has tracking off, and an INVALID command keeps its stamp bit
+    seq_bank = 8'h02;
+    script(2, 3'b000, 1'b1, 0, 4);
+    soft_script(1'b0, 3, 21);
+    decode(8'h62, 1, 2'd1, ids[2]);
+    send(8'h63, 1, 2'd3, 2'd1, ids[3]);
+    seq_bank = '0;
+
+    // Up counts of a failed HARD verdict are dropped, those of the soft verdict kept
+    script(2, 3'b000, 1'b0, 30, 4);
+    soft_script(1'b0, 1, 18);
+    decode(8'h64, 2, 2'd1, ids[4]);
+    script(2, 3'b000, 1'b0, 9, 4);
+    decode(8'h65, 1, 2'd1, ids[5]);
+    wait_idle();
+
+    check(
+        commands[ids[0]].accepted.stamp == old_stamp && commands[ids[0]].accepted.limit == 1023 &&
+              commands[ids[0]].accepted.corrected == 12 && commands[ids[0]].accepted.up == 8,
+        $sformatf("stamp toggled with the admission: %s", show(commands[ids[0]].accepted)));
+    check(commands[ids[1]].accepted.stamp == old_stamp && commands[ids[1]].accepted.limit == 1023,
+          $sformatf("stamp toggled before the admission: %s", show(commands[ids[1]].accepted)));
+    check(
+        commands[ids[2]].accepted.limit == 0 && commands[ids[2]].accepted.stage == STAGE_SOFT1 &&
+              commands[ids[2]].accepted.corrected == 21 && commands[ids[2]].accepted.up == 10,
+        $sformatf("limit 0 and soft up count: %s", show(commands[ids[2]].accepted)));
+    expect_outcome(ids[3], STATUS_INVALID, STAGE_NONE, 1'b0);
+    check(commands[ids[3]].accepted.stamp == old_stamp && commands[ids[3]].accepted.limit == 0,
+          $sformatf("INVALID record: %s", show(commands[ids[3]].accepted)));
+    check(
+        commands[ids[4]].accepted.limit == 517 && commands[ids[4]].accepted.corrected == 18 &&
+              commands[ids[4]].accepted.up == 9,
+        $sformatf("escalated job: %s", show(commands[ids[4]].accepted)));
+    expect_outcome(ids[5], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
+    check(commands[ids[5]].accepted.up == 0 && commands[ids[5]].accepted.limit == 1023, $sformatf(
+          "UNCORRECTABLE record: %s", show(commands[ids[5]].accepted)));
+  endtask
 
   // Soft path
   function automatic int soft_iterations(int id);
@@ -2770,6 +2886,7 @@ module jobq_tb;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       for (int bank = 0; bank < BANK_COUNT; bank++) begin
         set_soft_fields(slot, bank, $urandom_range(8, 1), $urandom_range(8, 1), $urandom_range(8, 1));
+        profile_limit[slot][bank] = percent(20) ? 0 : $urandom_range(1023);
       end
     end
   endtask
@@ -2801,6 +2918,7 @@ module jobq_tb;
     random_bank_pct = 3;
     random_hold_pct = 3;
     tag_pool = 63;
+    random_stamp_pct = 20;
     for (int index = 0; index < count; index++) begin
       op = percent(95) ? (percent(85) ? 2'd0 : 2'd1) : 2'($urandom_range(2, 3));
       reads = percent(90) ? (percent(50) ? 2'd1 : 2'd3) : (percent(50) ? 2'd0 : 2'd2);
@@ -2808,6 +2926,8 @@ module jobq_tb;
       script($urandom_range(percent(10) ? 40 : 6), percent(92) ? 3'b000 : 3'($urandom_range(7)),
              percent(70), $urandom_range(15), $urandom_range(60));
       soft_script(percent(15), $urandom_range(9), $urandom_range(60));
+      next_script.up = $urandom_range(next_script.corrected);
+      next_script.soft_up = $urandom_range(next_script.soft_corrected);
       send(TAG_WIDTH'($urandom_range(tag_pool)), SLOT_WIDTH'($urandom_range(7)), reads, op, id);
       if (index == reset_at) begin
         idle(5);
@@ -2854,6 +2974,7 @@ module jobq_tb;
     env_hold = '0;
     env_abort_tag = '0;
     env_complete_rec = '0;
+    env_stamp = '0;
     tag_pool = 255;
     seq_restart_limit = RESTART_LIMIT_RESET;
     seq_flag_valid = 1'b0;
@@ -2886,6 +3007,7 @@ module jobq_tb;
     test_slot_hold();
     test_reuse_timing();
     test_reset();
+    test_tracking();
     test_soft_paths();
     test_soft_kmax();
     test_soft_speculation();
