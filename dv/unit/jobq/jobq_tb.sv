@@ -1896,7 +1896,7 @@ module jobq_tb;
     // Presented and waiting, taken in the abort cycle, and taken admitted_before the abort
     done_ready_manual_mode = 1'b1;
     done_ready_manual = 1'b0;
-    script(1, 3'b000, 1'b1, 0, 0);
+    script(1, 3'b000, 1'b1, 6, 0);
     decode(8'hB0, 0, 2'd1, ids[0]);
     decode(8'hB1, 0, 2'd1, ids[1]);
     decode(8'hB2, 0, 2'd1, ids[2]);
@@ -1922,6 +1922,8 @@ module jobq_tb;
     expect_outcome(ids[0], STATUS_ABORTED, STAGE_NONE, 1'b0);
     expect_outcome(ids[1], STATUS_OK, STAGE_HARD, 1'b0);
     expect_outcome(ids[2], STATUS_OK, STAGE_HARD, 1'b0);
+    check(commands[ids[0]].accepted.up == 0 && commands[ids[1]].accepted.up == 4,
+          "up count of a record aborted while presented, or of one taken in the abort cycle");
 
     // A tag that is not live
     decode(8'hB3, 0, 2'd1, ids[3]);
