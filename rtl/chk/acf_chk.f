@@ -10,6 +10,7 @@ acf_syn_chk.sv
 acf_mlgd_chk.sv
 acf_mem_chk.sv
 acf_out_chk.sv
+acf_out_track_chk.sv
 acf_top_chk.sv
 acf_line_chk.sv
 acf_bund_chk.sv
