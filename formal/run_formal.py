@@ -30,6 +30,8 @@ TASKS = [
     ("acf_jobq.sby", "cover", "cover"),
     ("acf_regs.sby", "prove", "prove"),
     ("acf_regs.sby", "cover", "cover"),
+    ("acf_out_track.sby", "prove", "prove"),
+    ("acf_out_track.sby", "cover", "cover"),
 ]
 
 # Proofs whose base case holds but whose induction does not close yet. Such a task still runs and
