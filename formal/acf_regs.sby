@@ -24,6 +24,7 @@ acf_abort_if.sv
 acf_pass_if.sv
 acf_stat_if.sv
 acf_inject_if.sv
+acf_track_if.sv
 acf_regs_pkg.sv
 acf_regs_apb.sv
 acf_regs_commit.sv
@@ -39,6 +40,7 @@ acf_regs_formal.sv
 ../rtl/if/acf_pass_if.sv
 ../rtl/if/acf_stat_if.sv
 ../rtl/if/acf_inject_if.sv
+../rtl/if/acf_track_if.sv
 ../rtl/regs/acf_regs_pkg.sv
 ../rtl/regs/acf_regs_apb.sv
 ../rtl/regs/acf_regs_commit.sv

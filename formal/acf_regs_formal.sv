@@ -4,8 +4,8 @@
 // tracking admits into the admission bank the unit shows, never into a held slot, and releases only
 // jobs it holds, which we count per slot and bank in a shadow. Commits are seen on the APB pins.
 // Every profile write carries the (63,45) code. We check the drain rules against the shadow, so the
-// live counters themselves are checked too. RESTART_LIMIT, CONTEXTS and STATE_INJECT are checked
-// from the bus as well.
+// live counters themselves are checked too. RESTART_LIMIT, CONTEXTS, TRACK_BOUND, STATE_INJECT and
+// the limit field of the one-read map word are checked from the bus as well.
 module acf_regs_formal
   import acf_pkg::*;
   import acf_regs_pkg::*;
@@ -60,6 +60,7 @@ module acf_regs_formal
   acf_pass_if pass ();
   acf_stat_if stat ();
   acf_inject_if inject ();
+  acf_track_if track ();
 
   logic                  pready;
   logic [WORD_WIDTH-1:0] prdata;
@@ -83,7 +84,8 @@ module acf_regs_formal
       .abort   (abort),
       .pass_mon(pass),
       .stat    (stat),
-      .inject  (inject)
+      .inject  (inject),
+      .track   (track)
   );
 
   assign admit.admit_valid = rst_n && admit_valid;
@@ -311,8 +313,7 @@ module acf_regs_formal
   logic [RESTART_WIDTH-1:0] limit_shadow;
   logic inject_in_range;
 
-  assign limit_accepted = apb_done && pwrite && paddr == REG_RESTART_LIMIT && pstrb[0] &&
-      !pslverr;
+  assign limit_accepted = apb_done && pwrite && paddr == REG_RESTART_LIMIT && pstrb[0] && !pslverr;
   assign inject_accepted = apb_done && pwrite && paddr == REG_STATE_INJECT && !pslverr;
   assign contexts_write = apb_done && pwrite && paddr == REG_CONTEXTS && pstrb[0];
   assign contexts_valid = pwdata[CONTEXTS_WIDTH-1:0] >= CONTEXTS_MIN &&
@@ -356,6 +357,45 @@ module acf_regs_formal
       inject.store == store_e'(inject_data_previous[INJECT_STORE_LSB+:STORE_WIDTH]) &&
       inject.index == inject_data_previous[INJECT_INDEX_LSB+:POS_WIDTH]));
 
+  // Tracking bound: byte 0 carries the field, and a reserved bit in any written byte is refused.
+  // The output unit sees an accepted write in its access cycle.
+  logic bound_access;
+  logic bound_refused;
+  logic bound_accepted;
+  logic [BOUND_WIDTH-1:0] bound_shadow;
+  logic [WORD_WIDTH-1:0] written_bytes;
+
+  assign written_bytes  = pwdata & {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign bound_access   = apb_done && pwrite && paddr == REG_TRACK_BOUND;
+  assign bound_refused  = pstrb[0] && (written_bytes >> BOUND_WIDTH) != '0;
+  assign bound_accepted = bound_access && pstrb[0] && !bound_refused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bound_shadow <= BOUND_RESET;
+    end else if (bound_accepted) begin
+      bound_shadow <= pwdata[BOUND_WIDTH-1:0];
+    end
+  end
+
+  a_bound_register :
+  assert property (@(posedge clk) !rst_n || track.bound == bound_shadow);
+  a_bound_refused :
+  assert property (@(posedge clk) !rst_n || !bound_access || pslverr == bound_refused);
+  a_bound_write :
+  assert property (@(posedge clk) !rst_n || (track.bound_write == bound_accepted &&
+      (!track.bound_write || track.bound_value == pwdata[BOUND_WIDTH-1:0])));
+
+  // A staging write of the one-read map word whose limit field reaches 1024 is refused
+  logic map1_staging_write;
+
+  assign map1_staging_write = apb_done && pwrite && profile_offset < PROFILE_SPAN &&
+      profile_offset[PROFILE_SLOT_LSB-1:0] == PROFILE_SLOT_LSB'(4);
+
+  a_map1_limit_refused :
+  assert property (@(posedge clk) !rst_n || !map1_staging_write || pstrb[3:2] != 2'b11 ||
+      32'(pwdata[MAP1_LIMIT_LSB+:LIMIT_FIELD_WIDTH]) < (1 << LIMIT_WIDTH) || pslverr);
+
   // Reachability of the cases above
   c_inject_bundle :
   cover property (@(posedge clk) rst_n && inject.valid && inject.store == STORE_BUNDLE &&
@@ -373,5 +413,12 @@ module acf_regs_formal
   cover property (@(posedge clk) rst_n && commit_admit_previous[1]);
   c_hold_released :
   cover property (@(posedge clk) rst_n && waiting_drained_previous[2]);
+  c_bound_written :
+  cover property (@(posedge clk) rst_n && track.bound_write && track.bound_value == BOUND_WIDTH'(5));
+  c_bound_refused :
+  cover property (@(posedge clk) rst_n && bound_access && pslverr);
+  c_map1_limit_accepted :
+  cover property (@(posedge clk) rst_n && map1_staging_write && !pslverr &&
+      pwdata[MAP1_LIMIT_LSB+:LIMIT_FIELD_WIDTH] == LIMIT_FIELD_WIDTH'(1023));
 
 endmodule

@@ -1,8 +1,8 @@
 // Register file of the codec, behind an APB4 slave port. It holds the profile slots with their
 // commit and drain tracking, the live-job counts, profile and state parity injection, abort by tag,
-// the restart limit, the context count and the drop counter, and it forwards 0x400 to 0x7FF to the output unit with
-// one wait state. Local registers answer in the first access cycle from the request captured in
-// the setup phase.
+// the restart limit, the context count, the tracking bound and the drop counter, and it forwards
+// 0x400 to 0x7FF to the output unit with one wait state. Local registers answer in the first
+// access cycle from the request captured in the setup phase.
 module acf_regs
   import acf_pkg::*;
   import acf_regs_pkg::*;
@@ -29,7 +29,8 @@ module acf_regs
     acf_abort_if.source  abort,
     acf_pass_if.monitor  pass_mon,
     acf_stat_if.regs     stat,
-    acf_inject_if.source inject
+    acf_inject_if.source inject,
+    acf_track_if.regs    track
 );
 
   // Address fields
@@ -49,6 +50,7 @@ module acf_regs
   localparam int unsigned DROP_COUNT_WIDTH = 16;
   localparam logic [WORD_WIDTH-1:0] RESTART_LIMIT_MASK = (1 << RESTART_WIDTH) - 1;
   localparam logic [WORD_WIDTH-1:0] CONTEXTS_MASK = (1 << CONTEXTS_WIDTH) - 1;
+  localparam logic [WORD_WIDTH-1:0] BOUND_MASK = (1 << BOUND_WIDTH) - 1;
   localparam logic [POS_WIDTH-1:0] RING_SLOTS = POS_WIDTH'(MAX_N);
   localparam logic [POS_WIDTH-1:0] BUNDLE_SLOTS = POS_WIDTH'(MAX_Q + 1);
   localparam logic [PROFILE_WORD_WIDTH-1:0] CFG_WORD = 2'd0;
@@ -67,6 +69,7 @@ module acf_regs
     TARGET_RESTART_LIMIT,
     TARGET_STATE_INJECT,
     TARGET_CONTEXTS,
+    TARGET_TRACK_BOUND,
     TARGET_LIVE,
     TARGET_STAGING,
     TARGET_BANK
@@ -115,6 +118,7 @@ module acf_regs
   logic           [        WORD_WIDTH-1:0] strobe_mask;
   logic                                    limit_error;
   logic                                    contexts_error;
+  logic                                    bound_error;
   store_e                                  state_store;
   logic           [         POS_WIDTH-1:0] state_index;
   logic           [     CONTEXT_WIDTH-1:0] state_context;
@@ -128,6 +132,7 @@ module acf_regs
   logic                                    drop_clear;
   logic                                    limit_write;
   logic                                    contexts_write;
+  logic                                    bound_write;
   logic                                    state_inject_write;
 
   // Commit state and profiles
@@ -143,9 +148,10 @@ module acf_regs
   logic           [         TAG_WIDTH-1:0] abort_tag;
   logic           [  DROP_COUNT_WIDTH-1:0] drop_count;
 
-  // Restart limit, context count and state parity injection
+  // Restart limit, context count, tracking bound and state parity injection
   logic           [     RESTART_WIDTH-1:0] restart_limit;
   logic           [    CONTEXTS_WIDTH-1:0] contexts;
+  logic           [       BOUND_WIDTH-1:0] track_bound;
   logic                                    inject_valid;
   logic                                    inject_at_once;
   logic           [     CONTEXT_WIDTH-1:0] inject_context;
@@ -207,6 +213,7 @@ module acf_regs
       REG_RESTART_LIMIT: decode_target = TARGET_RESTART_LIMIT;
       REG_STATE_INJECT:  decode_target = TARGET_STATE_INJECT;
       REG_CONTEXTS:      decode_target = TARGET_CONTEXTS;
+      REG_TRACK_BOUND:   decode_target = TARGET_TRACK_BOUND;
       default:           decode_target = TARGET_NONE;
     endcase
 
@@ -256,6 +263,7 @@ module acf_regs
   assign limit_error = request_strb[0] && (request_wdata & strobe_mask & ~RESTART_LIMIT_MASK) != '0;
   assign contexts_error = request_strb[0] && ((request_wdata & strobe_mask & ~CONTEXTS_MASK) != '0 ||
       request_wdata[CONTEXTS_WIDTH-1:0] < CONTEXTS_MIN);
+  assign bound_error = request_strb[0] && (request_wdata & strobe_mask & ~BOUND_MASK) != '0;
 
   // State injection: whole word only, an index inside the largest code's store and an existing
   // context. The channel ring is shared, but its context field is still checked.
@@ -277,7 +285,7 @@ module acf_regs
     end
     case (target_word)
       CFG_WORD:  merged_valid = cfg_word_valid(merged);
-      MAP1_WORD: merged_valid = map_word_valid(merged, MAP1_ENTRIES);
+      MAP1_WORD: merged_valid = map1_word_valid(merged);
       default:   merged_valid = map_word_valid(merged, MAP3_WORD_ENTRIES);
     endcase
   end
@@ -315,6 +323,10 @@ module acf_regs
         local_rdata = WORD_WIDTH'(contexts);
         local_error = request_write && contexts_error;
       end
+      TARGET_TRACK_BOUND: begin
+        local_rdata = WORD_WIDTH'(track_bound);
+        local_error = request_write && bound_error;
+      end
       TARGET_LIVE: begin
         local_rdata = WORD_WIDTH'(live[target_slot][0]) |
             (WORD_WIDTH'(live[target_slot][1]) << LIVE_BANK_STRIDE);
@@ -345,6 +357,7 @@ module acf_regs
   assign drop_clear = write && target == TARGET_DROP_COUNT;
   assign limit_write = write && target == TARGET_RESTART_LIMIT && request_strb[0] && !limit_error;
   assign contexts_write = write && target == TARGET_CONTEXTS && request_strb[0] && !contexts_error;
+  assign bound_write = write && target == TARGET_TRACK_BOUND && request_strb[0] && !bound_error;
   assign state_inject_write = write && target == TARGET_STATE_INJECT && !state_inject_error;
 
   // Commit and drain
@@ -432,6 +445,20 @@ module acf_regs
   end
 
   assign admit.contexts = contexts;
+
+  // Tracking bound. The output unit sees a write in its access cycle, so that it clamps the
+  // offsets at the same edge as this register takes the new bound.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_bound <= BOUND_RESET;
+    end else if (bound_write) begin
+      track_bound <= request_wdata[BOUND_WIDTH-1:0];
+    end
+  end
+
+  assign track.bound       = track_bound;
+  assign track.bound_write = bound_write;
+  assign track.bound_value = request_wdata[BOUND_WIDTH-1:0];
 
   // State parity injection, a pulse in the cycle after the access like an abort
   always_ff @(posedge clk) begin
