@@ -1,5 +1,5 @@
-// Per-slot completion and state parity error counters, the last state parity error and the
-// interrupt registers, at 0x400 and above
+// Per-slot completion and state parity error counters, the last state parity error, the tracker's
+// offset and accumulator registers and the interrupt registers, at 0x400 and above
 module acf_out_regs
   import acf_pkg::*;
 (
@@ -11,6 +11,7 @@ module acf_out_regs
     input stage_e                        cpl_stage,
     input logic    [     ITER_WIDTH-1:0] cpl_iterations,
     input logic    [BIT_COUNT_WIDTH-1:0] cpl_corrected,
+    input logic    [BIT_COUNT_WIDTH-1:0] cpl_up,
     input logic    [     SLOT_WIDTH-1:0] cpl_slot,
 
     input logic                       error_valid,
@@ -19,6 +20,15 @@ module acf_out_regs
     input logic   [CONTEXT_WIDTH-1:0] error_context,
     input store_e                     error_store,
     input logic                       error_bit_phase,
+
+    // Tracker state and offset writes
+    input  logic         [BOUND_WIDTH-1:0] bound,
+    input  offset_t      [ SLOT_COUNT-1:0] offset,
+    input  accumulator_t [ SLOT_COUNT-1:0] accumulator,
+    input  logic                           at_bound,
+    output logic                           offset_write,
+    output logic         [ SLOT_WIDTH-1:0] offset_write_slot,
+    output offset_t                        offset_write_value,
 
     output logic irq,
 
@@ -32,6 +42,8 @@ module acf_out_regs
   localparam int unsigned UNCORRECTABLE_WORD = COUNTER_UNCORRECTABLE_OFFSET >> REG_WORD_LSB;
   localparam int unsigned HISTOGRAM_WORD = COUNTER_HISTOGRAM_OFFSET >> REG_WORD_LSB;
   localparam int unsigned STATE_ERRORS_WORD = COUNTER_STATE_ERRORS_OFFSET >> REG_WORD_LSB;
+  localparam int unsigned UP_WORD = COUNTER_UP_OFFSET >> REG_WORD_LSB;
+  localparam int unsigned TRACK_RANGE_LSB = REG_WORD_LSB + SLOT_WIDTH;
   localparam logic [APB_ADDR_WIDTH-1:0] COUNTER_END =
       REG_COUNTER_BASE + APB_ADDR_WIDTH'(SLOT_COUNT * COUNTER_SLOT_STRIDE);
 
@@ -86,6 +98,9 @@ module acf_out_regs
   logic [                 SLOT_WIDTH-1:0] counter_slot;
   logic [         COUNTER_WORD_WIDTH-1:0] counter_word;
   logic                                   counter_hit;
+  logic                                   offset_hit;
+  logic                                   accumulator_hit;
+  logic [                 SLOT_WIDTH-1:0] track_slot;
   logic                                   mapped;
 
   assign access_write = stat.req && stat.write;
@@ -97,12 +112,36 @@ module acf_out_regs
   assign counter_word = counter_offset[REG_WORD_LSB+:COUNTER_WORD_WIDTH];
   assign counter_hit = stat.addr >= REG_COUNTER_BASE && stat.addr < COUNTER_END &&
       counter_offset[REG_WORD_LSB-1:0] == '0 &&
-      counter_word <= COUNTER_WORD_WIDTH'(STATE_ERRORS_WORD);
-  assign mapped = irq_status_hit || irq_enable_hit || error_last_hit || counter_hit;
+      counter_word <= COUNTER_WORD_WIDTH'(UP_WORD);
+  assign offset_hit = stat.addr[APB_ADDR_WIDTH-1:TRACK_RANGE_LSB] ==
+      REG_TRACK_OFFSET_BASE[APB_ADDR_WIDTH-1:TRACK_RANGE_LSB] &&
+      stat.addr[REG_WORD_LSB-1:0] == '0;
+  assign accumulator_hit = stat.addr[APB_ADDR_WIDTH-1:TRACK_RANGE_LSB] ==
+      REG_TRACK_ACCUMULATOR_BASE[APB_ADDR_WIDTH-1:TRACK_RANGE_LSB] &&
+      stat.addr[REG_WORD_LSB-1:0] == '0;
+  assign track_slot = stat.addr[REG_WORD_LSB+:SLOT_WIDTH];
+  assign mapped = irq_status_hit || irq_enable_hit || error_last_hit || counter_hit ||
+      offset_hit || accumulator_hit;
 
-  if (STATE_ERRORS_WORD != HISTOGRAM_WORD + HISTOGRAM_BINS) begin : g_counter_map_check
+  if (STATE_ERRORS_WORD != HISTOGRAM_WORD + HISTOGRAM_BINS || UP_WORD != STATE_ERRORS_WORD + 1)
+  begin : g_counter_map_check
     $error("the counters of a slot must sit in consecutive words");
   end
+
+  // Offset write. The value is a 32-bit two's complement number that must lie within the bound,
+  // and only a whole-word write is taken.
+  logic signed [WORD_WIDTH-1:0] offset_request;
+  logic signed [WORD_WIDTH-1:0] offset_limit;
+  logic                         offset_accepted;
+
+  assign offset_request = signed'(stat.wdata);
+  assign offset_limit = signed'(WORD_WIDTH'(bound));
+  assign offset_accepted = stat.strb == '1 && offset_request <= offset_limit &&
+      offset_request >= -offset_limit;
+
+  assign offset_write = access_write && offset_hit && offset_accepted;
+  assign offset_write_slot = track_slot;
+  assign offset_write_value = offset_t'(stat.wdata[OFFSET_WIDTH-1:0]);
 
   // Counters
   counter_t [     SLOT_COUNT-1:0]                     corrected_count;
@@ -113,6 +152,8 @@ module acf_out_regs
   logic     [     SLOT_COUNT-1:0][HISTOGRAM_BINS-1:0] histogram_carry;
   counter_t [     SLOT_COUNT-1:0]                     state_count;
   logic     [     SLOT_COUNT-1:0]                     state_carry;
+  counter_t [     SLOT_COUNT-1:0]                     up_count;
+  logic     [     SLOT_COUNT-1:0]                     up_carry;
   logic                                               count_corrected;
   logic                                               count_uncorrectable;
   logic                                               count_histogram;
@@ -125,6 +166,7 @@ module acf_out_regs
   logic                                               event_histogram;
   logic     [     ITER_WIDTH-1:0]                     event_iterations;
   logic     [BIT_COUNT_WIDTH-1:0]                     event_amount;
+  logic     [BIT_COUNT_WIDTH-1:0]                     event_up;
   logic     [     SLOT_WIDTH-1:0]                     event_slot;
 
   always_ff @(posedge clk) begin
@@ -144,6 +186,7 @@ module acf_out_regs
           cpl_iterations < ITER_WIDTH'(HISTOGRAM_BINS);
       event_iterations <= cpl_iterations;
       event_amount <= cpl_corrected;
+      event_up <= cpl_up;
       event_slot <= cpl_slot;
     end
   end
@@ -192,6 +235,9 @@ module acf_out_regs
   logic           [SLOT_COUNT-1:0]                     clear_state;
   amount_t        [SLOT_COUNT-1:0]                     add_state;
   counter_state_t [SLOT_COUNT-1:0]                     next_state;
+  logic           [SLOT_COUNT-1:0]                     clear_up;
+  amount_t        [SLOT_COUNT-1:0]                     add_up;
+  counter_state_t [SLOT_COUNT-1:0]                     next_up;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
@@ -229,6 +275,10 @@ module acf_out_regs
       add_state[slot] = amount_t'(error_event_valid && error_event_slot == SLOT_WIDTH'(slot));
       next_state[slot] =
           counter_step(state_count[slot], state_carry[slot], add_state[slot], clear_state[slot]);
+      clear_up[slot] = access_write && counter_hit && counter_slot == SLOT_WIDTH'(slot) &&
+          counter_word == COUNTER_WORD_WIDTH'(UP_WORD);
+      add_up[slot] = (count_corrected && event_slot == SLOT_WIDTH'(slot)) ? event_up : '0;
+      next_up[slot] = counter_step(up_count[slot], up_carry[slot], add_up[slot], clear_up[slot]);
     end
   end
 
@@ -242,6 +292,8 @@ module acf_out_regs
       histogram_carry <= '0;
       state_count <= '0;
       state_carry <= '0;
+      up_count <= '0;
+      up_carry <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
         {corrected_carry[slot], corrected_count[slot]} <= next_corrected[slot];
@@ -250,6 +302,7 @@ module acf_out_regs
           {histogram_carry[slot][bin], histogram_count[slot][bin]} <= next_histogram[slot][bin];
         end
         {state_carry[slot], state_count[slot]} <= next_state[slot];
+        {up_carry[slot], up_count[slot]} <= next_up[slot];
       end
     end
   end
@@ -304,6 +357,7 @@ module acf_out_regs
     irq_event[IRQ_DROP] = stat.event_drop;
     irq_event[IRQ_COMMIT] = stat.event_commit;
     irq_event[IRQ_STATE] = error_event_valid;
+    irq_event[IRQ_TRACK] = at_bound;
   end
 
   assign irq_clear = (access_write && irq_status_hit && stat.strb[0]) ?
@@ -322,10 +376,6 @@ module acf_out_regs
   end
 
   assign irq = rst_n && irq_line;
-
-  // Counters clear on any write, and the interrupt fields sit in byte 0
-  logic unused_write_bits;
-  assign unused_write_bits = ^{stat.wdata[WORD_WIDTH-1:IRQ_WIDTH], stat.strb[STRB_WIDTH-1:1]};
 
   // Counter read, with the pending carry added after the mux
   counter_t                  read_count;
@@ -353,6 +403,10 @@ module acf_out_regs
       read_count = state_count[counter_slot];
       read_carry = state_carry[counter_slot];
     end
+    if (counter_word == COUNTER_WORD_WIDTH'(UP_WORD)) begin
+      read_count = up_count[counter_slot];
+      read_carry = up_carry[counter_slot];
+    end
   end
 
   // Register read, answered in the next cycle
@@ -362,6 +416,17 @@ module acf_out_regs
     if (irq_enable_hit) read_value = WORD_WIDTH'(irq_enable);
     if (error_last_hit) read_value = error_last;
     if (counter_hit) read_value = counter_value(read_count, read_carry);
+    if (offset_hit) begin
+      read_value = {
+        {(WORD_WIDTH - OFFSET_WIDTH) {offset[track_slot][OFFSET_WIDTH-1]}}, offset[track_slot]
+      };
+    end
+    if (accumulator_hit) begin
+      read_value = {
+        {(WORD_WIDTH - ACCUMULATOR_WIDTH) {accumulator[track_slot][ACCUMULATOR_WIDTH-1]}},
+        accumulator[track_slot]
+      };
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -370,7 +435,8 @@ module acf_out_regs
       stat.error <= 1'b0;
     end else begin
       stat.rdata <= (stat.req && !stat.write) ? read_value : '0;
-      stat.error <= stat.req && (!mapped || (stat.write && error_last_hit));
+      stat.error <= stat.req && (!mapped || (stat.write && (error_last_hit || accumulator_hit ||
+          (offset_hit && !offset_accepted))));
     end
   end
 
