@@ -2,8 +2,8 @@
 // between the paths when both have one, streams the job's data from its staging or read-buffer
 // region and then presents its completion. Reads start in the cycle a record is taken and run
 // ahead into a small prefetch FIFO, so the next job's first beat follows a completion handshake
-// after two idle cycles. The unit also holds the per-slot counters, the last state parity error
-// and the interrupt registers.
+// after two idle cycles. The unit also holds the per-slot counters, the last state parity error,
+// the interrupt registers and the read-threshold tracker, which the OK decodes of each slot steer.
 module acf_out
   import acf_pkg::*;
 (
@@ -24,9 +24,12 @@ module acf_out
     output logic [    STAGE_WIDTH-1:0] cpl_stage,
     output logic [     ITER_WIDTH-1:0] cpl_iterations,
     output logic [BIT_COUNT_WIDTH-1:0] cpl_corrected,
+    output logic [BIT_COUNT_WIDTH-1:0] cpl_up,
     output logic [     SLOT_WIDTH-1:0] cpl_slot,
     output logic                       cpl_bank,
     output logic [  RESTART_WIDTH-1:0] cpl_restarts,
+
+    output logic [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset,
 
     output logic irq,
 
@@ -40,7 +43,9 @@ module acf_out
 
     acf_abort_if.sink      abort,
     acf_stat_if.out        stat,
-    acf_state_error_if.out state_error
+    acf_state_error_if.out state_error,
+    acf_track_if.out       track,
+    acf_stamp_if.out       stamp
 );
 
   localparam int unsigned PREFETCH_DEPTH = 4;
@@ -93,6 +98,7 @@ module acf_out
     result.status = STATUS_ABORTED;
     result.source = SOURCE_NONE;
     result.corrected = '0;
+    result.up = '0;
     result.retry = 1'b0;
     result.stage = STAGE_NONE;
     result.iterations = '0;
@@ -321,6 +327,7 @@ module acf_out
   assign cpl_stage = record.stage;
   assign cpl_iterations = record.iterations;
   assign cpl_corrected = record.corrected;
+  assign cpl_up = record.up;
   assign cpl_slot = record.slot;
   assign cpl_bank = record.bank;
   assign cpl_restarts = record.restarts;
@@ -345,23 +352,64 @@ module acf_out
   assign error_store = state_error.store;
   assign error_bit_phase = state_error.bit_phase;
 
+  // Read-threshold tracking
+  logic                          offset_write;
+  logic         [SLOT_WIDTH-1:0] offset_write_slot;
+  offset_t                       offset_write_value;
+  offset_t      [SLOT_COUNT-1:0] track_offset;
+  accumulator_t [SLOT_COUNT-1:0] track_accumulator;
+  logic         [SLOT_COUNT-1:0] track_stamp;
+  logic                          track_at_bound;
+
+  acf_out_track u_track (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cpl_handshake     (cpl_handshake),
+      .cpl_status        (record.status),
+      .cpl_stage         (record.stage),
+      .cpl_slot          (record.slot),
+      .cpl_limit         (record.limit),
+      .cpl_stamp         (record.stamp),
+      .cpl_corrected     (record.corrected),
+      .cpl_up            (record.up),
+      .offset_write      (offset_write),
+      .offset_write_slot (offset_write_slot),
+      .offset_write_value(offset_write_value),
+      .track             (track),
+      .offset            (track_offset),
+      .accumulator       (track_accumulator),
+      .stamp             (track_stamp),
+      .at_bound          (track_at_bound)
+  );
+
+  assign read_offset = track_offset;
+  assign stamp.stamp = track_stamp;
+
   acf_out_regs u_regs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cpl_handshake  (cpl_handshake),
-      .cpl_status     (record.status),
-      .cpl_stage      (record.stage),
-      .cpl_iterations (record.iterations),
-      .cpl_corrected  (record.corrected),
-      .cpl_slot       (record.slot),
-      .error_valid    (error_valid),
-      .error_tag      (error_tag),
-      .error_slot     (error_slot),
-      .error_context  (error_context),
-      .error_store    (error_store),
-      .error_bit_phase(error_bit_phase),
-      .irq            (irq),
-      .stat           (stat)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cpl_handshake     (cpl_handshake),
+      .cpl_status        (record.status),
+      .cpl_stage         (record.stage),
+      .cpl_iterations    (record.iterations),
+      .cpl_corrected     (record.corrected),
+      .cpl_up            (record.up),
+      .cpl_slot          (record.slot),
+      .error_valid       (error_valid),
+      .error_tag         (error_tag),
+      .error_slot        (error_slot),
+      .error_context     (error_context),
+      .error_store       (error_store),
+      .error_bit_phase   (error_bit_phase),
+      .bound             (track.bound),
+      .offset            (track_offset),
+      .accumulator       (track_accumulator),
+      .at_bound          (track_at_bound),
+      .offset_write      (offset_write),
+      .offset_write_slot (offset_write_slot),
+      .offset_write_value(offset_write_value),
+      .irq               (irq),
+      .stat              (stat)
   );
 
 endmodule
