@@ -48,9 +48,13 @@ module acf_top
     output logic [    STAGE_WIDTH-1:0] cpl_stage,
     output logic [     ITER_WIDTH-1:0] cpl_iterations,
     output logic [BIT_COUNT_WIDTH-1:0] cpl_corrected,
+    output logic [BIT_COUNT_WIDTH-1:0] cpl_up,
     output logic [     SLOT_WIDTH-1:0] cpl_slot,
     output logic                       cpl_bank,
     output logic [  RESTART_WIDTH-1:0] cpl_restarts,
+
+    // Read-threshold offsets, slot s in bits [8s+7:8s]
+    output logic [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset,
 
     output logic irq
 );
@@ -62,6 +66,8 @@ module acf_top
   acf_dispatch_if dispatch ();
   acf_pass_if pass ();
   acf_stat_if stat ();
+  acf_track_if track ();
+  acf_stamp_if offset_stamp ();
   acf_word_if hard_words ();
   acf_word_if enc_words ();
   acf_word_if syn_words ();
@@ -121,7 +127,8 @@ module acf_top
       .abort   (abort.source),
       .pass_mon(pass.monitor),
       .stat    (stat.regs),
-      .inject  (inject.source)
+      .inject  (inject.source),
+      .track   (track.regs)
   );
 
   acf_jobq u_jobq (
@@ -150,7 +157,8 @@ module acf_top
       .line_parity (line_parity.sink),
       .acc_parity  (acc_parity.sink),
       .bit_parity  (bit_parity.sink),
-      .state_error (state_error.jobq)
+      .state_error (state_error.jobq),
+      .stamp       (offset_stamp.jobq)
   );
 
   acf_soft u_soft (
@@ -269,9 +277,11 @@ module acf_top
       .cpl_stage     (cpl_stage),
       .cpl_iterations(cpl_iterations),
       .cpl_corrected (cpl_corrected),
+      .cpl_up        (cpl_up),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
       .cpl_restarts  (cpl_restarts),
+      .read_offset   (read_offset),
       .irq           (irq),
       .hard_done     (hard_done.out),
       .soft_done     (soft_done.out),
@@ -281,7 +291,9 @@ module acf_top
       .soft_rd       (soft_rd.reader),
       .abort         (abort.sink),
       .stat          (stat.out),
-      .state_error   (state_error.out)
+      .state_error   (state_error.out),
+      .track         (track.out),
+      .stamp         (offset_stamp.out)
   );
 
 endmodule
