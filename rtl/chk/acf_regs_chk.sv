@@ -42,7 +42,10 @@ module acf_regs_chk
     input logic                        inject_at_once,
     input logic   [ CONTEXT_WIDTH-1:0] inject_context,
     input store_e                      inject_state_store,
-    input logic   [     POS_WIDTH-1:0] inject_index
+    input logic   [     POS_WIDTH-1:0] inject_index,
+
+    // Tracking bound as the output unit sees it
+    acf_track_if.regs track
 );
 
   localparam int unsigned LIVE_LIMIT = PENDING_DEPTH + FLIGHT_COUNT;
@@ -83,6 +86,15 @@ module acf_regs_chk
   logic                                inject_expected;
   logic        [       WORD_WIDTH-1:0] inject_expected_word;
 
+  // Bus view of TRACK_BOUND and of the limit field of the one-read map word
+  logic                                bound_access;
+  logic                                bound_refused;
+  logic                                bound_accepted;
+  logic                                bound_expected;
+  logic        [      BOUND_WIDTH-1:0] bound_expected_value;
+  logic        [   APB_ADDR_WIDTH-1:0] profile_offset;
+  logic                                map1_staging_write;
+
   assign apb_done = psel && penable && pready;
   assign abort_accepted = apb_done && pwrite && paddr == REG_ABORT && !pslverr;
   assign commit_accepted = apb_done && pwrite && paddr == REG_COMMIT && !pslverr;
@@ -112,6 +124,15 @@ module acf_regs_chk
       32'(state_inject_index) >= (state_inject_bundle ? MAX_Q + 1 : MAX_N) ||
       32'(state_inject_context) >= CONTEXT_COUNT;
   assign state_inject_accepted = state_inject_access && !pslverr;
+
+  assign bound_access = apb_done && pwrite && paddr == REG_TRACK_BOUND;
+  assign bound_refused = pstrb[0] && (written_bytes >> BOUND_WIDTH) != '0;
+  assign bound_accepted = bound_access && !pslverr && pstrb[0];
+
+  assign profile_offset = paddr - REG_PROFILE_BASE;
+  assign map1_staging_write = apb_done && pwrite &&
+      32'(profile_offset) < SLOT_COUNT * PROFILE_SLOT_STRIDE &&
+      32'(profile_offset) % PROFILE_SLOT_STRIDE == PROFILE_STAGING_OFFSET + 4 * PROFILE_MAP1_WORD;
 
   // A reset released at a clock edge already reads high when that edge's attempts are judged,
   // and $past looks one cycle further back. We check a cycle only when it and the one before it
@@ -148,14 +169,17 @@ module acf_regs_chk
       limit_expected    <= 1'b0;
       contexts_expected <= 1'b0;
       inject_expected   <= 1'b0;
+      bound_expected    <= 1'b0;
     end else begin
       limit_expected    <= limit_accepted;
       contexts_expected <= contexts_accepted;
       inject_expected   <= state_inject_accepted;
+      bound_expected    <= bound_accepted;
     end
     limit_expected_value    <= pwdata[RESTART_WIDTH-1:0];
     contexts_expected_value <= pwdata[CONTEXTS_WIDTH-1:0];
     inject_expected_word    <= pwdata;
+    bound_expected_value    <= pwdata[BOUND_WIDTH-1:0];
   end
 
   // Commits accepted on the bus and not yet seen as a flip
@@ -254,6 +278,46 @@ module acf_regs_chk
   contexts_held_a :
   assert property (@(posedge clk) disable iff (!settled) !contexts_expected |-> $stable(contexts))
   else fail("contexts_held_a");
+
+  // Tracking bound. The output unit clamps the offsets with the written value in the access cycle,
+  // so the write pulse must carry exactly an accepted bus write, whose 32-bit value is at most 127.
+  bound_reset_value_a :
+  assert property (@(posedge clk) rst_n && !reset_history[0] |-> track.bound == BOUND_RESET)
+  else fail("bound_reset_value_a");
+
+  bound_refusal_a :
+  assert property (@(posedge clk) disable iff (!settled) bound_access |-> pslverr == bound_refused)
+  else fail("bound_refusal_a");
+
+  bound_write_accepted_a :
+  assert property (@(posedge clk) disable iff (!settled) track.bound_write == bound_accepted)
+  else fail("bound_write_accepted_a");
+
+  bound_write_value_a :
+  assert property (@(posedge clk) disable iff (!settled)
+    track.bound_write |-> track.bound_value == pwdata[BOUND_WIDTH-1:0] &&
+        (written_bytes >> BOUND_WIDTH) == '0)
+  else fail("bound_write_value_a");
+
+  bound_quiet_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !track.bound_write)
+  else fail("bound_quiet_in_reset_a");
+
+  bound_written_a :
+  assert property (@(posedge clk) disable iff (!settled)
+    bound_expected |-> track.bound == bound_expected_value)
+  else fail("bound_written_a");
+
+  bound_held_a :
+  assert property (@(posedge clk) disable iff (!settled) !bound_expected |-> $stable(track.bound))
+  else fail("bound_held_a");
+
+  // The limit field of a map word written whole must stay below 1024
+  map1_limit_refused_a :
+  assert property (@(posedge clk) disable iff (!settled)
+    map1_staging_write && pstrb[3:2] == 2'b11 &&
+        32'(pwdata[MAP1_LIMIT_LSB+:LIMIT_FIELD_WIDTH]) >= (1 << LIMIT_WIDTH) |-> pslverr)
+  else fail("map1_limit_refused_a");
 
   // State parity injection
   inject_refusal_a :

@@ -1,6 +1,6 @@
 // Cross-unit invariants of the codec: each bound job completes once, under the bank it was admitted
-// with, never OK from a failed verdict, no bank is reused for admissions before it drained, and no
-// two phases touch one context at once.
+// with, never OK from a failed verdict, no bank is reused for admissions before it drained, no two
+// phases touch one context at once, and every read-threshold offset stays within the bound.
 module acf_top_chk
   import acf_pkg::*;
 (
@@ -25,6 +25,7 @@ module acf_top_chk
     input logic [    STAGE_WIDTH-1:0] cpl_stage,
     input logic [     ITER_WIDTH-1:0] cpl_iterations,
     input logic [BIT_COUNT_WIDTH-1:0] cpl_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] cpl_up,
     input logic [     SLOT_WIDTH-1:0] cpl_slot,
     input logic                       cpl_bank,
     input logic [  RESTART_WIDTH-1:0] cpl_restarts,
@@ -37,7 +38,10 @@ module acf_top_chk
     acf_phase_if    line_phase,
     acf_phase_if    bit_phase,
     acf_done_if     hard_done,
-    acf_done_if     soft_done
+    acf_done_if     soft_done,
+
+    input logic [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset,
+    acf_track_if track
 );
 
   localparam int unsigned TAG_COUNT = 1 << TAG_WIDTH;
@@ -357,6 +361,8 @@ module acf_top_chk
   ) && $stable(
       cpl_corrected
   ) && $stable(
+      cpl_up
+  ) && $stable(
       cpl_slot
   ) && $stable(
       cpl_bank
@@ -364,6 +370,44 @@ module acf_top_chk
       cpl_restarts
   ))
   else fail("a_cpl_stable");
+
+  // Up errors: a part of the corrected positions, and only in OK completions
+  a_cpl_up_within_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_up <= cpl_corrected)
+  else fail("a_cpl_up_within_corrected");
+
+  a_cpl_up_ok_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_valid && cpl_status != STATUS_OK |-> cpl_up == '0)
+  else fail("a_cpl_up_ok_only");
+
+  // Offsets: zero from the first edge in reset to the first write or step after it, known, and
+  // within the bound that the register file holds in every cycle
+  logic in_reset_q;
+
+  always_ff @(posedge clk) begin
+    in_reset_q <= !rst_n;
+  end
+
+  a_offset_zero_after_reset :
+  assert property (@(posedge clk) in_reset_q |-> read_offset == '0)
+  else fail("a_offset_zero_after_reset");
+
+  a_offset_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(read_offset))
+  else fail("a_offset_known");
+
+  for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_offset
+    logic signed [OFFSET_WIDTH:0] offset;
+    logic signed [OFFSET_WIDTH:0] bound;
+
+    assign offset = (OFFSET_WIDTH + 1)'(offset_t'(read_offset[slot*OFFSET_WIDTH+:OFFSET_WIDTH]));
+    assign bound  = signed'((OFFSET_WIDTH + 1)'(track.bound));
+
+    a_offset_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) offset <= bound && offset >= -bound)
+    else fail($sformatf("a_offset_within_bound slot %0d", slot));
+  end
 
 endmodule
 
