@@ -14,6 +14,7 @@
 #define ACF_RESTART_LIMIT           0x01Cu
 #define ACF_STATE_INJECT            0x020u
 #define ACF_CONTEXTS                0x024u
+#define ACF_TRACK_BOUND             0x028u
 #define ACF_LIVE(slot)              (0x040u + 4u * (slot))
 #define ACF_STAGING(slot, word)     (0x100u + 0x40u * (slot) + 4u * (word))
 #define ACF_BANK0(slot, word)       (0x110u + 0x40u * (slot) + 4u * (word))
@@ -21,10 +22,13 @@
 #define ACF_IRQ_STATUS              0x400u
 #define ACF_IRQ_ENABLE              0x404u
 #define ACF_STATE_ERROR_LAST        0x408u
+#define ACF_TRACK_OFFSET(slot)      (0x440u + 4u * (slot))
+#define ACF_TRACK_ACCUMULATOR(slot) (0x460u + 4u * (slot))
 #define ACF_CORRECTED(slot)         (0x500u + 0x40u * (slot))
 #define ACF_UNCORRECTABLE(slot)     (0x504u + 0x40u * (slot))
 #define ACF_HISTOGRAM(slot, iter)   (0x508u + 0x40u * (slot) + 4u * (iter))
 #define ACF_STATE_ERRORS(slot)      (0x52Cu + 0x40u * (slot))
+#define ACF_UP(slot)                (0x530u + 0x40u * (slot))
 
 #define ACF_ID_VALUE                0x41434631u
 #define ACF_SLOTS                   8u
@@ -58,6 +62,15 @@
 #define ACF_CONTEXTS_MIN            2u
 #define ACF_CONTEXTS_MAX            3u
 #define ACF_CONTEXTS_RESET          3u
+
+/* TRACK_BOUND: offsets stay within -bound..+bound, 0 to 127 */
+#define ACF_TRACK_BOUND_VALUE(v)    ((v) & 0x7Fu)
+#define ACF_TRACK_BOUND_MAX         127u
+#define ACF_TRACK_BOUND_RESET       127u
+
+/* TRACK_OFFSET and TRACK_ACCUMULATOR read back sign-extended to 32 bits. A write of TRACK_OFFSET
+   takes a 32-bit two's complement value within the bound, with all four strobes. */
+#define ACF_TRACK_OFFSET_VALUE(v)   ((int32_t)(v))
 
 /* STATE_INJECT: index is a slot at once, or a position or bundle on the next write. The context
    is 0 to 2, and for the shared channel ring it is checked but has no effect. */
@@ -106,6 +119,11 @@
 /* Profile words 1 to 3: 5-bit LLRs in the low bits of each byte */
 #define ACF_MAP_ENTRY(llr, index)   (((uint32_t)(llr) & 0x1Fu) << (8u * (index)))
 
+/* Profile word 1, MAP1: the tracking limit L in bits 31:16, 0 (tracking off) to 1023 */
+#define ACF_MAP1_LIMIT(limit)       (((uint32_t)(limit) & 0xFFFFu) << 16)
+#define ACF_MAP1_LIMIT_VALUE(v)     (((v) >> 16) & 0xFFFFu)
+#define ACF_MAP1_LIMIT_MAX          1023u
+
 /* IRQ_STATUS and IRQ_ENABLE */
 #define ACF_IRQ_DONE                (1u << 0)
 #define ACF_IRQ_UNCORRECTABLE       (1u << 1)
@@ -113,6 +131,7 @@
 #define ACF_IRQ_DROP                (1u << 3)
 #define ACF_IRQ_COMMIT              (1u << 4)
 #define ACF_IRQ_STATE               (1u << 5)
+#define ACF_IRQ_TRACK               (1u << 6)
 
 /* Command and completion fields */
 #define ACF_OP_DECODE               0u
