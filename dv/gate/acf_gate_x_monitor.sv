@@ -28,15 +28,18 @@ module acf_gate_x_monitor (
     input logic [ 1:0] cpl_stage,
     input logic [ 3:0] cpl_iterations,
     input logic [10:0] cpl_corrected,
+    input logic [10:0] cpl_up,
     input logic [ 2:0] cpl_slot,
     input logic        cpl_bank,
     input logic [ 1:0] cpl_restarts,
 
+    input logic [63:0] read_offset,
+
     input logic irq
 );
 
-  localparam int CONTROLS = 7;
-  localparam int FIELDS = 13;
+  localparam int CONTROLS = 8;
+  localparam int FIELDS = 14;
   localparam int MESSAGE_LIMIT = 20;
 
   string control_name[CONTROLS] = '{
@@ -46,7 +49,8 @@ module acf_gate_x_monitor (
       "s_axis_tready",
       "m_axis_tvalid",
       "cpl_valid",
-      "irq"
+      "irq",
+      "read_offset"
   };
   string field_name[FIELDS] = '{
       "prdata",
@@ -61,7 +65,8 @@ module acf_gate_x_monitor (
       "cpl_corrected",
       "cpl_slot",
       "cpl_bank",
-      "cpl_restarts"
+      "cpl_restarts",
+      "cpl_up"
   };
 
   logic [CONTROLS-1:0] control_unknown;
@@ -72,6 +77,7 @@ module acf_gate_x_monitor (
   assign read_response = psel && penable && !pwrite && pready;
 
   assign control_unknown = {
+    $isunknown(read_offset),
     $isunknown(irq),
     $isunknown(cpl_valid),
     $isunknown(m_axis_tvalid),
@@ -82,6 +88,7 @@ module acf_gate_x_monitor (
   };
 
   assign field_unknown = {
+    $isunknown(cpl_up),
     $isunknown(cpl_restarts),
     $isunknown(cpl_bank),
     $isunknown(cpl_slot),
@@ -99,7 +106,7 @@ module acf_gate_x_monitor (
 
   // A field counts only while its valid (or the read response) is 1
   assign field_qualified = {
-    {9{cpl_valid === 1'b1}}, {3{m_axis_tvalid === 1'b1}}, read_response === 1'b1
+    {10{cpl_valid === 1'b1}}, {3{m_axis_tvalid === 1'b1}}, read_response === 1'b1
   };
 
   int   cycles = 0;
