@@ -16,6 +16,7 @@ module acf_regs_tb;
   localparam logic [11:0] ADDR_RESTART_LIMIT = 12'h01C;
   localparam logic [11:0] ADDR_STATE_INJECT = 12'h020;
   localparam logic [11:0] ADDR_CONTEXTS = 12'h024;
+  localparam logic [11:0] ADDR_TRACK_BOUND = 12'h028;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h400;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h404;
 
@@ -68,6 +69,7 @@ module acf_regs_tb;
   acf_pass_if pass ();
   acf_stat_if stat ();
   acf_inject_if state_inject ();
+  acf_track_if track ();
 
   acf_regs dut (
       .clk     (clk),
@@ -87,7 +89,8 @@ module acf_regs_tb;
       .abort   (abort.source),
       .pass_mon(pass.monitor),
       .stat    (stat.regs),
-      .inject  (state_inject.source)
+      .inject  (state_inject.source),
+      .track   (track.regs)
   );
 
   // Pin drivers. Tasks set these right after a rising edge and the pins follow at the falling edge,
@@ -160,6 +163,7 @@ module acf_regs_tb;
   int unsigned        exp_aborts;
   int                 exp_limit = 1;
   int                 exp_contexts = 3;
+  int                 exp_bound = 127;
 
   function automatic logic [31:0] reset_word(input int word);
     case (word)
@@ -216,6 +220,11 @@ module acf_regs_tb;
       return 1'b1;
     end
     entries = word == 1 ? 2 : 4;
+    // The upper half of the one-read map word is the tracking limit, 0 to 1023
+    if (word == 1) begin
+      if (value[31:16] > 16'd1023) return 1'b0;
+      value[31:16] = '0;
+    end
     for (int entry = 0; entry < 4; entry++) begin
       field = value[entry*8+:8];
       if (entry >= entries && field != 0) return 1'b0;
@@ -267,16 +276,19 @@ module acf_regs_tb;
     int          index;
   } inject_event_t;
 
-  abort_event_t  aborts               [$];
-  inject_event_t injects              [$];
-  stat_event_t   forwards             [$];
-  int unsigned   commit_events        [$];
-  int unsigned   drop_events = 0;
-  int unsigned   drops_sent = 0;
-  logic          profile_req_q = 1'b0;
-  logic          in_reset_q = 1'b0;
-  logic          access_commit_event;
-  logic          release_commit_event;
+  abort_event_t        aborts               [$];
+  inject_event_t       injects              [$];
+  stat_event_t         forwards             [$];
+  int unsigned         commit_events        [$];
+  int unsigned         drop_events = 0;
+  int unsigned         drops_sent = 0;
+  logic                profile_req_q = 1'b0;
+  logic                in_reset_q = 1'b0;
+  logic                access_commit_event;
+  logic                access_bound_write;
+  logic          [6:0] access_bound_value;
+  int unsigned         bound_writes = 0;
+  logic                release_commit_event;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -290,6 +302,7 @@ module acf_regs_tb;
       if (stat.event_drop) drop_events++;
       check(stat.event_drop == pass.drop, "event_drop differs from the drop input");
       check(profile.rsp_valid == profile_req_q, "profile response not one cycle after its request");
+      if (track.bound_write) bound_writes++;
     end else begin
       check(!pready && !pslverr, "PREADY or PSLVERR high in reset");
       if (in_reset_q) begin
@@ -297,6 +310,8 @@ module acf_regs_tb;
               "output valid high in reset");
         check(admit.restart_limit == 2'd1, "RESTART_LIMIT not 1 in reset");
         check(admit.contexts == 2'd3, "CONTEXTS not 3 in reset");
+        check(track.bound == 7'd127 && !track.bound_write,
+              "TRACK_BOUND not 127 or written in reset");
       end
     end
     profile_req_q <= rst_n && profile.req_valid;
@@ -350,6 +365,8 @@ module acf_regs_tb;
     error = pslverr;
     done_cycle = cycle;
     access_commit_event = stat.event_commit;
+    access_bound_write = track.bound_write;
+    access_bound_value = track.bound_value;
     check(waits == expected_waits, $sformatf("access to %03h took %0d wait states", addr, waits));
     drive_psel = 1'b0;
     drive_penable = 1'b0;
@@ -598,6 +615,7 @@ module acf_regs_tb;
     commit_events.delete();
     exp_limit = 1;
     exp_contexts = 3;
+    exp_bound = 127;
   endtask
 
   task automatic check_reset_state();
@@ -607,6 +625,8 @@ module acf_regs_tb;
     check(admit.restart_limit == 2'd1, "restart limit not reset to 1");
     read_reg(ADDR_CONTEXTS, 32'h3);
     check(admit.contexts == 2'd3, "context count not reset to 3");
+    read_reg(ADDR_TRACK_BOUND, 32'd127);
+    check(track.bound == 7'd127, "tracking bound not reset to 127");
     check_live();
     check(admit.admission_bank == '0 && admit.slot_hold == '0, "commit state not reset");
     check_all_profiles();
@@ -635,7 +655,7 @@ module acf_regs_tb;
 
   task automatic test_unmapped_and_read_only();
     logic [11:0] unmapped[13] = '{
-        12'h028,
+        12'h02C,
         12'h030,
         12'h03C,
         12'h060,
@@ -689,7 +709,6 @@ module acf_regs_tb;
     directed(1, 0, 32'hF445_0002, 4'hF, 1'b0);
     directed(1, 0, 32'h7445_0006, 4'hF, 1'b0);
     directed(1, 0, 32'h7445_4002, 4'hF, 1'b0);
-    directed(1, 1, 32'h0001_0000, 4'hF, 1'b0);
     directed(1, 1, 32'h0000_0020, 4'hF, 1'b0);
     directed(1, 2, 32'h0000_00E0, 4'hF, 1'b0);
     directed(1, 3, 32'h8000_0000, 4'hF, 1'b0);
@@ -703,6 +722,15 @@ module acf_regs_tb;
     directed(1, 3, 32'h1111_1110, 4'hF, 1'b0);
     directed(1, 3, 32'h0F0F_0F0F, 4'hF, 1'b1);
 
+    // Tracking limit in the upper half of the one-read map word, 0 to 1023
+    directed(1, 1, 32'h0001_0000, 4'hF, 1'b1);
+    directed(1, 1, 32'h03FF_1111, 4'hF, 1'b1);
+    directed(1, 1, 32'h0400_1111, 4'hF, 1'b0);
+    directed(1, 1, 32'hFFFF_1111, 4'hF, 1'b0);
+    directed(1, 1, 32'h8000_0000, 4'hF, 1'b0);
+    directed(1, 1, 32'h0400_1010, 4'hF, 1'b0);
+    directed(1, 1, 32'h0000_1111, 4'hF, 1'b1);
+
     // The check applies to the word after merging the strobes
     directed(2, 0, 32'h7445_3202, 4'hF, 1'b1);
     directed(2, 0, 32'hFFFF_FF00, 4'b0001, 1'b0);
@@ -713,6 +741,11 @@ module acf_regs_tb;
     directed(2, 0, 32'hFFFF_FFFF, 4'b0000, 1'b1);
     directed(2, 1, 32'hFFFF_10FF, 4'b0010, 1'b0);
     directed(2, 1, 32'hFFFF_11FF, 4'b0010, 1'b1);
+    directed(2, 1, 32'h0400_0000, 4'b1000, 1'b0);
+    directed(2, 1, 32'h0003_0000, 4'b0100, 1'b1);
+    directed(2, 1, 32'h0400_0000, 4'b1000, 1'b0);
+    directed(2, 1, 32'h0300_0000, 4'b1000, 1'b1);
+    directed(2, 1, 32'hFFFF_FFFF, 4'b1000, 1'b0);
 
     // Bank words never take a write
     for (int bank = 0; bank < 2; bank++) begin
@@ -723,7 +756,7 @@ module acf_regs_tb;
     write_profile(3, good);
     check(
         exp_staging[1][0] == 32'h0445_0002 && exp_staging[2][0] == 32'h7485_3222 &&
-          exp_staging[1][1] == 32'h0000_1111 && exp_staging[2][1] == 32'h0000_1106 &&
+          exp_staging[1][1] == 32'h0000_1111 && exp_staging[2][1] == 32'h0303_1106 &&
           exp_staging[3][0] == good[0],
         "directed staging sequence ended in an unexpected state");
     check_all_profiles();
@@ -757,6 +790,16 @@ module acf_regs_tb;
           value[entry*8+:5] = 5'($urandom_range(0, 31));
         end
         if ($urandom_range(0, 19) == 0) value[entry*8+5+:3] = 3'($urandom_range(1, 7));
+      end
+      if (word == 1) begin
+        case ($urandom_range(
+            0, 4
+        ))
+          0: value[31:16] = '0;
+          1: value[31:16] = 16'($urandom_range(1022, 1025));
+          2: value[31:16] = 16'($urandom_range(1024, 65535));
+          default: value[31:16] = 16'($urandom_range(1, 1023));
+        endcase
       end
     end
     return value;
@@ -1145,6 +1188,113 @@ module acf_regs_tb;
     check(injects.size() == 0 && aborts.size() == exp_aborts, "context count writes gave pulses");
   endtask
 
+  // TRACK_BOUND: the output unit sees the written value in the access cycle, and the register
+  // holds it from the next cycle on
+  task automatic write_bound(input logic [31:0] data, input logic [3:0] strb, input bit refused,
+                             input bit changes);
+    logic [31:0] rdata;
+    logic error;
+    int unsigned done_cycle;
+    int old_bound;
+    int first;
+    old_bound = exp_bound;
+    first = bound_writes;
+    apb_transfer(1'b1, ADDR_TRACK_BOUND, data, strb, rdata, error, done_cycle);
+    check(error == refused, $sformatf(
+          "TRACK_BOUND write %08h strobes %h: PSLVERR %0b, expected %0b", data, strb, error, refused
+          ));
+    check(track.bound == 7'(old_bound), "tracking bound changed in the access cycle");
+    check(access_bound_write == changes, $sformatf(
+          "bound write pulse %0b in the access cycle of %08h strobes %h, expected %0b",
+          access_bound_write,
+          data,
+          strb,
+          changes
+          ));
+    if (changes) begin
+      exp_bound = int'(data[6:0]);
+      check(access_bound_value == 7'(exp_bound), $sformatf(
+            "bound write carries %0d, expected %0d", access_bound_value, exp_bound));
+    end
+    @(posedge clk);
+    check(bound_writes == first + int'(changes), "bound write pulses outside the access cycle");
+    check(track.bound == 7'(exp_bound), $sformatf(
+          "tracking bound %0d after write %08h strobes %h, expected %0d",
+          track.bound,
+          data,
+          strb,
+          exp_bound
+          ));
+    read_reg(ADDR_TRACK_BOUND, exp_bound);
+  endtask
+
+  task automatic test_track_bound();
+    int first;
+    first = bound_writes;
+    read_reg(ADDR_TRACK_BOUND, 32'd127);
+    write_bound(32'd0, 4'hF, 1'b0, 1'b1);
+    write_bound(32'd5, 4'hF, 1'b0, 1'b1);
+    write_bound(32'd127, 4'hF, 1'b0, 1'b1);
+    write_bound(32'h40, 4'h1, 1'b0, 1'b1);
+    write_bound(32'd1, 4'hF, 1'b0, 1'b1);
+
+    // Reserved bits in a written byte, 128 and above included
+    write_bound(32'h0000_0080, 4'hF, 1'b1, 1'b0);
+    write_bound(32'h0000_00FF, 4'h1, 1'b1, 1'b0);
+    write_bound(32'h0000_0100, 4'h3, 1'b1, 1'b0);
+    write_bound(32'h0001_0005, 4'h5, 1'b1, 1'b0);
+    write_bound(32'h8000_0001, 4'hF, 1'b1, 1'b0);
+    write_bound(32'hFFFF_FFFF, 4'hF, 1'b1, 1'b0);
+
+    // Bytes without a strobe are not written, so their bits are ignored
+    write_bound(32'hFFFF_FF07, 4'h1, 1'b0, 1'b1);
+    write_bound(32'h0000_017E, 4'h1, 1'b0, 1'b1);
+
+    // No pstrb[0]: nothing changes and nothing is refused, whatever the value
+    write_bound(32'h0000_0003, 4'hE, 1'b0, 1'b0);
+    write_bound(32'hFFFF_FFFF, 4'hE, 1'b0, 1'b0);
+    write_bound(32'h0000_0002, 4'h0, 1'b0, 1'b0);
+
+    // The bound, the restart limit and the context count are separate fields
+    write_bound(32'd9, 4'hF, 1'b0, 1'b1);
+    write_limit(32'h3, 4'hF, 1'b0, 1'b1);
+    write_contexts(32'h2, 4'hF, 1'b0, 1'b1);
+    read_reg(ADDR_TRACK_BOUND, 32'd9);
+    write_bound(32'd127, 4'hF, 1'b0, 1'b1);
+    read_reg(ADDR_RESTART_LIMIT, 32'h3);
+    read_reg(ADDR_CONTEXTS, 32'h2);
+    write_limit(32'h1, 4'hF, 1'b0, 1'b1);
+    write_contexts(32'h3, 4'hF, 1'b0, 1'b1);
+    check(bound_writes == first + 9, $sformatf(
+          "%0d bound write pulses for 9 accepted writes", bound_writes - first));
+    check(injects.size() == 0 && aborts.size() == exp_aborts && forwards.size() == 0,
+          "tracking bound writes gave pulses or forwards");
+  endtask
+
+  // The limit field travels with the one-read map word into the bank and to job tracking
+  task automatic test_limit_commit();
+    int unsigned done_cycle;
+    int slot;
+    slot = -1;
+    for (int index = 7; index >= 0; index--) begin
+      if (!exp_pending[index] && exp_live[index][0] == 0 && exp_live[index][1] == 0) slot = index;
+    end
+    check(slot >= 0, "no drained slot for the limit commit test");
+    if (slot < 0) return;
+    write_staging(slot, 1, 32'h0155_0C04);
+    write_staging(slot, 1, 32'h0400_0C04);
+    check(exp_staging[slot][1] == 32'h0155_0C04, "limit 1024 was taken by the model");
+    commit(slot, done_cycle);
+    check(exp_bank[slot][exp_admission[slot]][1] == 32'h0155_0C04,
+          "committed limit missing from the model");
+    write_staging(slot, 1, 32'h03FF_0000);
+    commit(slot, done_cycle);
+    check(exp_bank[slot][exp_admission[slot]][1] == 32'h03FF_0000,
+          "second committed limit missing from the model");
+    check_profile_apb(slot);
+    check_profile_port();
+  endtask
+
   // STATE_INJECT: fields, refusals and the pulse in the cycle after the access
   function automatic logic [31:0] state_inject_word(input int store, input int index,
                                                     input int context_id, input bit next_write);
@@ -1333,6 +1483,8 @@ module acf_regs_tb;
     test_drop_count();
     test_restart_limit();
     test_contexts();
+    test_track_bound();
+    test_limit_commit();
     test_state_inject();
     test_forwarding();
     check(aborts.size() == exp_aborts, "abort pulses without an ABORT write");
@@ -1370,6 +1522,10 @@ module acf_regs_tb;
       apply_reset(2, ADDR_CONTEXTS, 32'h0000_0002);
       read_reg(ADDR_CONTEXTS, 32'h3);
       check(admit.contexts == 2'd3, "context count not 3 after a reset with a write on the bus");
+      write_bound(32'd4, 4'hF, 1'b0, 1'b1);
+      apply_reset(2, ADDR_TRACK_BOUND, 32'h0000_0003);
+      check(track.bound == 7'd127, "tracking bound not 127 after a reset with a write on the bus");
+      read_reg(ADDR_TRACK_BOUND, 32'd127);
       write_state_inject(32'h0011_2020, 4'hF, 1'b0);
     end
 
