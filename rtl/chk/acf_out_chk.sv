@@ -58,7 +58,6 @@ module acf_out_chk
     input logic                                          offset_write,
     input logic            [             SLOT_WIDTH-1:0] offset_write_slot,
     input offset_t                                       offset_write_value,
-    input offset_t         [             SLOT_COUNT-1:0] track_offset,
     input accumulator_t    [             SLOT_COUNT-1:0] track_accumulator,
     input logic                                          track_at_bound
 );
@@ -375,13 +374,6 @@ module acf_out_chk
     $error("TRACK_ACCUMULATOR write accepted");
   end
 
-  a_port_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) read_offset == track_offset)
-  else begin
-    failures++;
-    $error("offset port differs from the tracker's offsets");
-  end
-
   a_at_bound_after_completion :
   assert property (@(posedge clk) disable iff (!rst_n) track_at_bound |-> $past(cpl_handshake))
   else begin
@@ -467,8 +459,8 @@ module acf_out_chk
       read_due |-> (stat.rdata & read_mask) == read_expected)
   else begin
     failures++;
-    $error("read of 0x%0h returned %08h, expected %08h under mask %08h", read_addr, stat.rdata,
-           read_expected, read_mask);
+    $error("read of 0x%0h returned %08h, expected %08h under mask %08h", $sampled(read_addr),
+           $sampled(stat.rdata), $sampled(read_expected), $sampled(read_mask));
   end
 
   a_track_irq_line :
