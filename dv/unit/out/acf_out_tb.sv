@@ -39,16 +39,20 @@ module acf_out_tb;
   logic [STAGE_WIDTH-1:0] cpl_stage;
   logic [ITER_WIDTH-1:0] cpl_iterations;
   logic [BIT_COUNT_WIDTH-1:0] cpl_corrected;
+  logic [BIT_COUNT_WIDTH-1:0] cpl_up;
   logic [SLOT_WIDTH-1:0] cpl_slot;
   logic cpl_bank;
   logic [RESTART_WIDTH-1:0] cpl_restarts;
   logic irq;
+  logic [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset;
 
   acf_done_if hard_done ();
   acf_done_if soft_done ();
   acf_abort_if abort ();
   acf_stat_if stat ();
   acf_state_error_if state_error ();
+  acf_track_if track ();
+  acf_stamp_if stamp ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) read0_rd ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_rd ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_rd ();
@@ -94,9 +98,11 @@ module acf_out_tb;
       .cpl_stage     (cpl_stage),
       .cpl_iterations(cpl_iterations),
       .cpl_corrected (cpl_corrected),
+      .cpl_up        (cpl_up),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
       .cpl_restarts  (cpl_restarts),
+      .read_offset   (read_offset),
       .irq           (irq),
       .hard_done     (hard_done.out),
       .soft_done     (soft_done.out),
@@ -106,7 +112,9 @@ module acf_out_tb;
       .soft_rd       (soft_rd.reader),
       .abort         (abort.sink),
       .stat          (stat.out),
-      .state_error   (state_error.out)
+      .state_error   (state_error.out),
+      .track         (track.out),
+      .stamp         (stamp.out)
   );
 
   // Bookkeeping
@@ -158,6 +166,7 @@ module acf_out_tb;
     result.status = STATUS_ABORTED;
     result.source = SOURCE_NONE;
     result.corrected = '0;
+    result.up = '0;
     result.retry = 1'b0;
     result.stage = STAGE_NONE;
     result.iterations = '0;
@@ -169,14 +178,31 @@ module acf_out_tb;
   function automatic bit register_mapped(logic [APB_ADDR_WIDTH-1:0] addr);
     int unsigned offset;
     if (addr == 12'h400 || addr == 12'h404 || addr == 12'h408) return 1'b1;
+    if (addr >= 12'h440 && addr < 12'h480 && addr % 4 == 0) return 1'b1;
     if (addr < 12'h500 || addr >= 12'h700 || addr % 4 != 0) return 1'b0;
     offset = (addr - 12'h500) % 'h40;
-    return offset <= 'h2C;
+    return offset <= 'h30;
   endfunction
 
-  // PSLVERR: unmapped, or a write to the read-only STATE_ERROR_LAST
-  function automatic bit register_error(logic [APB_ADDR_WIDTH-1:0] addr, bit write);
-    return !register_mapped(addr) || (write && addr == 12'h408);
+  function automatic bit offset_register(logic [APB_ADDR_WIDTH-1:0] addr);
+    return addr >= 12'h440 && addr < 12'h460 && addr % 4 == 0;
+  endfunction
+
+  function automatic bit accumulator_register(logic [APB_ADDR_WIDTH-1:0] addr);
+    return addr >= 12'h460 && addr < 12'h480 && addr % 4 == 0;
+  endfunction
+
+  // PSLVERR: unmapped, a write to the read-only STATE_ERROR_LAST or TRACK_ACCUMULATOR, or an offset
+  // write without all strobes or with a 32-bit value beyond the bound
+  function automatic bit register_error(logic [APB_ADDR_WIDTH-1:0] addr, bit write,
+                                        logic [WORD_WIDTH-1:0] wdata = '0,
+                                        logic [STRB_WIDTH-1:0] strb = '1, int bound = 127);
+    if (!register_mapped(addr)) return 1'b1;
+    if (write && (addr == 12'h408 || accumulator_register(addr))) return 1'b1;
+    if (write && offset_register(addr)) begin
+      return strb != 4'hF || int'(signed'(wdata)) > bound || int'(signed'(wdata)) < -bound;
+    end
+    return 1'b0;
   endfunction
 
   // Model of the counters and the interrupt registers
@@ -184,6 +210,7 @@ module acf_out_tb;
   logic [WORD_WIDTH-1:0] model_uncorrectable[SLOT_COUNT];
   logic [WORD_WIDTH-1:0] model_histogram[SLOT_COUNT][HISTOGRAM_BINS];
   logic [WORD_WIDTH-1:0] model_state_errors[SLOT_COUNT];
+  logic [WORD_WIDTH-1:0] model_up[SLOT_COUNT];
   logic [WORD_WIDTH-1:0] model_error_last;
   logic [IRQ_WIDTH-1:0] model_irq_status;
   logic [IRQ_WIDTH-1:0] model_irq_enable;
@@ -193,17 +220,44 @@ module acf_out_tb;
     return value > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : value[WORD_WIDTH-1:0];
   endfunction
 
+  // Model of the read-threshold tracker, kept in integers
+  int model_offset[SLOT_COUNT];
+  int model_accumulator[SLOT_COUNT];
+  bit model_stamp[SLOT_COUNT];
+  int model_bound = 127;
+
+  function automatic int clamp(int value, int range);
+    if (value > range) return range;
+    if (value < -range) return -range;
+    return value;
+  endfunction
+
+  function automatic logic [APB_ADDR_WIDTH-1:0] offset_address(int unsigned slot);
+    return APB_ADDR_WIDTH'('h440 + 4 * slot);
+  endfunction
+
+  function automatic logic [APB_ADDR_WIDTH-1:0] accumulator_address(int unsigned slot);
+    return APB_ADDR_WIDTH'('h460 + 4 * slot);
+  endfunction
+
+  function automatic logic [APB_ADDR_WIDTH-1:0] up_address(int unsigned slot);
+    return APB_ADDR_WIDTH'('h530 + 'h40 * slot);
+  endfunction
+
   function automatic logic [WORD_WIDTH-1:0] model_read(logic [APB_ADDR_WIDTH-1:0] addr);
     int unsigned slot;
     int unsigned offset;
     if (addr == 12'h400) return WORD_WIDTH'(model_irq_status);
     if (addr == 12'h404) return WORD_WIDTH'(model_irq_enable);
     if (addr == 12'h408) return model_error_last;
+    if (offset_register(addr)) return WORD_WIDTH'(model_offset[(addr-'h440)/4]);
+    if (accumulator_register(addr)) return WORD_WIDTH'(model_accumulator[(addr-'h460)/4]);
     slot   = (addr - 12'h500) / 'h40;
     offset = (addr - 12'h500) % 'h40;
     if (offset == 0) return model_corrected[slot];
     if (offset == 4) return model_uncorrectable[slot];
     if (offset == 'h2C) return model_state_errors[slot];
+    if (offset == 'h30) return model_up[slot];
     return model_histogram[slot][(offset-8)/4];
   endfunction
 
@@ -213,11 +267,16 @@ module acf_out_tb;
       model_uncorrectable[slot] = '0;
       for (int bin = 0; bin < HISTOGRAM_BINS; bin++) model_histogram[slot][bin] = '0;
       model_state_errors[slot] = '0;
+      model_up[slot] = '0;
+      model_offset[slot] = 0;
+      model_accumulator[slot] = 0;
+      model_stamp[slot] = 1'b0;
     end
+    model_bound = 127;
     model_error_last = '0;
     model_irq_status = '0;
     model_irq_enable = '0;
-    model_irq_line   = 1'b0;
+    model_irq_line = 1'b0;
   endfunction
 
   // Coverage of the cases the unit must handle
@@ -248,6 +307,21 @@ module acf_out_tb;
   int unsigned cover_state_irq_clear_with_event = 0;
   int unsigned cover_state_saturated = 0;
   int unsigned cover_restarts[4] = '{default: 0};
+  int unsigned cover_offset_write = 0;
+  int unsigned cover_offset_refused_range = 0;
+  int unsigned cover_offset_refused_strobe = 0;
+  int unsigned cover_accumulator_write = 0;
+  int unsigned cover_step_up = 0;
+  int unsigned cover_step_down = 0;
+  int unsigned cover_at_bound = 0;
+  int unsigned cover_stale = 0;
+  int unsigned cover_limit_zero = 0;
+  int unsigned cover_write_meets_update = 0;
+  int unsigned cover_bound_clamp = 0;
+  int unsigned cover_bound_meets_step = 0;
+  int unsigned cover_up_clear_with_update = 0;
+  int unsigned cover_up_saturated = 0;
+  int unsigned cover_track_irq_clear_with_event = 0;
 
   // Record drivers standing in for job tracking
   done_t pending[2][$];
@@ -329,23 +403,59 @@ module acf_out_tb;
   assign stat.event_commit = event_commit_drive;
 
   function automatic logic [APB_ADDR_WIDTH-1:0] random_register_address();
-    int unsigned pick = $urandom_range(9, 0);
+    int unsigned pick = $urandom_range(11, 0);
     if (pick == 0) return 12'h400;
     if (pick == 1) return 12'h404;
     if (pick == 2) return APB_ADDR_WIDTH'($urandom_range('h7FF, 'h400));
     if (pick == 3) return 12'h408;
-    return APB_ADDR_WIDTH'('h500 + $urandom_range(7, 0) * 'h40 + $urandom_range(11, 0) * 4);
+    if (pick == 4) return offset_address($urandom_range(7, 0));
+    if (pick == 5) return accumulator_address($urandom_range(7, 0));
+    return APB_ADDR_WIDTH'('h500 + $urandom_range(7, 0) * 'h40 + $urandom_range(12, 0) * 4);
   endfunction
+
+  // Offset writes are mostly small values with all strobes, so that most of them are taken
+  function automatic logic [WORD_WIDTH-1:0] random_register_data(logic [APB_ADDR_WIDTH-1:0] addr);
+    if (offset_register(addr) && $urandom_range(3, 0) != 0) begin
+      return WORD_WIDTH'($urandom_range(16, 0) - 8);
+    end
+    return $urandom();
+  endfunction
+
+  // Tracking bound, standing in for the register file: the register and its write pulse, which
+  // never meets a forwarded access because APB accesses are serial
+  logic [BOUND_WIDTH-1:0] bound_register = BOUND_RESET;
+  logic bound_write_drive = 1'b0;
+  logic [BOUND_WIDTH-1:0] bound_value_drive = '0;
+  bit random_bounds = 1'b0;
+  bit directed_owns_bound = 1'b0;
+
+  assign track.bound = bound_register;
+  assign track.bound_write = bound_write_drive;
+  assign track.bound_value = bound_value_drive;
+
+  always @(posedge clk) begin
+    if (!rst_n) bound_register <= BOUND_RESET;
+    else if (bound_write_drive) bound_register <= bound_value_drive;
+  end
 
   always @(negedge clk) begin
     if (!directed_owns_stat) begin
       stat_req_drive = 1'b0;
       if (random_stat && $urandom_range(3, 0) == 0) begin
-        stat_req_drive   = 1'b1;
-        stat_write_drive = $urandom_range(3, 0) == 0;
-        stat_addr_drive  = random_register_address();
-        stat_wdata_drive = $urandom();
-        stat_strb_drive  = STRB_WIDTH'($urandom_range(15, 0));
+        stat_req_drive = 1'b1;
+        stat_addr_drive = random_register_address();
+        stat_write_drive = offset_register(stat_addr_drive) ? $urandom_range(1, 0) != 0 :
+            $urandom_range(3, 0) == 0;
+        stat_wdata_drive = random_register_data(stat_addr_drive);
+        stat_strb_drive = $urandom_range(1, 0) != 0 ? '1 : STRB_WIDTH'($urandom_range(15, 0));
+      end
+    end
+    if (!directed_owns_bound) begin
+      bound_write_drive = 1'b0;
+      if (random_bounds && rst_n && !stat_req_drive && $urandom_range(63, 0) == 0) begin
+        bound_write_drive = 1'b1;
+        bound_value_drive = $urandom_range(7, 0) == 0 ? BOUND_RESET :
+            BOUND_WIDTH'($urandom_range(6, 0));
       end
     end
     event_drop_drive   = random_events && $urandom_range(15, 0) == 0;
@@ -419,6 +529,7 @@ module acf_out_tb;
   logic [SLOT_WIDTH-1:0] error_due_slot;
   logic [WORD_WIDTH-1:0] error_next_last;
   logic [WORD_WIDTH-1:0] error_due_last;
+  bit reset_held_q = 1'b0;
 
   always @(posedge clk) begin
     bit take[2];
@@ -429,15 +540,33 @@ module acf_out_tb;
     logic [IRQ_WIDTH-1:0] irq_clear;
     int unsigned slot;
     int unsigned offset;
+    bit offset_write_now;
+    int write_slot;
+    int bound_now;
+    int sum;
+    int next_offset;
+    bit at_bound;
+    done_t due;
 
     if (!rst_n) begin
       checks++;
       if (m_axis_tvalid || cpl_valid || irq) fail("valid or irq high during reset");
+      // Synchronous reset: the offsets read zero from the first edge in reset on
+      if (reset_held_q) expect_equal("offset port in reset", read_offset, '0);
       held = 1'b0;
       answer_due = 1'b0;
       last_taken_path = -1;
       model_reset();
     end else begin
+      // Offset port and write stamps, against the tracker model before this cycle's update
+      for (int unsigned port_slot = 0; port_slot < SLOT_COUNT; port_slot++) begin
+        expect_equal($sformatf("offset port of slot %0d", port_slot),
+                     offset_t'(read_offset[port_slot*OFFSET_WIDTH+:OFFSET_WIDTH]),
+                     offset_t'(model_offset[port_slot]));
+        expect_equal($sformatf("write stamp of slot %0d", port_slot), stamp.stamp[port_slot],
+                     model_stamp[port_slot]);
+      end
+
       // Register answer for the access of the previous cycle
       if (answer_due) begin
         expect_equal($sformatf("error for 0x%0h", stat_addr_q), stat.error, answer_error);
@@ -452,15 +581,22 @@ module acf_out_tb;
       if (stat.req) begin
         answer_due = 1'b1;
         answer_is_read = !stat.write;
-        answer_error = register_error(stat.addr, stat.write);
+        answer_error = register_error(stat.addr, stat.write, stat.wdata, stat.strb, model_bound);
         answer_data = answer_error ? '0 : model_read(stat.addr);
         if (answer_error && stat.write) cover_write_error++;
         if (answer_error && !stat.write) cover_read_error++;
+        if (stat.write && accumulator_register(stat.addr)) cover_accumulator_write++;
+        if (stat.write && offset_register(stat.addr) && answer_error) begin
+          if (stat.strb != 4'hF) cover_offset_refused_strobe++;
+          else cover_offset_refused_range++;
+        end
         if (stat.write && !answer_error && stat.addr == 12'h400 && stat.strb[0]) begin
           irq_clear = stat.wdata[IRQ_WIDTH-1:0];
         end
       end
       stat_addr_q = stat.addr;
+      offset_write_now = stat.req && stat.write && offset_register(stat.addr) && !answer_error;
+      write_slot = (int'(stat.addr) - 'h440) / 4;
 
       // Output beats
       if (m_axis_tvalid && m_axis_tready) begin
@@ -643,6 +779,53 @@ module acf_out_tb;
         error_next_last[20] = state_error.bit_phase;
         error_next_last[31] = 1'b1;
       end
+      // Tracker: the completion of the previous cycle meets this cycle's offset write and bound
+      // write. The write wins over an update of its slot, and every offset is clamped to the bound
+      // of this cycle.
+      bound_now = track.bound_write ? int'(track.bound_value) : model_bound;
+      at_bound = 1'b0;
+      due = counter_due_rec;
+      if (counter_due_valid && due.status == STATUS_OK && due.stage != STAGE_NONE) begin
+        if (due.limit == '0) begin
+          cover_limit_zero++;
+        end else if (due.stamp != model_stamp[due.slot]) begin
+          cover_stale++;
+        end else if (offset_write_now && write_slot == int'(due.slot)) begin
+          cover_write_meets_update++;
+        end else begin
+          sum = model_accumulator[due.slot] + 2 * int'(due.up) - int'(due.corrected);
+          if (sum >= int'(due.limit) || sum <= -int'(due.limit)) begin
+            next_offset = clamp(model_offset[due.slot] + (sum > 0 ? 1 : -1), bound_now);
+            at_bound = next_offset == bound_now || next_offset == -bound_now;
+            if (sum > 0) cover_step_up++;
+            else cover_step_down++;
+            if (track.bound_write) cover_bound_meets_step++;
+            model_offset[due.slot] = next_offset;
+            model_accumulator[due.slot] = 0;
+          end else begin
+            model_accumulator[due.slot] = sum;
+          end
+        end
+      end
+      if (offset_write_now) begin
+        cover_offset_write++;
+        model_offset[write_slot] = int'(signed'(stat.wdata));
+        model_accumulator[write_slot] = 0;
+        model_stamp[write_slot] = !model_stamp[write_slot];
+      end
+      for (int unsigned clamp_slot = 0; clamp_slot < SLOT_COUNT; clamp_slot++) begin
+        if (clamp(model_offset[clamp_slot], bound_now) != model_offset[clamp_slot]) begin
+          cover_bound_clamp++;
+        end
+        model_offset[clamp_slot] = clamp(model_offset[clamp_slot], bound_now);
+      end
+      model_bound = bound_now;
+      if (at_bound) begin
+        irq_event[IRQ_TRACK] = 1'b1;
+        cover_at_bound++;
+        if (irq_clear[IRQ_TRACK]) cover_track_irq_clear_with_event++;
+      end
+
       if ((irq_clear & irq_event) != '0) cover_irq_clear_with_event++;
       if ((irq_clear & model_irq_status & ~irq_event) != '0) cover_irq_cleared++;
       model_irq_status = (model_irq_status & ~irq_clear) | irq_event;
@@ -652,6 +835,9 @@ module acf_out_tb;
         if (counter_due_rec.status == STATUS_OK) begin
           model_corrected[counter_due_rec.slot] =
               saturate(longint'(model_corrected[counter_due_rec.slot]) + counter_due_rec.corrected);
+          model_up[counter_due_rec.slot] =
+              saturate(longint'(model_up[counter_due_rec.slot]) + counter_due_rec.up);
+          if (model_up[counter_due_rec.slot] == 32'hFFFF_FFFF) cover_up_saturated++;
         end
         if (counter_due_rec.status == STATUS_UNCORRECTABLE) begin
           model_uncorrectable[counter_due_rec.slot] =
@@ -669,13 +855,17 @@ module acf_out_tb;
       if (stat.req && stat.write && !register_error(stat.addr, stat.write)) begin
         if (stat.addr == 12'h404) begin
           if (stat.strb[0]) model_irq_enable = stat.wdata[IRQ_WIDTH-1:0];
-        end else if (stat.addr != 12'h400) begin
+        end else if (stat.addr != 12'h400 && !offset_register(stat.addr)) begin
           slot   = (stat.addr - 12'h500) / 'h40;
           offset = (stat.addr - 12'h500) % 'h40;
           if (counter_due_valid && counter_due_rec.slot == slot) begin
             if ((offset == 0 && counter_due_rec.status == STATUS_OK) ||
                 (offset == 4 && counter_due_rec.status == STATUS_UNCORRECTABLE)) begin
               cover_clear_with_update++;
+            end
+            if (offset == 'h30 && counter_due_rec.status == STATUS_OK && counter_due_rec.up != 0)
+            begin
+              cover_up_clear_with_update++;
             end
           end
           if (offset == 'h2C) begin
@@ -685,6 +875,7 @@ module acf_out_tb;
           if (offset == 0) model_corrected[slot] = '0;
           else if (offset == 4) model_uncorrectable[slot] = '0;
           else if (offset == 'h2C) model_state_errors[slot] = '0;
+          else if (offset == 'h30) model_up[slot] = '0;
           else model_histogram[slot][(offset-8)/4] = '0;
         end
       end
@@ -696,6 +887,7 @@ module acf_out_tb;
     error_due_slot = error_next_slot;
     error_due_last = error_next_last;
     error_next_valid = 1'b0;
+    reset_held_q = !rst_n;
     cycle++;
   end
 
@@ -772,12 +964,23 @@ module acf_out_tb;
     rec.stage = source == SOURCE_SOFT_STAGING ? stage_e'($urandom_range(3, 2)) :
         stage_e'($urandom_range(3, 0));
     rec.iterations = ITER_WIDTH'($urandom_range(MAX_ITERATIONS, 0));
-    rec.corrected = status == STATUS_OK ? BIT_COUNT_WIDTH'($urandom()) : '0;
+    // A job corrects at most a wire length, and some of those positions are up errors
+    rec.corrected = status == STATUS_OK ? BIT_COUNT_WIDTH'($urandom_range(MAX_N, 0)) : '0;
+    rec.up = BIT_COUNT_WIDTH'($urandom_range(int'(rec.corrected), 0));
+    case ($urandom_range(
+        9, 0
+    ))
+      0, 1: rec.limit = '0;
+      2: rec.limit = LIMIT_WIDTH'(MAX_N);
+      3, 4: rec.limit = LIMIT_WIDTH'($urandom_range(200, 5));
+      default: rec.limit = LIMIT_WIDTH'($urandom_range(4, 1));
+    endcase
     rec.slot = SLOT_WIDTH'($urandom());
     rec.bank = owner && $urandom_range(1, 0) == 0;
     rec.source = source;
     rec.bit_count = BIT_COUNT_WIDTH'(bit_count);
     rec.restarts = RESTART_WIDTH'($urandom());
+    rec.stamp = model_stamp[rec.slot] ^ ($urandom_range(9, 0) == 0);
     // Job tracking sends no decoding figures with a status that carries no data
     if (status inside {STATUS_PROFILE_ERROR, STATUS_FRAMING_ERROR, STATUS_INVALID, STATUS_ABORTED,
                        STATUS_STATE_ERROR}) begin
@@ -786,6 +989,7 @@ module acf_out_tb;
       rec.iterations = '0;
       rec.corrected = '0;
     end
+    if (status != STATUS_OK) rec.up = '0;
     return rec;
   endfunction
 
@@ -855,9 +1059,11 @@ module acf_out_tb;
     stat_access(1'b0, 12'h404);
     stat_access(1'b0, 12'h408);
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      for (int word = 0; word < 3 + HISTOGRAM_BINS; word++) begin
+      for (int word = 0; word < 4 + HISTOGRAM_BINS; word++) begin
         stat_access(1'b0, APB_ADDR_WIDTH'('h500 + slot * 'h40 + word * 4));
       end
+      stat_access(1'b0, offset_address(slot));
+      stat_access(1'b0, accumulator_address(slot));
     end
   endtask
 
@@ -947,6 +1153,13 @@ module acf_out_tb;
         force u_out.u_regs.state_count = preset_single;
         model_state_errors[slot] = value;
       end
+      12: begin
+        preset_single = u_out.u_regs.up_count;
+        preset_single[slot] = value;
+        force u_out.u_regs.up_count = preset_single;
+        force u_out.u_chk.up_shadow = preset_single;
+        model_up[slot] = value;
+      end
       default: begin
         preset_histogram = u_out.u_regs.histogram_count;
         preset_histogram[slot][word-2] = value;
@@ -959,6 +1172,10 @@ module acf_out_tb;
       0: release u_out.u_regs.corrected_count;
       1: release u_out.u_regs.uncorrectable_count;
       11: release u_out.u_regs.state_count;
+      12: begin
+        release u_out.u_regs.up_count;
+        release u_out.u_chk.up_shadow;
+      end
       default: release u_out.u_regs.histogram_count;
     endcase
   endtask
@@ -1104,6 +1321,195 @@ module acf_out_tb;
     stat_access(1'b1, 12'h400, 32'h0000_003F);
   endtask
 
+  // Bound write in a cycle of its own, as the register file gives it
+  task automatic set_bound(int value);
+    directed_owns_bound = 1'b1;
+    directed_owns_stat  = 1'b1;
+    step();
+    stat_req_drive = 1'b0;
+    bound_write_drive = 1'b1;
+    bound_value_drive = BOUND_WIDTH'(value);
+    step();
+    bound_write_drive   = 1'b0;
+    directed_owns_bound = 1'b0;
+    directed_owns_stat  = 1'b0;
+  endtask
+
+  // An OK decode of the slot with the given figures, under the slot's current write stamp
+  function automatic done_t tracked_record(int unsigned slot, int unsigned limit,
+                                           int unsigned corrected, int unsigned up);
+    done_t rec;
+    rec = make_record(STATUS_OK, SOURCE_NONE, 0);
+    rec.slot = SLOT_WIDTH'(slot);
+    rec.stage = STAGE_HARD;
+    rec.limit = LIMIT_WIDTH'(limit);
+    rec.corrected = BIT_COUNT_WIDTH'(corrected);
+    rec.up = BIT_COUNT_WIDTH'(up);
+    rec.stamp = model_stamp[slot];
+    return rec;
+  endfunction
+
+  task automatic run_record(done_t rec);
+    pending[PATH_HARD].push_back(rec);
+    wait_drained();
+  endtask
+
+  // Bound write in the cycle after the next completion handshake, when the tracker updates
+  task automatic bound_at_handshake(done_t rec, int value);
+    cpl_ready_mode   = READY_MANUAL;
+    manual_cpl_ready = 1'b0;
+    pending[PATH_HARD].push_back(rec);
+    step();
+    while (!cpl_valid) step();
+    manual_cpl_ready = 1'b1;
+    cpl_ready = 1'b1;
+    step();
+    manual_cpl_ready = 1'b0;
+    cpl_ready = 1'b0;
+    directed_owns_bound = 1'b1;
+    bound_write_drive = 1'b1;
+    bound_value_drive = BOUND_WIDTH'(value);
+    step();
+    bound_write_drive = 1'b0;
+    directed_owns_bound = 1'b0;
+    cpl_ready_mode = READY_ALWAYS;
+    wait_drained();
+  endtask
+
+  // The expected tracker values below are worked by hand from the rules, as a check of the model
+  task automatic expect_track(int unsigned slot, int offset, int accumulator, string when);
+    expect_equal($sformatf("model offset of slot %0d %s", slot, when), model_offset[slot], offset);
+    expect_equal($sformatf("model accumulator of slot %0d %s", slot, when), model_accumulator[slot],
+                 accumulator);
+    stat_access(1'b0, offset_address(slot));
+    stat_access(1'b0, accumulator_address(slot));
+  endtask
+
+  task automatic test_tracking();
+    done_t rec;
+    logic [APB_ADDR_WIDTH-1:0] addr;
+    logic [WORD_WIDTH-1:0] up_before;
+    bit stamp_before;
+    addr = offset_address(2);
+    stat_access(1'b1, 12'h404, 32'h0000_0040);
+    set_bound(4);
+
+    // Offset writes within the bound, at each end, beyond it, with a low byte that fits a word
+    // that does not, and with partial strobes
+    stat_access(1'b1, addr, 32'd3);
+    stat_access(1'b0, addr);
+    stat_access(1'b1, addr, 32'hFFFF_FFFC);
+    stat_access(1'b0, addr);
+    stat_access(1'b1, addr, 32'd5);
+    stat_access(1'b1, addr, 32'hFFFF_FFFB);
+    stat_access(1'b1, addr, 32'h0000_0102);
+    stat_access(1'b1, addr, 32'h8000_0001);
+    stat_access(1'b1, addr, 32'h7FFF_FFFF);
+    stat_access(1'b1, addr, 32'd1, 4'b0111);
+    stat_access(1'b1, addr, 32'd1, 4'b0001);
+    stat_access(1'b1, addr, 32'd1, 4'b0000);
+    expect_track(2, -4, 0, "after refused writes");
+
+    // TRACK_ACCUMULATOR is read-only
+    stat_access(1'b1, accumulator_address(2), 32'd0);
+    stat_access(1'b1, accumulator_address(2), 32'd1);
+    stat_access(1'b0, accumulator_address(2));
+
+    // Steps onto the bound, at the bound and away from it, with L = 2
+    stat_access(1'b1, addr, 32'd3);
+    run_record(tracked_record(2, 2, 5, 4));
+    expect_track(2, 4, 0, "after a step onto the bound");
+    expect_equal("TRACK after a step onto the bound", model_irq_status[IRQ_TRACK], 1'b1);
+    stat_access(1'b0, 12'h400);
+    stat_access(1'b1, 12'h400, 32'h0000_0040);
+    stat_access(1'b1, addr, 32'd3);
+    write_at_handshake(tracked_record(2, 2, 5, 4), 12'h400, 32'h0000_0040);
+    expect_track(2, 4, 0, "after a step onto the bound with a TRACK clear");
+    expect_equal("TRACK after a clear in its event cycle", model_irq_status[IRQ_TRACK], 1'b1);
+    stat_access(1'b0, 12'h400);
+    stat_access(1'b1, 12'h400, 32'h0000_0040);
+    run_record(tracked_record(2, 2, 1, 1));
+    expect_track(2, 4, 1, "after +1");
+    run_record(tracked_record(2, 2, 3, 1));
+    expect_track(2, 4, 0, "after -1");
+    run_record(tracked_record(2, 2, 9, 5));
+    run_record(tracked_record(2, 2, 3, 2));
+    expect_track(2, 4, 0, "after a step clamped at the bound");
+    expect_equal("TRACK after a step clamped at the bound", model_irq_status[IRQ_TRACK], 1'b1);
+    stat_access(1'b1, 12'h400, 32'h0000_0040);
+    run_record(tracked_record(2, 2, 4, 0));
+    expect_track(2, 3, 0, "after a step down from the bound");
+    expect_equal("TRACK after a step off the bound", model_irq_status[IRQ_TRACK], 1'b0);
+    for (int index = 0; index < 8; index++) run_record(tracked_record(2, 1, 2, 0));
+    expect_track(2, -4, 0, "after steps down to the bound");
+    stat_access(1'b1, 12'h400, 32'h0000_0040);
+
+    // Completions that change nothing: a stale stamp, limit zero, UNCORRECTABLE, ABORTED and an
+    // encode, which has no stage. The stale one still counts its up errors.
+    up_before = model_up[2];
+    rec = tracked_record(2, 1, 6, 6);
+    rec.stamp = !rec.stamp;
+    run_record(rec);
+    expect_equal("UP[2] after a stale completion", model_up[2], up_before + 6);
+    run_record(tracked_record(2, 0, 6, 6));
+    rec = make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 64);
+    rec.slot = 3'd2;
+    rec.limit = 10'd1;
+    run_record(rec);
+    rec = make_record(STATUS_ABORTED, SOURCE_NONE, 64);
+    rec.slot = 3'd2;
+    rec.limit = 10'd1;
+    run_record(rec);
+    rec = tracked_record(2, 1, 6, 6);
+    rec.stage = STAGE_NONE;
+    run_record(rec);
+    expect_track(2, -4, 0, "after completions that feed nothing");
+    expect_equal("TRACK after completions that feed nothing", model_irq_status[IRQ_TRACK], 1'b0);
+
+    // An offset write in the update cycle of its slot wins, and the step's interrupt is lost
+    stamp_before = model_stamp[2];
+    write_at_handshake(tracked_record(2, 1, 6, 0), addr, 32'd2);
+    expect_track(2, 2, 0, "after a write in its update cycle");
+    expect_equal("TRACK after a write in its update cycle", model_irq_status[IRQ_TRACK], 1'b0);
+    expect_equal("stamp after a write", model_stamp[2], !stamp_before);
+
+    // A write of another slot in an update cycle leaves the update alone
+    write_at_handshake(tracked_record(2, 1, 6, 6), offset_address(5), 32'hFFFF_FFFE);
+    expect_track(2, 3, 0, "after an update beside a write");
+    expect_track(5, -2, 0, "after its write");
+
+    // Lowering the bound clamps every offset, and a step meeting a bound write takes the new bound
+    set_bound(1);
+    expect_track(2, 1, 0, "after the bound was lowered");
+    expect_track(5, -1, 0, "after the bound was lowered");
+    bound_at_handshake(tracked_record(2, 1, 6, 6), 0);
+    expect_track(2, 0, 0, "after a step meeting a bound write");
+    expect_track(5, 0, 0, "after the bound was lowered to zero");
+    expect_equal("TRACK after a step clamped to a new bound", model_irq_status[IRQ_TRACK], 1'b1);
+    stat_access(1'b1, 12'h400, 32'h0000_0040);
+    run_record(tracked_record(2, 1, 6, 0));
+    expect_equal("TRACK after a step at bound zero", model_irq_status[IRQ_TRACK], 1'b1);
+    stat_access(1'b1, 12'h400, 32'h0000_0040);
+    set_bound(127);
+
+    // UP: a clear in the update cycle wins, counts add, and the counter saturates
+    write_at_handshake(tracked_record(3, 0, 100, 40), up_address(3), '0);
+    stat_access(1'b0, up_address(3));
+    expect_equal("UP[3] after a clear in its update cycle", model_up[3], 0);
+    run_record(tracked_record(3, 0, 100, 40));
+    run_record(tracked_record(3, 0, 17, 17));
+    stat_access(1'b0, up_address(3));
+    expect_equal("UP[3] after two completions", model_up[3], 57);
+    preset_counter(3, 12, 32'hFFFF_FF00);
+    run_record(tracked_record(3, 0, 1000, 1000));
+    stat_access(1'b0, up_address(3));
+    expect_equal("saturated UP[3]", model_up[3], 32'hFFFF_FFFF);
+    stat_access(1'b1, up_address(3), 32'h1);
+    stat_access(1'b0, up_address(3));
+    stat_access(1'b1, 12'h404, 32'h0000_0000);
+    stat_access(1'b1, 12'h400, 32'h0000_007F);
+  endtask
+
   // Test sequence
   initial begin
     done_t rec;
@@ -1133,6 +1539,7 @@ module acf_out_tb;
     stat_access(1'b0, 12'h40C);
 
     test_state_errors();
+    test_tracking();
 
     // Every source and every data-less status at full rate, hard then soft
     tready_mode = READY_ALWAYS;
@@ -1176,6 +1583,7 @@ module acf_out_tb;
     // A counter clear and an interrupt clear in the cycle of a completion that updates them
     rec = make_record(STATUS_OK, SOURCE_HARD_STAGING, 96);
     rec.corrected = 11'd7;
+    rec.up = 11'd3;
     write_at_handshake(rec, APB_ADDR_WIDTH'('h500 + rec.slot * 'h40), '0);
     stat_access(1'b0, APB_ADDR_WIDTH'('h500 + rec.slot * 'h40));
     rec = make_record(STATUS_UNCORRECTABLE, SOURCE_READ0, 96);
@@ -1196,10 +1604,12 @@ module acf_out_tb;
     // Saturation of every counter kind
     rec = make_record(STATUS_OK, SOURCE_NONE, 0);
     saturation_slot = rec.slot;
-    rec.corrected = 11'd2047;
+    rec.corrected = 11'(MAX_N);
+    rec.up = 11'(MAX_N);
+    preset_counter(rec.slot, 12, 32'hFFFF_FF00);
     rec.stage = STAGE_SOFT1;
     rec.iterations = 4'd8;
-    preset_counter(rec.slot, 0, 32'hFFFF_FC00);
+    preset_counter(rec.slot, 0, 32'hFFFF_FF00);
     preset_counter(rec.slot, 10, 32'hFFFF_FFFF);
     pending[PATH_SOFT].push_back(rec);
     wait_drained();
@@ -1226,6 +1636,7 @@ module acf_out_tb;
     random_events = 1'b1;
     random_aborts = 1'b1;
     random_state_errors = 1'b1;
+    random_bounds = 1'b1;
     for (int unsigned job = 0; job < RANDOM_JOBS; job++) begin
       int unsigned path;
       path = $urandom_range(1, 0);
@@ -1250,6 +1661,7 @@ module acf_out_tb;
     random_stat = 1'b0;
     random_events = 1'b0;
     random_state_errors = 1'b0;
+    random_bounds = 1'b0;
     wait_cycles(2);
     read_all_registers();
 
@@ -1302,12 +1714,30 @@ module acf_out_tb;
     if (cover_state_clear_before_update == 0) missing = {missing, " state_clear_before_update"};
     if (cover_state_irq_clear_with_event == 0) missing = {missing, " state_irq_clear_with_event"};
     if (cover_state_saturated < 2) missing = {missing, " state_saturated"};
+    if (cover_offset_write < 20) missing = {missing, " offset_write"};
+    if (cover_offset_refused_range == 0) missing = {missing, " offset_refused_range"};
+    if (cover_offset_refused_strobe == 0) missing = {missing, " offset_refused_strobe"};
+    if (cover_accumulator_write == 0) missing = {missing, " accumulator_write"};
+    if (cover_step_up < 20) missing = {missing, " step_up"};
+    if (cover_step_down < 20) missing = {missing, " step_down"};
+    if (cover_at_bound < 10) missing = {missing, " at_bound"};
+    if (cover_stale < 5) missing = {missing, " stale"};
+    if (cover_limit_zero < 5) missing = {missing, " limit_zero"};
+    if (cover_write_meets_update == 0) missing = {missing, " write_meets_update"};
+    if (cover_bound_clamp < 2) missing = {missing, " bound_clamp"};
+    if (cover_bound_meets_step == 0) missing = {missing, " bound_meets_step"};
+    if (cover_up_clear_with_update == 0) missing = {missing, " up_clear_with_update"};
+    if (cover_up_saturated < 2) missing = {missing, " up_saturated"};
+    if (cover_track_irq_clear_with_event == 0) missing = {missing, " track_irq_clear_with_event"};
     foreach (cover_restarts[count]) begin
       if (cover_restarts[count] == 0) missing = {missing, $sformatf(" restarts_%0d", count)};
     end
     if (missing != "") fail({"cases not reached:", missing});
     if (u_out.u_chk.failures != 0) begin
       fail($sformatf("%0d assertion failures", u_out.u_chk.failures));
+    end
+    if (u_out.u_track.u_chk.failures != 0) begin
+      fail($sformatf("%0d tracker assertion failures", u_out.u_track.u_chk.failures));
     end
     $display("acf_out_tb: %0d completions, %0d checks, %0d errors", completions, checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED out");
