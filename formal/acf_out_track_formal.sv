@@ -31,7 +31,7 @@ module acf_out_track_formal
   localparam int ACCUMULATOR_MAX = LIMIT_MAX - 1;
   localparam int SUM_MAX = ACCUMULATOR_MAX + MAX_N;
 
-  typedef logic signed [OFFSET_WIDTH:0] wide_offset_t;
+  typedef logic signed [READ_OFFSET_WIDTH:0] wide_offset_t;
   typedef logic signed [ACCUMULATOR_WIDTH+1:0] wide_sum_t;
 
   function automatic wide_offset_t clamp(wide_offset_t value, logic [BOUND_WIDTH-1:0] range);

@@ -54,7 +54,7 @@ module acf_out_chk
           acf_stat_if.out                                stat,
           acf_track_if.out                               track,
     input logic                                          cpl_handshake,
-    input logic            [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset,
+    input logic            [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] read_offset,
     input logic                                          offset_write,
     input logic            [             SLOT_WIDTH-1:0] offset_write_slot,
     input offset_t                                       offset_write_value,
@@ -306,7 +306,7 @@ module acf_out_chk
       request_value >= -request_bound;
 
   function automatic logic [WORD_WIDTH-1:0] sign_extend_offset(offset_t value);
-    return {{(WORD_WIDTH - OFFSET_WIDTH) {value[OFFSET_WIDTH-1]}}, value};
+    return {{(WORD_WIDTH - READ_OFFSET_WIDTH) {value[READ_OFFSET_WIDTH-1]}}, value};
   endfunction
 
   function automatic logic [WORD_WIDTH-1:0] saturating_add(logic [WORD_WIDTH-1:0] count,
@@ -332,7 +332,7 @@ module acf_out_chk
   a_offset_write_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       offset_write |-> offset_write_slot == access_slot &&
-      offset_write_value == offset_t'(stat.wdata[OFFSET_WIDTH-1:0]))
+      offset_write_value == offset_t'(stat.wdata[READ_OFFSET_WIDTH-1:0]))
   else begin
     failures++;
     $error("offset write to slot %0d with value %0d", offset_write_slot, offset_write_value);
@@ -361,7 +361,7 @@ module acf_out_chk
 
   a_offset_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      written_due |-> read_offset[written_slot*OFFSET_WIDTH+:OFFSET_WIDTH] == written_value)
+      written_due |-> read_offset[written_slot*READ_OFFSET_WIDTH+:READ_OFFSET_WIDTH] == written_value)
   else begin
     failures++;
     $error("offset port does not show the offset written to slot %0d", written_slot);
@@ -443,7 +443,7 @@ module acf_out_chk
       read_expected <= up_shadow[up_access_slot];
     end else if (offset_access) begin
       read_expected <=
-          sign_extend_offset(offset_t'(read_offset[access_slot*OFFSET_WIDTH+:OFFSET_WIDTH]));
+          sign_extend_offset(offset_t'(read_offset[access_slot*READ_OFFSET_WIDTH+:READ_OFFSET_WIDTH]));
     end else if (accumulator_access) begin
       read_expected <= sign_extend_accumulator(track_accumulator[access_slot]);
     end else begin

@@ -40,7 +40,7 @@ module acf_top_chk
     acf_done_if     hard_done,
     acf_done_if     soft_done,
 
-    input logic [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset,
+    input logic [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] read_offset,
     acf_track_if track
 );
 
@@ -398,11 +398,11 @@ module acf_top_chk
   else fail("a_offset_known");
 
   for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_offset
-    logic signed [OFFSET_WIDTH:0] offset;
-    logic signed [OFFSET_WIDTH:0] bound;
+    logic signed [READ_OFFSET_WIDTH:0] offset;
+    logic signed [READ_OFFSET_WIDTH:0] bound;
 
-    assign offset = (OFFSET_WIDTH + 1)'(offset_t'(read_offset[slot*OFFSET_WIDTH+:OFFSET_WIDTH]));
-    assign bound  = signed'((OFFSET_WIDTH + 1)'(track.bound));
+    assign offset = (READ_OFFSET_WIDTH + 1)'(offset_t'(read_offset[slot*READ_OFFSET_WIDTH+:READ_OFFSET_WIDTH]));
+    assign bound  = signed'((READ_OFFSET_WIDTH + 1)'(track.bound));
 
     a_offset_within_bound :
     assert property (@(posedge clk) disable iff (!rst_n) offset <= bound && offset >= -bound)

@@ -29,7 +29,7 @@ module acf_out
     output logic                       cpl_bank,
     output logic [  RESTART_WIDTH-1:0] cpl_restarts,
 
-    output logic [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset,
+    output logic [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] read_offset,
 
     output logic irq,
 

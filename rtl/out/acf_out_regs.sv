@@ -141,7 +141,7 @@ module acf_out_regs
 
   assign offset_write = access_write && offset_hit && offset_accepted;
   assign offset_write_slot = track_slot;
-  assign offset_write_value = offset_t'(stat.wdata[OFFSET_WIDTH-1:0]);
+  assign offset_write_value = offset_t'(stat.wdata[READ_OFFSET_WIDTH-1:0]);
 
   // Counters
   counter_t [     SLOT_COUNT-1:0]                     corrected_count;
@@ -418,7 +418,7 @@ module acf_out_regs
     if (counter_hit) read_value = counter_value(read_count, read_carry);
     if (offset_hit) begin
       read_value = {
-        {(WORD_WIDTH - OFFSET_WIDTH) {offset[track_slot][OFFSET_WIDTH-1]}}, offset[track_slot]
+        {(WORD_WIDTH - READ_OFFSET_WIDTH) {offset[track_slot][READ_OFFSET_WIDTH-1]}}, offset[track_slot]
       };
     end
     if (accumulator_hit) begin

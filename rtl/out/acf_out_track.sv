@@ -36,7 +36,7 @@ module acf_out_track
   import acf_out_track_pkg::*;
 
   // One bit wider than the values, so that a step past the bound and the negated limit fit
-  typedef logic signed [OFFSET_WIDTH:0] wide_offset_t;
+  typedef logic signed [READ_OFFSET_WIDTH:0] wide_offset_t;
   typedef logic signed [ACCUMULATOR_WIDTH:0] sum_t;
 
   logic         [ SLOT_COUNT-1:0][OFFSET_CODE_WIDTH-1:0] offset_code_q;

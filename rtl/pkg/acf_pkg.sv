@@ -61,13 +61,13 @@ package acf_pkg;
   // Read-threshold tracking. The accumulator holds less than the largest limit in magnitude
   // between completions, and one job adds at most a whole wire length, so 12 signed bits hold
   // every sum.
-  localparam int unsigned OFFSET_WIDTH = 8;
-  localparam int unsigned BOUND_WIDTH = OFFSET_WIDTH - 1;
+  localparam int unsigned READ_OFFSET_WIDTH = 8;
+  localparam int unsigned BOUND_WIDTH = READ_OFFSET_WIDTH - 1;
   localparam logic [BOUND_WIDTH-1:0] BOUND_RESET = '1;
   localparam int unsigned LIMIT_WIDTH = 10;
   localparam int unsigned LIMIT_FIELD_WIDTH = 16;
   localparam int unsigned ACCUMULATOR_WIDTH = 12;
-  typedef logic signed [OFFSET_WIDTH-1:0] offset_t;
+  typedef logic signed [READ_OFFSET_WIDTH-1:0] offset_t;
   typedef logic signed [ACCUMULATOR_WIDTH-1:0] accumulator_t;
 
   typedef enum logic [CODE_WIDTH-1:0] {

@@ -54,7 +54,7 @@ module acf_top
     output logic [  RESTART_WIDTH-1:0] cpl_restarts,
 
     // Read-threshold offsets, slot s in bits [8s+7:8s]
-    output logic [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset,
+    output logic [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] read_offset,
 
     output logic irq
 );

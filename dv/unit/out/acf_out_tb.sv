@@ -44,7 +44,7 @@ module acf_out_tb;
   logic cpl_bank;
   logic [RESTART_WIDTH-1:0] cpl_restarts;
   logic irq;
-  logic [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset;
+  logic [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] read_offset;
 
   acf_done_if hard_done ();
   acf_done_if soft_done ();
@@ -561,7 +561,7 @@ module acf_out_tb;
       // Offset port and write stamps, against the tracker model before this cycle's update
       for (int unsigned port_slot = 0; port_slot < SLOT_COUNT; port_slot++) begin
         expect_equal($sformatf("offset port of slot %0d", port_slot),
-                     offset_t'(read_offset[port_slot*OFFSET_WIDTH+:OFFSET_WIDTH]),
+                     offset_t'(read_offset[port_slot*READ_OFFSET_WIDTH+:READ_OFFSET_WIDTH]),
                      offset_t'(model_offset[port_slot]));
         expect_equal($sformatf("write stamp of slot %0d", port_slot), stamp.stamp[port_slot],
                      model_stamp[port_slot]);
