@@ -174,6 +174,9 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     unit("unit_core", "core", "core_tb", "core", vectors={"vectors": "core_vectors.txt"},
          extra=["+CHECKER_COVER=c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,c_back_to_back_scale"]),
     unit("unit_out", "out", "acf_out_tb", "out"),
+    unit("unit_track", "track", "track_tb", "track",
+         extra=["+CHECKER_COVER=c_step_up,c_step_down,c_clamp_high,c_clamp_low,c_bound_lowered_clamp,"
+                "c_stale_dropped,c_write_meets_update,c_limit_zero"]),
     unit("unit_mlgd", "mlgd", "acf_mlgd_tb", "mlgd",
          vectors={"vectors": "vectors.txt", "throughput": "throughput.txt"}),
     unit("unit_enc", "enc", "enc_tb", "enc_tb", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt"),
