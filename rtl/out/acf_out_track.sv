@@ -39,6 +39,9 @@ module acf_out_track
   typedef logic signed [OFFSET_WIDTH:0] wide_offset_t;
   typedef logic signed [ACCUMULATOR_WIDTH:0] sum_t;
 
+  // The data bits of the code load what the port register loads. Keep them apart, or synthesis
+  // joins the two and a stored upset shows at the port until the next edge.
+  (* keep *)
   logic         [ SLOT_COUNT-1:0][OFFSET_CODE_WIDTH-1:0] offset_code_q;
   accumulator_t [ SLOT_COUNT-1:0]                        accumulator_q;
   logic         [ SLOT_COUNT-1:0]                        stamp_q;
