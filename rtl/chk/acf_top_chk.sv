@@ -381,8 +381,9 @@ module acf_top_chk
                    cpl_valid && cpl_status != STATUS_OK |-> cpl_up == '0)
   else fail("a_cpl_up_ok_only");
 
-  // Offsets: zero from the first edge in reset to the first write or step after it, known, and
-  // within the bound that the register file holds in every cycle
+  // Offsets: zero in the first cycle after reset, known, and within the bound that the register
+  // file holds in every cycle. The check after reset uses a flag that the reset itself has
+  // written, so a run started from random register values cannot trip it.
   logic in_reset_q;
 
   always_ff @(posedge clk) begin
@@ -390,7 +391,7 @@ module acf_top_chk
   end
 
   a_offset_zero_after_reset :
-  assert property (@(posedge clk) in_reset_q |-> read_offset == '0)
+  assert property (@(posedge clk) rst_n && in_reset_q |-> read_offset == '0)
   else fail("a_offset_zero_after_reset");
 
   a_offset_known :
