@@ -394,6 +394,10 @@ module acf_top_chk
   assert property (@(posedge clk) rst_n && in_reset_q |-> read_offset == '0)
   else fail("a_offset_zero_after_reset");
 
+  a_offset_zero_in_reset :
+  assert property (@(posedge clk) !rst_n |-> read_offset == '0)
+  else fail("a_offset_zero_in_reset");
+
   a_offset_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(read_offset))
   else fail("a_offset_known");

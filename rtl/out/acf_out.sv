@@ -382,7 +382,8 @@ module acf_out
       .at_bound          (track_at_bound)
   );
 
-  assign read_offset = track_offset;
+  // Zero from the first cycle of a reset, before the tracker's registers have seen it
+  assign read_offset = rst_n ? track_offset : '0;
   assign stamp.stamp = track_stamp;
 
   acf_out_regs u_regs (
