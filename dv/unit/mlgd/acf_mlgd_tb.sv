@@ -298,9 +298,11 @@ module acf_mlgd_tb;
     int unsigned                    up;
     vector_index_t                  v;
     patterns = 0;
-    for (positions[0] = 0; positions[0] < SWEEP_N; positions[0]++) begin
-      for (positions[1] = positions[0] + 1; positions[1] < SWEEP_N; positions[1]++) begin
-        for (positions[2] = positions[1] + 1; positions[2] < SWEEP_N; positions[2]++) begin
+    // Plain loop variables, because Verilator takes no array element as one
+    for (int unsigned first = 0; first < SWEEP_N; first++) begin
+      for (int unsigned second = first + 1; second < SWEEP_N; second++) begin
+        for (int unsigned third = second + 1; third < SWEEP_N; third++) begin
+          positions = '{first, second, third};
           v = vector_index_t'(base + patterns % count);
           pad = vec_words[v] * WORD_WIDTH - SWEEP_N;
           error_in = '{default: '0};
