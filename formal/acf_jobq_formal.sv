@@ -53,6 +53,7 @@ module acf_jobq_formal
     input logic                       hard_go,
     input logic                       hard_zero,
     input logic [BIT_COUNT_WIDTH-1:0] hard_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] hard_up,
     input logic                       enc_go,
     input logic                       accept_go,
     input logic                       complete_go,
@@ -63,11 +64,13 @@ module acf_jobq_formal
     input logic                       load_verdict_go,
     input logic                       load_zero,
     input logic [BIT_COUNT_WIDTH-1:0] load_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] load_up,
     input logic                       line_done_go,
     input logic                       bit_done_go,
     input logic                       soft_go,
     input logic                       soft_zero,
     input logic [BIT_COUNT_WIDTH-1:0] soft_corrected,
+    input logic [BIT_COUNT_WIDTH-1:0] soft_up,
 
     // Restart limit, context count and the three parity checking units
     input logic [  RESTART_WIDTH-1:0] restart_limit,
@@ -86,6 +89,9 @@ module acf_jobq_formal
     input logic [JOB_INDEX_WIDTH-1:0] bit_flag_job,
     input logic [  ATTEMPT_WIDTH-1:0] bit_flag_attempt,
     input logic                       bit_flag_total,
+
+    // Offset-write bits of the output unit's tracker
+    input logic [SLOT_COUNT-1:0] slot_stamp,
 
     // Watched tags, held constant
     input logic [TAG_SPAN-1:0] watch_tag_low,
@@ -138,6 +144,7 @@ module acf_jobq_formal
   acf_parity_if acc_parity ();
   acf_parity_if bit_parity ();
   acf_state_error_if state_error ();
+  acf_stamp_if stamp ();
 
   logic                 cmd_ready;
   logic [TAG_WIDTH-1:0] cmd_tag;
@@ -174,7 +181,8 @@ module acf_jobq_formal
       .line_parity (line_parity),
       .acc_parity  (acc_parity),
       .bit_parity  (bit_parity),
-      .state_error (state_error)
+      .state_error (state_error),
+      .stamp       (stamp)
   );
 
   // Register file: free admission banks and holds, profile answer one cycle after the request
@@ -184,6 +192,7 @@ module acf_jobq_formal
   assign admit.slot_hold = slot_hold;
   assign admit.restart_limit = restart_limit;
   assign admit.contexts = contexts_value;
+  assign stamp.stamp = slot_stamp;
 
   always_comb begin
     profile_word = profile_cfg;
@@ -311,11 +320,13 @@ module acf_jobq_formal
   assign hard_verdict.attempt = '0;
   assign hard_verdict.zero = hard_zero;
   assign hard_verdict.corrected = hard_corrected;
+  assign hard_verdict.up = hard_up;
   assign enc_verdict.valid = rst_n && !enc_empty && enc_go;
   assign enc_verdict.job = enc_job;
   assign enc_verdict.attempt = '0;
   assign enc_verdict.zero = 1'b1;
   assign enc_verdict.corrected = '0;
+  assign enc_verdict.up = '0;
 
   // Output unit: takes a record when idle or in its completion handshake, and alternates
   // between the two paths when both offer one, as acf_out does
@@ -415,6 +426,7 @@ module acf_jobq_formal
   assign load_verdict.attempt = load_head_attempt;
   assign load_verdict.zero = load_zero;
   assign load_verdict.corrected = load_corrected;
+  assign load_verdict.up = load_up;
 
   // Ring controller, one per unit
   logic line_taken;
@@ -505,6 +517,7 @@ module acf_jobq_formal
   assign soft_verdict.attempt = bit_head_attempt;
   assign soft_verdict.zero = soft_zero;
   assign soft_verdict.corrected = soft_corrected;
+  assign soft_verdict.up = soft_up;
 
   // Parity checking units, quiet without FLAGS. Each names a context, job and attempt, which the
   // parity task holds to the phases that ran.
