@@ -720,7 +720,14 @@ def profile_registers(sc):
             sc.write(k.staging_addr(slot, word), 0x11 << (8 * entry), expect=0)
             sc.write(k.staging_addr(slot, word), 0x0F << (8 * entry), expect=0)
         sc.read(k.staging_addr(slot, word))
-    sc.write(k.staging_addr(slot, 1), 0x0001_0000, expect=1)
+    # The tracking limit in MAP1 [31:16] takes 0 to 1023, also when a strobe merges it
+    sc.write(k.staging_addr(slot, 1), 0x0400_0000, expect=1)
+    sc.write(k.staging_addr(slot, 1), 0xFFFF_0F0F, expect=1)
+    sc.write(k.staging_addr(slot, 1), 0x03FF_0F0F, expect=0)
+    sc.read(k.staging_addr(slot, 1))
+    sc.write(k.staging_addr(slot, 1), 0x0400_0000, strb=0x8, expect=1)
+    sc.write(k.staging_addr(slot, 1), 0x0001_0000, strb=0x4, expect=0)
+    sc.read(k.staging_addr(slot, 1))
     sc.write(k.staging_addr(slot, 1), 0x0000_0F0F, expect=0)
     # Write-only controls with partial strobes, and a refused parity store
     sc.commit(slot, strb=0x1)

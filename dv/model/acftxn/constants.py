@@ -60,6 +60,7 @@ REG_DROP_COUNT = 0x018
 REG_RESTART_LIMIT = 0x01C
 REG_STATE_INJECT = 0x020
 REG_CONTEXTS = 0x024
+REG_TRACK_BOUND = 0x028
 REG_LIVE = 0x040
 REG_STAGING = 0x100
 REG_BANK0 = 0x110
@@ -67,10 +68,13 @@ REG_BANK1 = 0x120
 REG_IRQ_STATUS = 0x400
 REG_IRQ_ENABLE = 0x404
 REG_STATE_ERROR_LAST = 0x408
+REG_TRACK_OFFSET = 0x440
+REG_TRACK_ACCUMULATOR = 0x460
 REG_CORRECTED = 0x500
 REG_UNCORRECTABLE = 0x504
 REG_HISTOGRAM = 0x508
 REG_STATE_ERRORS = 0x52C
+REG_UP = 0x530
 HISTOGRAM_BINS = 9
 SLOT_STRIDE = 0x40
 ID_VALUE = 0x4143_4631
@@ -81,7 +85,8 @@ IRQ_ERROR = 1 << 2
 IRQ_DROP = 1 << 3
 IRQ_COMMIT = 1 << 4
 IRQ_STATE = 1 << 5
-IRQ_MASK = 0x3F
+IRQ_TRACK = 1 << 6
+IRQ_MASK = 0x7F
 
 STORE_BANK0 = 0
 STORE_BANK1 = 1
@@ -95,6 +100,14 @@ RESTART_LIMIT_MAX = 3
 CONTEXT_COUNT = 3
 CONTEXTS_MIN = 2
 CONTEXTS_RESET = 3
+
+# Read-threshold tracking
+OFFSET_BITS = 8
+BOUND_RESET = 127
+BOUND_FIELDS = 0x7F
+LIMIT_MAX = 1023
+LIMIT_LSB = 16
+OFFSET_CODE_BITS = 12
 
 
 def staging_addr(slot, word):
@@ -127,3 +140,15 @@ def inject_value(slot, store, word):
 
 def state_errors_addr(slot):
     return REG_STATE_ERRORS + SLOT_STRIDE * slot
+
+
+def up_addr(slot):
+    return REG_UP + SLOT_STRIDE * slot
+
+
+def track_offset_addr(slot):
+    return REG_TRACK_OFFSET + 4 * slot
+
+
+def track_accumulator_addr(slot):
+    return REG_TRACK_ACCUMULATOR + 4 * slot

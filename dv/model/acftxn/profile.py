@@ -7,7 +7,7 @@ from acfmodel import codes
 from . import constants as k
 
 CFG_FIELDS_MASK = 0x0000_0003 | 0x0000_3FF0 | 0x000F_0000 | 0x00F0_0000 | 0x0F00_0000 | 0x7000_0000
-MAP1_MASK = 0x0000_1F1F
+MAP1_MASK = 0xFFFF_1F1F
 MAP3_MASK = 0x1F1F_1F1F
 WORD_MASKS = (CFG_FIELDS_MASK, MAP1_MASK, MAP3_MASK, MAP3_MASK)
 MAP_ENTRY_MIN = 0x10
@@ -36,6 +36,8 @@ def word_is_legal(word_index, value):
             if not 1 <= field <= 8:
                 return False
         return True
+    if word_index == 1 and value >> k.LIMIT_LSB > k.LIMIT_MAX:
+        return False
     entries = 2 if word_index == 1 else 4
     return all((value >> (8 * i) & 0x1F) != MAP_ENTRY_MIN for i in range(entries))
 
@@ -50,11 +52,14 @@ def map_entry(value):
     return value & 0x1F
 
 
-def map1_word(entries):
+def map1_word(entries, limit=0):
+    """MAP1: the one-read map's two entries and the tracking limit L in [31:16]."""
     entries = list(entries)
     if len(entries) != 2:
         raise ValueError("the one-read map has two entries")
-    return map_entry(entries[0]) | map_entry(entries[1]) << 8
+    if not 0 <= limit <= 0xFFFF:
+        raise ValueError(f"limit {limit} does not fit the 16-bit field")
+    return map_entry(entries[0]) | map_entry(entries[1]) << 8 | limit << k.LIMIT_LSB
 
 
 def map3_words(entries):
@@ -109,6 +114,11 @@ class Profile:
     @property
     def map3(self):
         return [_entry(self.words[2 + index // 4], index % 4) for index in range(8)]
+
+    @property
+    def limit(self):
+        """Tracking limit L; 0 turns tracking off for the bank's jobs."""
+        return self.words[1] >> k.LIMIT_LSB & 0xFFFF
 
     @property
     def parity_ok(self):
