@@ -8,12 +8,13 @@ from . import constants as k
 from . import script as op
 from .scenario import ABORT_KNOWN, NO_GEN
 
-LIMITS = {"jobs": 4096, "alts": 8192, "data": 1 << 17, "items": 16384, "image_words": 1 << 18, "steps": 16384}
+LIMITS = {"jobs": 4096, "alts": 8192, "data": 1 << 17, "items": 16384, "image_words": 1 << 18, "steps": 16384,
+          "track": 16384}
 
 # A case too long for the testbench's tables is written in parts, each split after a WAIT_IDLE
 # step. The testbench loads part n from the folder partn of the case (part 0 is the case folder
 # itself) when the step NEXT_PART n ends the part before it, and reuses every table entry.
-NEXT_PART = 0x20
+NEXT_PART = op.NEXT_PART
 NONE = 0xFFFF
 
 # Step arguments that name a job or an item, by position in the step line
@@ -30,6 +31,8 @@ JOB_ARGS = {
     op.ITERATIVE_THROUGHPUT: (1, 2),
     op.STATE_INJECT_AT: (2,),
     op.WRITE_AT: (3,),
+    op.FORCE_OFFSET: (4,),
+    op.TIMED_WRITE: (3,),
 }
 ITEM_ARGS = {op.SEND: (1, 2), op.RESET: (5,), op.STRAY_SYNC: (3,)}
 PLAIN_STEPS = {
@@ -48,6 +51,8 @@ PLAIN_STEPS = {
     op.CHECK_PENDING,
     op.WAIT_INPUT,
     op.POLL,
+    op.CHECK_OFFSET,
+    op.CHECK_STEPS,
     op.END,
 }
 
@@ -56,36 +61,54 @@ def _line(values):
     return " ".join(f"{int(v) & 0xFFFF_FFFF:x}" for v in values) + "\n"
 
 
-def _job_rows(job):
-    """The job's result rows, with each first word counted from the job's own data."""
+def _job_rows(scenario, job):
+    """The job's result rows, with each first word counted from the job's own data, and its
+    records per offset as (offset, image, first row, rows), rows counted from the job's first.
+    An untracked job has no records."""
     alts = []
     data = []
-    for gen, result in job.results.items():
-        outcomes = job.outcomes.get(gen, [result])
-        data_base = len(data)
-        words = next((outcome.words for outcome in outcomes if outcome.has_data), [])
-        for outcome in outcomes:
-            if outcome.has_data and outcome.words != words:
-                raise ValueError(f"job {job.index}: outcomes of one profile differ in their data")
-            alts.append(
-                [
-                    gen,
-                    outcome.status,
-                    outcome.stage,
-                    outcome.retry,
-                    outcome.iterations,
-                    outcome.corrected,
-                    len(outcome.words),
-                    data_base,
-                    outcome.path,
-                    outcome.restarts,
-                    outcome.state_errors,
-                    outcome.state_last,
-                    outcome.cover,
-                ]
-            )
-        data.extend(words)
-    return alts, data
+    records = []
+    for offset, results in scenario.offset_results(job).items():
+        first = len(alts)
+        outcome_sets = scenario.offset_outcomes(job)[offset]
+        for gen, result in results.items():
+            outcomes = outcome_sets.get(gen, [result])
+            data_base = len(data)
+            words = next((outcome.words for outcome in outcomes if outcome.has_data), [])
+            for outcome in outcomes:
+                if outcome.has_data and outcome.words != words:
+                    raise ValueError(f"job {job.index}: outcomes of one profile differ in their data")
+                alts.append(
+                    [
+                        gen,
+                        outcome.status,
+                        outcome.stage,
+                        outcome.retry,
+                        outcome.iterations,
+                        outcome.corrected,
+                        len(outcome.words),
+                        data_base,
+                        outcome.path,
+                        outcome.restarts,
+                        outcome.state_errors,
+                        outcome.state_last,
+                        outcome.cover,
+                        outcome.up,
+                        scenario.gens[gen].limit if gen != NO_GEN else 0,
+                    ]
+                )
+            data.extend(words)
+        if offset is not None:
+            records.append((offset, job.offset_images[offset].index, first, len(alts) - first))
+    return alts, data, records
+
+
+def _own_rows(records, rows):
+    """(first row, rows) of a job in jobs.txt: those of offset 0 for a tracked job."""
+    for offset, _, first, count in records:
+        if offset == 0:
+            return first, count
+    return 0, rows
 
 
 def _image_words(image):
@@ -110,6 +133,17 @@ def _job_refs(step):
 
 def _item_refs(step):
     return [step[arg] for arg in ITEM_ARGS.get(step[0], ()) if step[arg] != NONE]
+
+
+def _record_images(scenario, first_job, last_job):
+    return {record[1] for job in scenario.jobs[first_job:last_job] for record in _job_rows_cached(scenario, job)[2]}
+
+
+def _job_rows_cached(scenario, job):
+    cache = scenario.__dict__.setdefault("_case_rows", {})
+    if job.index not in cache:
+        cache[job.index] = _job_rows(scenario, job)
+    return cache[job.index]
 
 
 def _item_jobs(item):
@@ -206,7 +240,7 @@ def _plan(scenario, job_sizes, part_jobs):
     def fits(start, end, limits):
         job_range = range(start[1], end[1])
         item_range = range(start[2], end[2])
-        images = {scenario.items[item].image for item in item_range}
+        images = {scenario.items[item].image for item in item_range} | _record_images(scenario, start[1], end[1])
         sizes = {
             "jobs": len(job_range),
             "alts": sum(job_sizes[job][0] for job in job_range),
@@ -214,6 +248,7 @@ def _plan(scenario, job_sizes, part_jobs):
             "items": len(item_range),
             "image_words": sum(_image_size(scenario.images[image]) for image in images),
             "steps": end[0] - start[0] + (end[0] < whole[0]),
+            "track": sum(len(_job_rows_cached(scenario, scenario.jobs[job])[2]) for job in job_range),
         }
         return all(size <= limits[name] for name, size in sizes.items())
 
@@ -234,8 +269,8 @@ def _plan(scenario, job_sizes, part_jobs):
 def write(scenario, folder, part_jobs=0):
     """Write the case, in parts of at most part_jobs jobs when it is given. Returns the sizes of
     the whole case and the number of parts."""
-    rows = [_job_rows(job) for job in scenario.jobs]
-    job_sizes = [(len(alts), len(data)) for alts, data in rows]
+    rows = [_job_rows_cached(scenario, job) for job in scenario.jobs]
+    job_sizes = [(len(alts), len(data)) for alts, data, _ in rows]
     starts = _plan(scenario, job_sizes, part_jobs)
     ends = starts[1:] + [(len(scenario.steps), len(scenario.jobs), len(scenario.items))]
     totals = dict.fromkeys(LIMITS, 0)
@@ -261,22 +296,28 @@ def _write_part(scenario, rows, folder, start, end, next_part, whole):
     def item_index(value):
         return value if value == NONE else value - first_item
 
-    # Images of the part's items, or every image when the case is one part
+    # Images of the part's items and tracked jobs, or every image when the case is one part
     if whole:
         images = list(range(len(scenario.images)))
     else:
-        images = sorted({scenario.items[item].image for item in range(first_item, end[2])})
+        images = sorted({scenario.items[item].image for item in range(first_item, end[2])}
+                        | _record_images(scenario, first_job, end[1]))
     image_map = {image: position for position, image in enumerate(images)}
 
     alts = []
     data = []
     job_lines = []
+    track_lines = []
     for job in scenario.jobs[first_job : end[1]]:
         base = len(alts)
-        job_alts, job_data = rows[job.index]
+        job_alts, job_data, records = rows[job.index]
         for row in job_alts:
             alts.append(row[:7] + [row[7] + len(data)] + row[8:])
         data.extend(job_data)
+        own_first, own_rows = _own_rows(records, len(job_alts))
+        track_first = len(track_lines) if records else NONE
+        for offset, image, first, count in records:
+            track_lines.append([job.index - first_job, offset & 0xFF, image_map[image], base + first, count])
         if job.close is not None:
             close_item, close_beat = item_index(job.close[0]), job.close[1]
         else:
@@ -290,11 +331,13 @@ def _write_part(scenario, rows, folder, start, end, next_part, whole):
                 job.invalid,
                 int(job.tag_uncertain),
                 job.abort_state,
-                len(alts) - base,
-                base,
+                own_rows,
+                base + own_first,
                 close_item,
                 close_beat,
                 job.epoch,
+                track_first,
+                len(records),
             ]
         )
     image_words = []
@@ -341,6 +384,7 @@ def _write_part(scenario, rows, folder, start, end, next_part, whole):
         "items": len(item_lines),
         "image_words": len(image_words),
         "steps": len(steps),
+        "track": len(track_lines),
     }
     for name, size in sizes.items():
         if size > LIMITS[name]:
@@ -356,6 +400,7 @@ def _write_part(scenario, rows, folder, start, end, next_part, whole):
     dump("alts.txt", alts)
     dump("items.txt", item_lines)
     dump("images.txt", image_lines)
+    dump("track.txt", track_lines)
     dump("counts.txt", [[sizes[name] for name in LIMITS]])
     with open(os.path.join(folder, "data.hex"), "w") as handle:
         handle.writelines(f"{word & 0xFFFF_FFFF:08x}\n" for word in data or [0])
@@ -384,11 +429,16 @@ def summary(scenario, part_starts=(0,)):
     for job in scenario.jobs:
         part = sum(first <= job.index for first in part_starts) - 1
         place = f" (part {part} job {job.index - part_starts[part]})" if len(part_starts) > 1 else ""
-        outcomes = ", ".join(
-            f"gen {gen if gen != NO_GEN else '-'}: {k.STATUS_NAMES[r.status]}{_stage_text(r)} corrected {r.corrected}"
-            + (f" restarts {r.restarts} state errors {r.state_errors}" if r.restarts or r.state_errors else "")
-            for gen, result in job.results.items()
-            for r in job.outcomes.get(gen, [result])
+        outcomes = "; ".join(
+            (f"offset {offset:+d} " if offset is not None else "")
+            + ", ".join(
+                f"gen {gen if gen != NO_GEN else '-'}: {k.STATUS_NAMES[r.status]}{_stage_text(r)} corrected "
+                f"{r.corrected} up {r.up}"
+                + (f" restarts {r.restarts} state errors {r.state_errors}" if r.restarts or r.state_errors else "")
+                for gen, result in results.items()
+                for r in scenario.offset_outcomes(job)[offset].get(gen, [result])
+            )
+            for offset, results in scenario.offset_results(job).items()
         )
         extra = []
         if job.abort_state:

@@ -11,6 +11,7 @@ from . import script as op
 from .framing import ExpectedJob, Item, ScenarioError, simulate
 from .outcome import completion_path, job_result, no_data
 from .profile import RESET, merge, word_is_legal
+from .track import Tracking
 
 NO_GEN = 0xFFFF
 ABORT_NONE = 0
@@ -62,6 +63,10 @@ class Job:
     outcomes: dict = field(default_factory=dict)
     paths_seen: set = None
     path_cache: dict = field(default_factory=dict)
+    offset_images: dict = None
+    offset_results: dict = None
+    offset_outcome_sets: dict = None
+    event_position: int = 0
 
     @property
     def expects_passes(self):
@@ -78,7 +83,7 @@ class ReadCheck:
     quiescent: bool
 
 
-class Scenario:
+class Scenario(Tracking):
     """A test builds a scenario step by step: register accesses, commits, commands, input passes
     and the points where the testbench waits. The model follows the interface rules for
     everything it can decide from that order alone. Outcomes that depend on exact cycles (an
@@ -110,6 +115,7 @@ class Scenario:
         self.pinned_from = 0
         self.pinned_live = set()
         self.state_settled = True
+        self.offset_checks = []
         self._power_on()
 
     # State that reset returns to
@@ -125,6 +131,7 @@ class Scenario:
         self.restart_history.append((len(self.jobs), self.restart_value))
         self.contexts_value = k.CONTEXTS_RESET
         self.events.append(("reset",))
+        self._track_power_on()
 
     # Images and passes
     def image(self, codeword, errors=None, junk=True):
@@ -206,7 +213,19 @@ class Scenario:
 
     # Commands
     def command(self, tag, slot, reads=1, opcode=k.OP_DECODE, image=None, passes=True, send=True):
-        job = Job(len(self.jobs), self.epoch, tag, slot, reads, opcode, image)
+        """Queue a command. A DECODE job of a tracked slot takes image as a dict of images by
+        offset, -R..R, one for each offset it may be read at."""
+        job = self._new_job(tag, slot, reads, opcode, image)
+        self.steps.append([op.CMD, job.index, 0, 0, 0, 0])
+        self.quiescent = False
+        if job.expects_passes and passes:
+            self.passes(job)
+        if send:
+            self.send()
+        return job
+
+    def _new_job(self, tag, slot, reads, opcode, image):
+        job = Job(len(self.jobs), self.epoch, tag, slot, reads, opcode, None)
         if opcode not in (k.OP_DECODE, k.OP_ENCODE) or reads not in (1, 3) or (
             opcode == k.OP_ENCODE and reads != 1
         ):
@@ -215,13 +234,8 @@ class Scenario:
             self._check_tag(job)
             if job.invalid == INVALID_NONE:
                 self._bind(job)
+        self._track_command(job, image)
         self.jobs.append(job)
-        self.steps.append([op.CMD, job.index, 0, 0, 0, 0])
-        self.quiescent = False
-        if job.expects_passes and passes:
-            self.passes(job)
-        if send:
-            self.send()
         return job
 
     def _epoch_jobs(self):
@@ -337,10 +351,11 @@ class Scenario:
         paths = set()
         for gen in job.candidates:
             for error in errors:
-                if (gen, error) not in job.path_cache:
-                    job.path_cache[gen, error] = completion_path(job, self.gens[gen], error, job.image)
-                path = job.path_cache[gen, error]
-                paths |= {k.PATH_HARD, k.PATH_SOFT_AFTER_HARD} if path == k.PATH_EITHER else {path}
+                for number, image in enumerate(self.job_images(job)):
+                    if (gen, error, number) not in job.path_cache:
+                        job.path_cache[gen, error, number] = completion_path(job, self.gens[gen], error, image)
+                    path = job.path_cache[gen, error, number]
+                    paths |= {k.PATH_HARD, k.PATH_SOFT_AFTER_HARD} if path == k.PATH_EITHER else {path}
         # A tag that may be taken leaves the job INVALID, and an abort that lands before the
         # job moves to the soft path leaves it in the hard path
         if job.tag_uncertain or job.abort_state != ABORT_NONE:
@@ -432,11 +447,16 @@ class Scenario:
             k.REG_STATE_INJECT: "state_inject",
             k.REG_CONTEXTS: "contexts",
             k.REG_STATE_ERROR_LAST: "state_error_last",
+            k.REG_TRACK_BOUND: "track_bound",
         }
         if addr in fixed:
             return fixed[addr], 0, 0
         if k.REG_LIVE <= addr < k.REG_LIVE + 4 * k.NUM_SLOTS:
             return "live", (addr - k.REG_LIVE) // 4, 0
+        if k.REG_TRACK_OFFSET <= addr < k.REG_TRACK_OFFSET + 4 * k.NUM_SLOTS:
+            return "track_offset", (addr - k.REG_TRACK_OFFSET) // 4, 0
+        if k.REG_TRACK_ACCUMULATOR <= addr < k.REG_TRACK_ACCUMULATOR + 4 * k.NUM_SLOTS:
+            return "track_accumulator", (addr - k.REG_TRACK_ACCUMULATOR) // 4, 0
         if k.REG_STAGING <= addr < k.REG_STAGING + k.SLOT_STRIDE * k.NUM_SLOTS:
             offset = addr - k.REG_STAGING
             slot, within = divmod(offset, k.SLOT_STRIDE)
@@ -452,6 +472,8 @@ class Scenario:
                 return "uncorrectable", slot, 0
             if within == k.REG_STATE_ERRORS - k.REG_CORRECTED:
                 return "state_errors", slot, 0
+            if within == k.REG_UP - k.REG_CORRECTED:
+                return "up", slot, 0
             index = (within - 8) // 4
             if 0 <= index < k.HISTOGRAM_BINS:
                 return "histogram", slot, index
@@ -512,6 +534,8 @@ class Scenario:
         if name == "contexts":
             err, self.contexts_value = parity.contexts_write(self.contexts_value, data, strb)
             return op.ERR_YES if err else op.ERR_NO
+        if name in ("track_bound", "track_offset", "track_accumulator", "up"):
+            return self._track_write(name, slot, data, strb)
         raise AssertionError(name)
 
     def _clear_event(self, name, detail):
@@ -566,6 +590,10 @@ class Scenario:
         elif name == "irq_enable":
             self._fixed(step, self.irq_enable)
             step[4] |= op.TRACK_IRQ_ENABLE << 4
+        elif name in ("track_bound", "track_offset", "track_accumulator", "up"):
+            kind = self._track_read(step, name, slot)
+            if kind is not None:
+                self.read_checks.append(ReadCheck(step, kind, slot, 0, len(self.events), self.quiescent))
         else:
             track = {
                 "status": op.TRACK_STATUS,
@@ -656,6 +684,7 @@ class Scenario:
         lengths = {self.gens[g].pass_bits(job.op) for g in job.candidates}
         if len(lengths) != 1:
             raise ScenarioError("the two banks of a timed commit must agree on the pass length")
+        self._track_command(job, image)
         self.steps.append([op.COMMIT_SYNC, slot, gen, job.index, delta + 8, 0])
         self.quiescent = False
         self.passes(job)
@@ -744,6 +773,7 @@ class Scenario:
             raise ScenarioError("the command of a timed abort must own its tag")
         self._bind(job)
         job.abort_state = ABORT_MAYBE
+        self._track_command(job, image)
         self.jobs.append(job)
         self.steps.append([op.ABORT_SYNC, tag, job.index, delta + 8, 0, 0])
         self.quiescent = False
@@ -762,6 +792,7 @@ class Scenario:
         if self.pending[slot] is not None:
             raise ScenarioError("timed command on a slot with a pending commit")
         job.candidates = {self.bank_gen[slot][bank]: bank}
+        self._track_command(job, image)
         self.jobs.append(job)
         self.steps.append([op.SYNC_CMD, job.index, tag if owner_tag is None else owner_tag, delta + 8, 0, 0])
         self.quiescent = False
@@ -907,6 +938,8 @@ class Scenario:
             return k.CONTEXTS_RESET
         if name in ("staging", "bank0", "bank1"):
             return k.RESET_PROFILE[word]
+        if name == "track_bound":
+            return k.BOUND_RESET
         return 0
 
     # Results
@@ -917,10 +950,11 @@ class Scenario:
             self._frame_epoch(epoch, epoch == self.epoch)
         for job in self.jobs:
             self._check_late_flip(job)
-            self._results(job)
+            self._track_results(job, self._results)
             self._check_paths(job)
         for check in self.read_checks:
             self._resolve_read(check)
+        self._track_finish()
 
     def _frame_epoch(self, epoch, last):
         jobs = [job for job in self.jobs if job.epoch == epoch and job.expects_passes]
@@ -972,11 +1006,11 @@ class Scenario:
         if job.close[0] < job.late_flip_at:
             raise ScenarioError(f"job {job.index}: the flip may land after its last pass closed")
 
-    @staticmethod
-    def _check_paths(job):
+    def _check_paths(self, job):
         if job.paths_seen is None or job.abort_state != ABORT_NONE or job.tag_uncertain:
             return
-        for result in job.results.values():
+        every = [result for results in self.offset_results(job).values() for result in results.values()]
+        for result in every:
             path = result.path
             final = {k.PATH_HARD, k.PATH_SOFT_AFTER_HARD} if path == k.PATH_EITHER else {path}
             if not final <= job.paths_seen:
@@ -1005,10 +1039,10 @@ class Scenario:
             return True
         if not job.results:
             return False
-        if any(len(outcomes) > 1 for outcomes in job.outcomes.values()):
+        if any(len(outcomes) > 1 for sets in self.offset_outcomes(job).values() for outcomes in sets.values()):
             return False
-        keys = {(r.status, r.stage, r.iterations, r.corrected, r.restarts, r.state_errors)
-                for r in job.results.values()}
+        keys = {(r.status, r.stage, r.iterations, r.corrected, r.up, r.restarts, r.state_errors)
+                for results in self.offset_results(job).values() for r in results.values()}
         return len(keys) == 1
 
     def _job_final(self, job):
@@ -1065,8 +1099,10 @@ class Scenario:
             if known:
                 self._fixed(check.step, min(count, k.DROP_COUNT_MAX))
             return
-        if kind in (op.TRACK_CORRECTED, op.TRACK_UNCORRECTABLE):
-            name = "corrected" if kind == op.TRACK_CORRECTED else "uncorrectable"
+        if self._track_resolve(check):
+            return
+        if kind in (op.TRACK_CORRECTED, op.TRACK_UNCORRECTABLE, op.TRACK_UP):
+            name = {op.TRACK_CORRECTED: "corrected", op.TRACK_UNCORRECTABLE: "uncorrectable", op.TRACK_UP: "up"}[kind]
             total = 0
             for event in window:
                 if event[0] == "clear" and event[1] == name and event[2] == check.slot:
@@ -1082,6 +1118,8 @@ class Scenario:
                     result = self._job_final(job)
                     if kind == op.TRACK_CORRECTED and result.status == k.OK:
                         total += result.corrected
+                    if kind == op.TRACK_UP and result.status == k.OK:
+                        total += result.up
                     if kind == op.TRACK_UNCORRECTABLE and result.status == k.UNCORRECTABLE:
                         total += 1
             self._fixed(check.step, min(total, k.COUNTER_MAX))
@@ -1114,6 +1152,8 @@ class Scenario:
                         value |= k.IRQ_ERROR
                     if self._job_final(job).state_errors:
                         value |= k.IRQ_STATE
+                    if self.feeds(job):
+                        unknown |= k.IRQ_TRACK
             if unknown != k.IRQ_MASK:
                 self._fixed(check.step, value, ~unknown & 0xFFFF_FFFF)
 
