@@ -2,7 +2,6 @@
 """Read-threshold tracking on a flash channel whose programmed state drifts, against an untracked run."""
 
 import argparse
-import math
 import pathlib
 import sys
 import time
@@ -12,6 +11,7 @@ import numpy as np
 
 from acfmodel import bits, codes, encoder, tracking
 from acftxn import constants as k
+from acftxn.channel import DriftChannel
 from acftxn.outcome import job_result, tracking_counts
 from acftxn.profile import RESET, Profile, cfg_word, map1_word, map3_words
 from acftxn.scenario import Image, Job
@@ -25,32 +25,6 @@ KMAX = 5
 TAU8 = 4
 LAMBDA8 = 4
 SLOT = 0
-
-
-@dataclass
-class Channel:
-    """Voltages in offset steps. The erased state (cells storing 1) sits at 0, the programmed state
-    starts at `separation` and moves by `drift` over the run, both with spread `sigma`."""
-
-    sigma: float
-    separation: float
-    drift: float
-    jobs: int
-
-    def programmed(self, job):
-        return self.separation + self.drift * job / max(self.jobs - 1, 1)
-
-    def nominal(self):
-        """Read 0's threshold at offset 0: the best one at the start."""
-        return self.separation / 2
-
-    def best(self, job):
-        return self.programmed(job) / 2
-
-    def expected_rate(self, job, threshold):
-        erased_high = 0.5 * math.erfc((threshold - 0.0) / (self.sigma * math.sqrt(2)))
-        programmed_low = 0.5 * math.erfc((self.programmed(job) - threshold) / (self.sigma * math.sqrt(2)))
-        return 0.5 * (erased_high + programmed_low)
 
 
 @dataclass
@@ -89,7 +63,7 @@ def run(code_id, channel, words, noise, limit, bound, lag, tracked):
         offset = after[source] if tracked and source >= 0 else 0
         threshold = channel.nominal() + offset
         word = words[index]
-        voltage = np.where(word == 1, 0.0, channel.programmed(index)) + channel.sigma * noise[index]
+        voltage = channel.voltages(word, index, noise[index])
         read0 = (voltage < threshold).astype(np.uint8)
         best_read = (voltage < channel.best(index)).astype(np.uint8)
 
@@ -155,7 +129,7 @@ def study(code_id, args, lines):
     code = codes.CODES[code_id]
     name = f"({code.n},{code.k})"
     limit = args.limit if args.limit is not None else tracking.RECOMMENDED_LIMIT[code_id]
-    channel = Channel(args.sigma, args.separation * args.sigma, args.drift, args.jobs)
+    channel = DriftChannel.linear(args.sigma, args.separation * args.sigma, args.drift, args.jobs)
     first = channel.expected_rate(0, channel.best(0))
     last = channel.expected_rate(args.jobs - 1, channel.best(args.jobs - 1))
     lines.append(
