@@ -16,7 +16,7 @@ from acfmodel import codes, encoder  # noqa: E402
 from acftxn import constants as k  # noqa: E402
 from acftxn import script as op  # noqa: E402
 from acftxn.outcome import job_result  # noqa: E402
-from acftxn.profile import cfg_word, map1_word, map3_words  # noqa: E402
+from acftxn.profile import RESET, cfg_word, map1_word, map3_words  # noqa: E402
 from acftxn.scenario import Image, Job  # noqa: E402
 
 HARD = k.POLICY_HARD
@@ -62,8 +62,9 @@ class Builder(acftxn.Scenario):
         that image and return (image, result).
     encode_image(code, shortening, info=None)
     profile(slot, code, shortening, policy=HARD, commit=True, kmax=5, tau=4, lam=4, map1=None,
-            map3=None)
-        Write the staging CFG word, and the maps when given as entry lists, then commit.
+            map3=None, limit=None)
+        Write the staging CFG word, and the maps when given as entry lists (MAP1 also when a
+        tracking limit is given, with the reset entries), then commit.
     decode(tag, slot, code, shortening, weights=(0,), reads=1, send=True, region=None)
     encode(tag, slot, code, shortening, info=None, send=True)
     predict(slot, image, reads=1)
@@ -124,10 +125,11 @@ class Builder(acftxn.Scenario):
         return self.image(np.asarray(info, dtype=np.uint8))
 
     def profile(self, slot, code, shortening, policy=HARD, commit=True, kmax=5, tau=4, lam=4, map1=None,
-                map3=None):
+                map3=None, limit=None):
         self.write(k.staging_addr(slot, 0), cfg_word(code, shortening, kmax, tau, lam, policy), expect=0)
-        if map1 is not None:
-            self.write(k.staging_addr(slot, 1), map1_word(map1), expect=0)
+        if map1 is not None or limit is not None:
+            entries = map1 if map1 is not None else RESET.map1
+            self.write(k.staging_addr(slot, 1), map1_word(entries, limit or 0), expect=0)
         if map3 is not None:
             for word, value in enumerate(map3_words(map3)):
                 self.write(k.staging_addr(slot, 2 + word), value, expect=0)
@@ -1488,11 +1490,11 @@ CHECKER_COVER = {
                         "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,acf_syn_chk.c_back_to_back",
 }
 
-# Tests of corner_cases.py, coverage_cases.py, parity_cases.py and context_cases.py. Each defines CASES = {name: function(sc)} and may
+# Tests of corner_cases.py, coverage_cases.py, parity_cases.py, context_cases.py and tracking_cases.py. Each defines CASES = {name: function(sc)} and may
 # define COVER like ours; they import this module by name for the Builder and helpers.
 sys.modules.setdefault("gen_cases", sys.modules[__name__])
 sys.path.insert(0, HERE)
-for _module_name in ("corner_cases", "coverage_cases", "parity_cases", "context_cases"):
+for _module_name in ("corner_cases", "coverage_cases", "parity_cases", "context_cases", "tracking_cases"):
     _module = importlib.import_module(_module_name)
     for _name, _function in _module.CASES.items():
         if TESTS.get(_name, _function) is not _function:

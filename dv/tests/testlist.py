@@ -123,6 +123,10 @@ PARITY_TESTS = list(dict_literal(PARITY_FILE, "CASES"))
 CONTEXT_FILE = Path(__file__).resolve().parent / "context_cases.py"
 CONTEXT_TESTS = list(dict_literal(CONTEXT_FILE, "CASES"))
 
+# Tests of tracking_cases.py, read-threshold tracking
+TRACKING_FILE = Path(__file__).resolve().parent / "tracking_cases.py"
+TRACKING_TESTS = list(dict_literal(TRACKING_FILE, "CASES"))
+
 # Tests of coverage_cases.py, which reach design behaviour that the other tests leave out
 COVERAGE_FILE = Path(__file__).resolve().parent / "coverage_cases.py"
 COVERAGE_TESTS = list(dict_literal(COVERAGE_FILE, "CASES"))
@@ -133,19 +137,21 @@ SEEDS.update(dict_literal(CORNER_FILE, "SEEDS"))
 SEEDS.update(dict_literal(COVERAGE_FILE, "SEEDS"))
 SEEDS.update(dict_literal(PARITY_FILE, "SEEDS"))
 SEEDS.update(dict_literal(CONTEXT_FILE, "SEEDS"))
+SEEDS.update(dict_literal(TRACKING_FILE, "SEEDS"))
 
-# Cover points of the bound checkers that a test must reach, from gen_cases.py and the same four files
+# Cover points of the bound checkers that a test must reach, from gen_cases.py and the same five files
 GEN_FILE = Path(__file__).resolve().parent / "gen_cases.py"
 CHECKER_COVER = dict_literal(GEN_FILE, "CHECKER_COVER")
 CHECKER_COVER.update(dict_literal(CORNER_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(COVERAGE_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(PARITY_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(CONTEXT_FILE, "CHECKER_COVER"))
+CHECKER_COVER.update(dict_literal(TRACKING_FILE, "CHECKER_COVER"))
 
 # Runs that start the design from a random two-state value in every register
 RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit"]
 
-GENERATED_TESTS = TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS + CONTEXT_TESTS
+GENERATED_TESTS = TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS + CONTEXT_TESTS + TRACKING_TESTS
 TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS
 ] + [

@@ -15,6 +15,7 @@ from . import script as op
 from .framing import ScenarioError
 
 INVALID_NONE = 0
+ABORT_KNOWN = 1
 
 
 def signed32(value):
@@ -81,6 +82,8 @@ class Tracking:
     def feeds(self, job):
         """True when some result the job may complete with feeds the tracker."""
         if job.op != k.OP_DECODE or job.invalid != INVALID_NONE:
+            return False
+        if job.abort_state == ABORT_KNOWN and not job.tag_uncertain:
             return False
         for results in self.offset_results(job).values():
             for gen, result in results.items():
@@ -255,43 +258,46 @@ class Tracking:
 
     # Results at the end
     def _offset_view(self, slot, position):
-        """(offset, accumulator) of the slot at an event position when the script fixes them, else
-        None. Quiet points only."""
+        """(offset, accumulator) of the slot at an event position, each None where the script
+        does not fix it. Quiet points only, where every job commanded before is done. A job counts
+        from its command, or from the write before it when it may have been admitted after that
+        write; a job admitted before the slot's last write carries the old stamp."""
         history = self.events[:position]
         start = max(i for i, event in enumerate(history) if event[0] == "reset")
-        value = 0
+        offset = 0
+        accumulator = 0
         origin = start
         maybe_after = frozenset()
         for index in range(start + 1, len(history)):
             event = history[index]
             if event[0] == "offset_write" and event[1] == slot:
-                value, origin, maybe_after = event[2], index, event[3]
+                offset, accumulator, origin, maybe_after = event[2], 0, index, event[3]
             elif event[0] == "bound":
-                value = max(-event[1], min(event[1], value))
-        for index in range(origin + 1, len(history)):
-            event = history[index]
-            if event[0] == "done":
+                if offset is not None:
+                    offset = max(-event[1], min(event[1], offset))
+                elif event[1] == 0:
+                    offset = 0
+            elif event[0] == "done":
                 job = self.jobs[event[1]]
                 if job.slot == slot and (job.event_position > origin or job.index in maybe_after) and self.feeds(job):
-                    return None
-        # A job of an earlier command that may be admitted after the write is done by now at a
-        # quiet point, so the loop above has seen it
-        return value, 0
+                    offset = accumulator = None
+        return offset, accumulator
 
     def _track_resolve(self, check):
         if check.kind in (op.TRACK_OFFSET, op.TRACK_ACCUMULATOR):
-            view = self._offset_view(check.slot, check.event_position)
-            if view is not None:
-                value = view[0] if check.kind == op.TRACK_OFFSET else view[1]
-                self._fixed(check.step, value & 0xFFFF_FFFF)
+            if check.quiescent:
+                offset, accumulator = self._offset_view(check.slot, check.event_position)
+                value = offset if check.kind == op.TRACK_OFFSET else accumulator
+                if value is not None:
+                    self._fixed(check.step, value & 0xFFFF_FFFF)
             return True
         return False
 
     def _track_finish(self):
         for check in self.offset_checks:
-            view = self._offset_view(check.slot, check.event_position)
-            if view is None:
+            offset, _ = self._offset_view(check.slot, check.event_position)
+            if offset is None:
                 raise ScenarioError(f"slot {check.slot}: the offset may have moved, so it has no fixed value")
-            if view[0] != check.value:
-                raise ScenarioError(f"slot {check.slot}: the test expects offset {check.value}, the model {view[0]}")
+            if offset != check.value:
+                raise ScenarioError(f"slot {check.slot}: the test expects offset {check.value}, the model {offset}")
 
