@@ -1,0 +1,2 @@
+acf_tb_tracker.sv
+acf_tb_tracker_test.sv
