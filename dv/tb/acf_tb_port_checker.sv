@@ -40,9 +40,12 @@ module acf_tb_port_checker (
     input logic [ 1:0] cpl_stage,
     input logic [ 3:0] cpl_iterations,
     input logic [10:0] cpl_corrected,
+    input logic [10:0] cpl_up,
     input logic [ 2:0] cpl_slot,
     input logic        cpl_bank,
     input logic [ 1:0] cpl_restarts,
+
+    input logic [63:0] read_offset,
 
     input logic irq
 );
@@ -51,7 +54,7 @@ module acf_tb_port_checker (
   logic after_reset;
 
   initial errors = 0;
-  logic [41:0] cpl_payload;
+  logic [52:0] cpl_payload;
   logic [17:0] cmd_payload;
 
   assign cpl_payload = {
@@ -61,6 +64,7 @@ module acf_tb_port_checker (
     cpl_stage,
     cpl_iterations,
     cpl_corrected,
+    cpl_up,
     cpl_slot,
     cpl_bank,
     cpl_restarts,
@@ -209,6 +213,28 @@ module acf_tb_port_checker (
   else begin
     errors++;
     $error("port rule completion_payload_known broken");
+  end
+
+  completion_up_within_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_up <= cpl_corrected)
+  else begin
+    errors++;
+    $error("port rule completion_up_within_corrected broken");
+  end
+
+  // Read offsets: known in every cycle, zero in reset and in the first cycle after it
+  offsets_known :
+  assert property (@(posedge clk) !$isunknown(read_offset))
+  else begin
+    errors++;
+    $error("port rule offsets_known broken");
+  end
+
+  offsets_zero_in_reset :
+  assert property (@(posedge clk) !rst_n || after_reset |-> read_offset == '0)
+  else begin
+    errors++;
+    $error("port rule offsets_zero_in_reset broken");
   end
 
   apb_response_known :
