@@ -59,6 +59,9 @@ module acf_tb;
   localparam int TRACK_STATUS = 9;
   localparam int TRACK_STATE_ERRORS = 10;
   localparam int TRACK_STATE_LAST = 11;
+  localparam int TRACK_OFFSET_VALUE = 12;
+  localparam int TRACK_ACCUMULATOR_VALUE = 13;
+  localparam int TRACK_UP_COUNT = 14;
 
   localparam logic [11:0] REG_ABORT = 12'h008;
   localparam logic [11:0] REG_COMMIT = 12'h00C;
@@ -107,9 +110,11 @@ module acf_tb;
   logic [ 1:0] cpl_stage;
   logic [ 3:0] cpl_iterations;
   logic [10:0] cpl_corrected;
+  logic [10:0] cpl_up;
   logic [ 2:0] cpl_slot;
   logic        cpl_bank;
   logic [ 1:0] cpl_restarts;
+  logic [63:0] read_offset;
   logic        irq;
 
   // Testbench wiring
@@ -122,6 +127,8 @@ module acf_tb;
   logic        gate_open;
   int          skip_job;
   logic        gate_skip;
+  int          offset_job;
+  int          offset_value;
   int          in_gap = 0;
   int          out_stall = 0;
   int          cpl_stall = 0;
@@ -178,21 +185,24 @@ module acf_tb;
   );
 
   acf_tb_flash u_flash (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .gap_percent(in_gap),
-      .tdata      (s_axis_tdata),
-      .tvalid     (s_axis_tvalid),
-      .tready     (s_axis_tready),
-      .tlast      (s_axis_tlast),
-      .tuser      (s_axis_tuser),
-      .beat_item  (beat_item),
-      .beat_index (beat_index),
-      .beat_stray (beat_stray),
-      .gate_job   (gate_job),
-      .gate_open  (gate_open),
-      .skip_job   (skip_job),
-      .gate_skip  (gate_skip)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gap_percent (in_gap),
+      .tdata       (s_axis_tdata),
+      .tvalid      (s_axis_tvalid),
+      .tready      (s_axis_tready),
+      .tlast       (s_axis_tlast),
+      .tuser       (s_axis_tuser),
+      .beat_item   (beat_item),
+      .beat_index  (beat_index),
+      .beat_stray  (beat_stray),
+      .gate_job    (gate_job),
+      .gate_open   (gate_open),
+      .skip_job    (skip_job),
+      .gate_skip   (gate_skip),
+      .read_offset (read_offset),
+      .offset_job  (offset_job),
+      .offset_value(offset_value)
   );
 
   acf_tb_scoreboard #(
@@ -207,6 +217,7 @@ module acf_tb;
       .pwdata        (pwdata),
       .pstrb         (pstrb),
       .pready        (pready),
+      .prdata        (prdata),
       .pslverr       (pslverr),
       .cmd_valid     (cmd_valid),
       .cmd_ready     (cmd_ready),
@@ -233,9 +244,13 @@ module acf_tb;
       .cpl_stage     (cpl_stage),
       .cpl_iterations(cpl_iterations),
       .cpl_corrected (cpl_corrected),
+      .cpl_up        (cpl_up),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
       .cpl_restarts  (cpl_restarts),
+      .read_offset   (read_offset),
+      .offset_job    (offset_job),
+      .offset_value  (offset_value),
       .gate_job      (gate_job),
       .gate_open     (gate_open),
       .skip_job      (skip_job),
@@ -279,9 +294,11 @@ module acf_tb;
       .cpl_stage     (cpl_stage),
       .cpl_iterations(cpl_iterations),
       .cpl_corrected (cpl_corrected),
+      .cpl_up        (cpl_up),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
       .cpl_restarts  (cpl_restarts),
+      .read_offset   (read_offset),
       .irq           (irq)
   );
 
@@ -322,9 +339,11 @@ module acf_tb;
       .cpl_stage     (cpl_stage),
       .cpl_iterations(cpl_iterations),
       .cpl_corrected (cpl_corrected),
+      .cpl_up        (cpl_up),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
       .cpl_restarts  (cpl_restarts),
+      .read_offset   (read_offset),
       .irq           (irq)
   );
 
@@ -420,13 +439,15 @@ module acf_tb;
     known = 1'b1;
     case (kind)
       TRACK_DROP_COUNT: return 32'(u_sb.drop_count);
-      TRACK_CORRECTED: return 32'(u_sb.corrected_count[slot]);
+      TRACK_CORRECTED: return u_sb.read_corrected;
       TRACK_UNCORRECTABLE: return 32'(u_sb.uncorrectable_count[slot]);
-      TRACK_IRQ_STATUS: return 32'({u_sb.state_irq == 1, u_sb.irq_status[4:0]});
+      TRACK_IRQ_STATUS:
+      return 32'({u_sb.read_irq_track, u_sb.state_irq == 1, u_sb.irq_status[4:0]});
       TRACK_IRQ_ENABLE: return 32'(u_sb.irq_enable);
       TRACK_LIVE: return 32'(u_sb.live_value(slot));
       TRACK_COMMIT_STATUS: return 32'(u_sb.commit_status_value());
       TRACK_HISTOGRAM: return 32'(u_sb.histogram_count[slot][index]);
+      TRACK_OFFSET_VALUE, TRACK_ACCUMULATOR_VALUE, TRACK_UP_COUNT: return u_sb.read_expected;
       TRACK_STATUS: begin
         known = u_sb.all_done() && u_cmd.idle();
         return 32'(0);
@@ -782,8 +803,8 @@ module acf_tb;
 
   // The irq line, where the unsettled STATE bit could change it
   function automatic void check_irq_line();
-    logic [5:0] status = {u_sb.state_irq == 1, u_sb.irq_status[4:0]};
-    logic [5:0] known = u_sb.irq_known_mask();
+    logic [6:0] status = {u_sb.irq_status[6], u_sb.state_irq == 1, u_sb.irq_status[4:0]};
+    logic [6:0] known = u_sb.irq_known_mask();
     logic low = |(status & known & u_sb.irq_enable);
     logic high = |((status | ~known) & u_sb.irq_enable);
     check(irq == low || irq == high, $sformatf(
@@ -856,6 +877,17 @@ module acf_tb;
     check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
   endtask
 
+  // The flash model reads each job at an offset from the records the scoreboard loaded
+  function automatic void share_case();
+    for (int job = 0; job < u_sb.job_count; job++) begin
+      u_flash.set_job(job, u_sb.j_slot[job], u_sb.j_op[job], u_sb.j_invalid[job],
+                      u_sb.j_record_base[job], u_sb.j_records[job]);
+    end
+    for (int record = 0; record < u_sb.record_count; record++) begin
+      u_flash.set_record(record, u_sb.t_offset[record], u_sb.t_image[record]);
+    end
+  endfunction
+
   // The next part of a long case, which the sequencer runs from its first step
   function automatic void next_part(input int part);
     string dir = $sformatf("%s/part%0d", case_dir, part);
@@ -864,6 +896,7 @@ module acf_tb;
     load_script(dir);
     u_sb.load(dir);
     u_flash.load(dir);
+    share_case();
     part_loaded = 1'b1;
   endfunction
 
@@ -976,6 +1009,7 @@ module acf_tb;
     load_script(case_dir);
     u_sb.load(case_dir);
     u_flash.load(case_dir);
+    share_case();
 
     u_clock.begin_reset();
     repeat (5) @(posedge clk);
@@ -993,7 +1027,8 @@ module acf_tb;
     if (!done) fail("the script has no END step");
 
     total_checks = checks + u_sb.checks + u_apb.checks;
-    total_errors = errors + u_sb.errors + u_apb.errors + u_flash.errors + u_ports.errors;
+    total_errors = errors + u_sb.errors + u_apb.errors + u_flash.errors + u_ports.errors +
+        u_sb.u_tracker.errors;
     if (total_errors == 0 && total_checks > 0) begin
       $display("TEST PASSED %s checks=%0d", test_name, total_checks);
       $finish;

@@ -1,8 +1,11 @@
-// Flash-channel model: builds every read pass from its codeword and error pattern and streams it
+// Flash-channel model: builds every read pass from its codeword and error pattern and streams it,
+// taking a tracked job's reads at the offset of its slot
 module acf_tb_flash #(
-    parameter int MAX_ITEMS  = 16384,
-    parameter int MAX_IMAGES = 16384,
-    parameter int MAX_WORDS  = 1 << 18
+    parameter int MAX_ITEMS   = 16384,
+    parameter int MAX_IMAGES  = 16384,
+    parameter int MAX_WORDS   = 1 << 18,
+    parameter int MAX_JOBS    = 4096,
+    parameter int MAX_RECORDS = 16384
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -22,12 +25,18 @@ module acf_tb_flash #(
     output int          gate_job,
     input  logic        gate_open,
     output int          skip_job,
-    input  logic        gate_skip
+    input  logic        gate_skip,
+    // Read offsets of the block, and the offset taken for a job's passes in this cycle
+    input  logic [63:0] read_offset,
+    output int          offset_job,
+    output int          offset_value
 );
 
   localparam int NONE = 'hFFFF;
+  localparam int OP_DECODE = 0;
 
   // Case data
+  int item_job[MAX_ITEMS];
   int item_image[MAX_ITEMS];
   int item_read[MAX_ITEMS];
   int item_tuser[MAX_ITEMS];
@@ -42,6 +51,22 @@ module acf_tb_flash #(
   int image_words[MAX_IMAGES];
   logic [31:0] image_mem[MAX_WORDS];
   int item_count = 0;
+
+  // Jobs and their per-offset images, handed over by the testbench after each load
+  int job_slot[MAX_JOBS];
+  logic job_checked[MAX_JOBS];
+  int job_record_base[MAX_JOBS];
+  int job_records[MAX_JOBS];
+  int record_offset[MAX_RECORDS];
+  int record_image[MAX_RECORDS];
+
+  // Offset each job is read at, taken at the first beat of its pass 0
+  logic job_sampled[MAX_JOBS];
+  int job_image[MAX_JOBS];
+  logic sample_pending;
+  int sample_job;
+  int sample_item;
+  int sample_beat;
 
   int released;
   int next_item;
@@ -75,6 +100,7 @@ module acf_tb_flash #(
         fields[10]
     ) == 11) begin
       if (count >= MAX_ITEMS) $fatal(1, "too many input passes in the case");
+      item_job[count] = fields[0];
       item_image[count] = fields[1];
       item_read[count] = fields[2];
       item_tuser[count] = fields[3];
@@ -102,6 +128,29 @@ module acf_tb_flash #(
     end
     $fclose(fd);
     $readmemh({dir, "/image.hex"}, image_mem);
+    for (int job = 0; job < MAX_JOBS; job++) begin
+      job_checked[job] = 1'b0;
+      job_records[job] = 0;
+      job_sampled[job] = 1'b0;
+    end
+  endfunction
+
+  // A decode job that is not refused at admission is read at the offset of its slot. Only jobs
+  // with records are read at an offset other than 0.
+  function automatic void set_job(input int job, input int slot, input int op, input int invalid,
+                                  input int record_base, input int records);
+    if (job >= MAX_JOBS) $fatal(1, "job %0d is beyond the flash model's table", job);
+    job_slot[job] = slot;
+    job_checked[job] = op == OP_DECODE && invalid == 0;
+    job_record_base[job] = record_base;
+    job_records[job] = records;
+  endfunction
+
+  function automatic void set_record(input int record, input int offset, input int image);
+    if (record >= MAX_RECORDS)
+      $fatal(1, "track record %0d is beyond the flash model's table", record);
+    record_offset[record] = offset;
+    record_image[record]  = image;
   endfunction
 
   // Release every item up to and including last to the stream
@@ -124,11 +173,18 @@ module acf_tb_flash #(
   endfunction
 
   // Read r of the image: codeword xor error pattern r; beats past the image carry junk
+  // Image of an item: a tracked job's passes come from the image of the offset it was read at
+  function automatic int image_of(input int item);
+    int job = item_job[item];
+    if (job != NONE && job_records[job] != 0 && job_sampled[job]) return job_image[job];
+    return item_image[item];
+  endfunction
+
   function automatic logic [31:0] pass_word(input int item, input int beat);
     int image;
     int base;
     int words;
-    image = item_image[item];
+    image = image_of(item);
     base  = image_base[image];
     words = image_words[image];
     if (beat >= words) return $urandom();
@@ -151,9 +207,65 @@ module acf_tb_flash #(
     beat_item = -1;
     beat_index = -1;
     beat_stray = 1'b0;
+    offset_job = -1;
+    offset_value = 0;
+    sample_pending = 1'b0;
   end
 
+  // The job's offset as the port shows it in this cycle, in which its pass 0 is first presented.
+  // Called one time step after the edge that put the beat on the port.
+  task automatic take_offset();
+    int   job = sample_job;
+    int   slot = job_slot[job];
+    int   offset = int'(signed'(read_offset[8*slot+:8]));
+    logic found = 1'b0;
+    job_sampled[job] = 1'b1;
+    offset_job   <= job;
+    offset_value <= offset;
+    if (job_records[job] == 0) begin
+      if (offset != 0) begin
+        errors++;
+        $error("job %0d on slot %0d is read at offset %0d, but the case has reads at offset 0 only",
+               job, slot, offset);
+      end
+      return;
+    end
+    for (
+        int record = job_record_base[job];
+        record < job_record_base[job] + job_records[job];
+        record++
+    ) begin
+      if (record_offset[record] == offset) begin
+        job_image[job] = record_image[record];
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      errors++;
+      $error("job %0d on slot %0d is read at offset %0d, for which the case has no reads", job,
+             slot, offset);
+      job_image[job] = item_image[sample_item];
+    end
+    tdata <= pass_word(sample_item, item_offset[sample_item] + sample_beat);
+  endtask
+
+  // The offset is taken at the flagged first beat of a pass that the block takes as the job's
   task automatic present_beat();
+    int job = item_job[next_item];
+    logic pass_start = next_beat == 0 && item_first[next_item] != 0 &&
+        item_stray_from[next_item] != 0;
+    if (job != NONE && job_checked[job] && !job_sampled[job] && pass_start) begin
+      if (item_read[next_item] == 0) begin
+        sample_pending = 1'b1;
+        sample_job = job;
+        sample_item = next_item;
+        sample_beat = next_beat;
+      end else if (job_records[job] != 0) begin
+        errors++;
+        $error("read %0d of tracked job %0d is presented before its read 0", item_read[next_item],
+               job);
+      end
+    end
     tvalid <= 1'b1;
     tdata  <= pass_word(next_item, item_offset[next_item] + next_beat);
     tlast  <= next_beat == item_tlast_at[next_item];
@@ -173,6 +285,8 @@ module acf_tb_flash #(
   endtask
 
   always @(posedge clk) begin
+    offset_job <= -1;
+    sample_pending = 1'b0;
     if (!rst_n) begin
       // Passes released before the reset are never sent
       next_item = released;
@@ -204,6 +318,12 @@ module acf_tb_flash #(
           end
         end
       end
+    end
+
+    // The offset shows on the port only after this edge
+    if (sample_pending) begin
+      #1;
+      take_offset();
     end
   end
 

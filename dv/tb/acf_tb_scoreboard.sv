@@ -3,14 +3,15 @@
 // Every rising edge we take the cycle's port events in a fixed order, so that requests that
 // meet in one cycle are resolved the way the interface rules them: presentations and aborts
 // first, then IRQ_STATUS clears, admission, commit, abort and parity writes, input beats,
-// output beats, completions, the counter updates of the previous cycle's completion, and
-// counter clears last. IRQ_STATUS and the per-slot counters are cleared in the first cycle of
+// output beats, completions, the counter and tracker updates of the previous cycle's completion,
+// and counter clears last. IRQ_STATUS and the per-slot counters are cleared in the first cycle of
 // the write's access phase, one cycle before the access completes.
 module acf_tb_scoreboard #(
     parameter int MAX_JOBS = 4096,
     parameter int MAX_ALTS = 8192,
     parameter int MAX_DATA = 1 << 17,
     parameter int MAX_ITEMS = 16384,
+    parameter int MAX_RECORDS = 16384,
     parameter longint WATCHDOG_CYCLES = 20000
 ) (
     input logic clk,
@@ -23,6 +24,7 @@ module acf_tb_scoreboard #(
     input logic [31:0] pwdata,
     input logic [ 3:0] pstrb,
     input logic        pready,
+    input logic [31:0] prdata,
     input logic        pslverr,
 
     input logic       cmd_valid,
@@ -53,9 +55,14 @@ module acf_tb_scoreboard #(
     input logic [ 1:0] cpl_stage,
     input logic [ 3:0] cpl_iterations,
     input logic [10:0] cpl_corrected,
+    input logic [10:0] cpl_up,
     input logic [ 2:0] cpl_slot,
     input logic        cpl_bank,
     input logic [ 1:0] cpl_restarts,
+
+    input logic [63:0] read_offset,
+    input int          offset_job,
+    input int          offset_value,
 
     input  int          gate_job,
     output logic        gate_open,
@@ -99,16 +106,23 @@ module acf_tb_scoreboard #(
   localparam logic [11:0] REG_COMMIT = 12'h00C;
   localparam logic [11:0] REG_PARITY_INJECT = 12'h014;
   localparam logic [11:0] REG_DROP_COUNT = 12'h018;
+  localparam logic [11:0] REG_TRACK_BOUND = 12'h028;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h400;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h404;
+  localparam logic [11:0] REG_TRACK_OFFSET = 12'h440;
+  localparam logic [11:0] REG_TRACK_ACCUMULATOR = 12'h460;
+  localparam logic [11:0] REG_TRACK_END = 12'h480;
   localparam logic [11:0] REG_COUNTERS = 12'h500;
   localparam logic [11:0] REG_COUNTERS_END = 12'h700;
-  localparam logic [5:0] IRQ_DONE = 6'b000001;
-  localparam logic [5:0] IRQ_UNCORRECTABLE = 6'b000010;
-  localparam logic [5:0] IRQ_ERROR = 6'b000100;
-  localparam logic [5:0] IRQ_DROP = 6'b001000;
-  localparam logic [5:0] IRQ_COMMIT = 6'b010000;
-  localparam logic [5:0] IRQ_STATE = 6'b100000;
+  localparam logic [5:0] COUNTER_CORRECTED = 6'h00;
+  localparam logic [5:0] COUNTER_UP = 6'h30;
+  localparam logic [6:0] IRQ_DONE = 7'b0000001;
+  localparam logic [6:0] IRQ_UNCORRECTABLE = 7'b0000010;
+  localparam logic [6:0] IRQ_ERROR = 7'b0000100;
+  localparam logic [6:0] IRQ_DROP = 7'b0001000;
+  localparam logic [6:0] IRQ_COMMIT = 7'b0010000;
+  localparam logic [6:0] IRQ_STATE = 7'b0100000;
+  localparam logic [6:0] IRQ_TRACK = 7'b1000000;
 
   // A state parity error may be counted up to a phase slot and 16 cycles after the completion
   // of its job, so the testbench view of the state registers settles this long after it
@@ -137,7 +151,17 @@ module acf_tb_scoreboard #(
   int j_alt_base[MAX_JOBS];
   int j_close_item[MAX_JOBS];
   int j_close_beat[MAX_JOBS];
+  int j_record_base[MAX_JOBS];
+  int j_records[MAX_JOBS];
   int job_count = 0;
+
+  // Per-offset results of tracked jobs
+  int t_job[MAX_RECORDS];
+  int t_offset[MAX_RECORDS];
+  int t_image[MAX_RECORDS];
+  int t_alt_base[MAX_RECORDS];
+  int t_alts[MAX_RECORDS];
+  int record_count = 0;
 
   // Alternatives by bound profile
   int a_gen[MAX_ALTS];
@@ -153,6 +177,8 @@ module acf_tb_scoreboard #(
   int a_state_errors[MAX_ALTS];
   int a_state_last[MAX_ALTS];
   int a_cover[MAX_ALTS];
+  int a_up[MAX_ALTS];
+  int a_limit[MAX_ALTS];
   logic [31:0] data_mem[MAX_DATA];
 
   // Jobs that close at a beat of an item; an item closes at most two
@@ -176,6 +202,10 @@ module acf_tb_scoreboard #(
   int s_iterations[MAX_JOBS];
   int s_bank[MAX_JOBS];
   int s_gen[MAX_JOBS];
+  logic s_offset_taken[MAX_JOBS];
+  int s_offset[MAX_JOBS];
+  int s_record[MAX_JOBS];
+  logic s_stamp[MAX_JOBS];
   logic j_state_possible[MAX_JOBS];
 
   // Testbench view of the block state
@@ -188,10 +218,11 @@ module acf_tb_scoreboard #(
   longint corrected_count[SLOTS];
   longint uncorrectable_count[SLOTS];
   longint histogram_count[SLOTS][HISTOGRAM_BINS];
+  longint up_count[SLOTS];
   int drop_count;
   bit drop_due;
-  logic [5:0] irq_status;
-  logic [5:0] irq_enable;
+  logic [6:0] irq_status;
+  logic [6:0] irq_enable;
   longint state_low[SLOTS];
   longint state_high[SLOTS];
   logic state_count_unknown[SLOTS];
@@ -206,12 +237,14 @@ module acf_tb_scoreboard #(
   int update_next_corrected;
   int update_next_stage;
   int update_next_iterations;
+  int update_next_up;
   logic update_now;
   int update_slot;
   int update_status;
   int update_corrected;
   int update_stage;
   int update_iterations;
+  int update_up;
   int abort_job[$];
   longint abort_cycle[$];
   longint beats_accepted;
@@ -219,8 +252,15 @@ module acf_tb_scoreboard #(
   longint last_access_cycle;
   longint recent_completions[$];
 
-  // APB access phase in progress
+  // APB access phase in progress, and what a read of a tracker register or counter must return,
+  // as the registers stood in the first cycle of its access phase
   logic in_access;
+  logic read_checked;
+  logic [31:0] read_expected;
+  logic [31:0] read_corrected;
+  logic read_irq_track;
+  logic pslverr_predicted;
+  logic pslverr_expected;
 
   // Output stream position
   logic out_in_job;
@@ -250,6 +290,8 @@ module acf_tb_scoreboard #(
   int first_cycle_job;
   int first_cycle_item;
 
+  acf_tb_tracker #(.SLOTS(SLOTS)) u_tracker ();
+
   function automatic void fail(input string message);
     errors++;
     $error("[%0d] %s", cycle, message);
@@ -271,6 +313,58 @@ module acf_tb_scoreboard #(
       s_completed[job] = 1'b0;
       s_flushed[job] = 1'b0;
       s_out_done[job] = 1'b0;
+      s_offset_taken[job] = 1'b0;
+      s_record[job] = -1;
+    end
+  endfunction
+
+  // Fields of a line, counted by hand because Verilator's $sscanf gives -1 for a short line
+  function automatic int field_count(input string line);
+    int   count = 0;
+    logic in_field = 1'b0;
+    logic blank;
+    for (int index = 0; index < line.len(); index++) begin
+      blank = line[index] == " " || line[index] == "\t" || line[index] == "\n" || line[index] == "\r";
+      if (!blank && !in_field) count++;
+      in_field = !blank;
+    end
+    return count;
+  endfunction
+
+  // One record of a case file, or 0 at its end. A line with another number of fields is refused,
+  // so that a case written for another format cannot be read silently.
+  function automatic logic read_record(input int fd, input string file, input int count,
+                                       output int f[16]);
+    string line;
+    int found;
+    forever begin
+      if ($fgets(line, fd) == 0) return 1'b0;
+      found = field_count(line);
+      if (found == 0) continue;
+      if (found != count) begin
+        $fatal(1, "%s has %0d fields in a line, not %0d: %s", file, found, count, line);
+      end
+      void'($sscanf(
+          line,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          f[0],
+          f[1],
+          f[2],
+          f[3],
+          f[4],
+          f[5],
+          f[6],
+          f[7],
+          f[8],
+          f[9],
+          f[10],
+          f[11],
+          f[12],
+          f[13],
+          f[14],
+          f[15]
+      ));
+      return 1'b1;
     end
   endfunction
 
@@ -278,32 +372,21 @@ module acf_tb_scoreboard #(
   // last one has completed, so that it takes the job, result and item entries over.
   function automatic void load(input string dir);
     int fd;
-    int f[13];
+    int f[16];
     int count;
+    string file;
     if (order.size() != 0 || abort_job.size() != 0) begin
       $fatal(1, "the case in %s is loaded while %0d jobs are outstanding", dir, order.size());
     end
     if (job_count != 0) $display("[%0d] jobs of the case from %s", cycle, dir);
     clear_jobs();
-    fd = $fopen({dir, "/jobs.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/jobs.txt", dir);
+    file = {dir, "/jobs.txt"};
+    fd   = $fopen(file, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", file);
     count = 0;
-    while ($fscanf(
-        fd,
-        "%h %h %h %h %h %h %h %h %h %h %h %h\n",
-        f[0],
-        f[1],
-        f[2],
-        f[3],
-        f[4],
-        f[5],
-        f[6],
-        f[7],
-        f[8],
-        f[9],
-        f[10],
-        f[11]
-    ) == 12) begin
+    while (read_record(
+        fd, file, 14, f
+    )) begin
       if (count >= MAX_JOBS) $fatal(1, "too many jobs in the case");
       j_tag[count] = f[0];
       j_slot[count] = f[1];
@@ -316,30 +399,19 @@ module acf_tb_scoreboard #(
       j_alt_base[count] = f[8];
       j_close_item[count] = f[9];
       j_close_beat[count] = f[10];
+      j_record_base[count] = f[12];
+      j_records[count] = f[13];
       count++;
     end
     $fclose(fd);
     job_count = count;
-    fd = $fopen({dir, "/alts.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/alts.txt", dir);
+    file = {dir, "/alts.txt"};
+    fd = $fopen(file, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", file);
     count = 0;
-    while ($fscanf(
-        fd,
-        "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
-        f[0],
-        f[1],
-        f[2],
-        f[3],
-        f[4],
-        f[5],
-        f[6],
-        f[7],
-        f[8],
-        f[9],
-        f[10],
-        f[11],
-        f[12]
-    ) == 13) begin
+    while (read_record(
+        fd, file, 15, f
+    )) begin
       if (count >= MAX_ALTS) $fatal(1, "too many results in the case");
       a_gen[count] = f[0];
       a_status[count] = f[1];
@@ -354,18 +426,29 @@ module acf_tb_scoreboard #(
       a_state_errors[count] = f[10];
       a_state_last[count] = f[11];
       a_cover[count] = f[12];
+      a_up[count] = f[13];
+      a_limit[count] = f[14];
       count++;
     end
     $fclose(fd);
+    load_records(dir);
     $readmemh({dir, "/data.hex"}, data_mem);
     for (int item = 0; item < MAX_ITEMS; item++) begin
       close_job[item][0] = -1;
       close_job[item][1] = -1;
     end
     for (int job = 0; job < job_count; job++) begin
+      s_record[job] = -1;
       j_state_possible[job] = 1'b0;
       for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
         if (a_state_errors[alt] != 0) j_state_possible[job] = 1'b1;
+      end
+      for (
+          int record = j_record_base[job]; record < j_record_base[job] + j_records[job]; record++
+      ) begin
+        for (int alt = t_alt_base[record]; alt < t_alt_base[record] + t_alts[record]; alt++) begin
+          if (a_state_errors[alt] != 0) j_state_possible[job] = 1'b1;
+        end
       end
       if (j_close_item[job] != NONE) begin
         int slot = close_job[j_close_item[job]][0] < 0 ? 0 : 1;
@@ -374,6 +457,53 @@ module acf_tb_scoreboard #(
         close_beat[j_close_item[job]][slot] = j_close_beat[job];
       end
     end
+  endfunction
+
+  // Per-offset records of tracked jobs, which a case without tracked jobs may leave out
+  function automatic void load_records(input string dir);
+    int fd;
+    int f[16];
+    int needed = 0;
+    string file = {dir, "/track.txt"};
+    for (int job = 0; job < job_count; job++) begin
+      if (j_records[job] != 0) needed = j_record_base[job] + j_records[job];
+    end
+    record_count = 0;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      if (needed != 0) $fatal(1, "cannot open %s", file);
+      return;
+    end
+    while (read_record(
+        fd, file, 5, f
+    )) begin
+      if (record_count >= MAX_RECORDS) $fatal(1, "too many track records in the case");
+      t_job[record_count] = f[0];
+      t_offset[record_count] = int'(signed'(8'(f[1])));
+      t_image[record_count] = f[2];
+      t_alt_base[record_count] = f[3];
+      t_alts[record_count] = f[4];
+      record_count++;
+    end
+    $fclose(fd);
+    for (int job = 0; job < job_count; job++) begin
+      for (
+          int record = j_record_base[job]; record < j_record_base[job] + j_records[job]; record++
+      ) begin
+        if (record >= record_count || t_job[record] != job) begin
+          $fatal(1, "%s: record %0d does not belong to job %0d", file, record, job);
+        end
+      end
+    end
+  endfunction
+
+  // Results of the job at the offset it was read at, or of offset 0 until that is known
+  function automatic int alt_base(input int job);
+    return s_record[job] >= 0 ? t_alt_base[s_record[job]] : j_alt_base[job];
+  endfunction
+
+  function automatic int alt_count(input int job);
+    return s_record[job] >= 0 ? t_alts[s_record[job]] : j_alts[job];
   endfunction
 
   // Expected completion of a job, by the rules applied to what we saw
@@ -388,8 +518,27 @@ module acf_tb_scoreboard #(
     int path;
     int bank;
     int restarts;
+    int up;
+    int limit;
     int alt;
   } expected_t;
+
+  function automatic expected_t result(input expected_t seen, input int alt);
+    expected_t e = seen;
+    e.status = a_status[alt];
+    e.stage = a_stage[alt];
+    e.retry = a_retry[alt];
+    e.iterations = a_iterations[alt];
+    e.corrected = a_corrected[alt];
+    e.words = a_words[alt];
+    e.data_base = a_data_base[alt];
+    e.path = a_path[alt];
+    e.restarts = a_restarts[alt];
+    e.up = a_up[alt];
+    e.limit = a_limit[alt];
+    e.alt = alt;
+    return e;
+  endfunction
 
   function automatic expected_t expected(input int job);
     expected_t e;
@@ -402,6 +551,8 @@ module acf_tb_scoreboard #(
     e.path = 0;
     e.bank = 0;
     e.restarts = 0;
+    e.up = 0;
+    e.limit = 0;
     e.alt = -1;
     if (j_invalid[job] != 0 || s_collision[job]) begin
       e.status = INVALID;
@@ -412,20 +563,8 @@ module acf_tb_scoreboard #(
       e.status = ABORTED;
       return e;
     end
-    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
-      if (a_gen[alt] == s_gen[job]) begin
-        e.status = a_status[alt];
-        e.stage = a_stage[alt];
-        e.retry = a_retry[alt];
-        e.iterations = a_iterations[alt];
-        e.corrected = a_corrected[alt];
-        e.words = a_words[alt];
-        e.data_base = a_data_base[alt];
-        e.path = a_path[alt];
-        e.restarts = a_restarts[alt];
-        e.alt = alt;
-        return e;
-      end
+    for (int alt = alt_base(job); alt < alt_base(job) + alt_count(job); alt++) begin
+      if (a_gen[alt] == s_gen[job]) return result(e, alt);
     end
     fail($sformatf(
          "job %0d is bound to profile version %0d, for which the model has no result",
@@ -445,20 +584,10 @@ module acf_tb_scoreboard #(
   function automatic expected_t expected_seen(input int job);
     expected_t e = expected(job);
     if (e.alt < 0) return e;
-    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+    for (int alt = alt_base(job); alt < alt_base(job) + alt_count(job); alt++) begin
       if (a_gen[alt] == s_gen[job] && a_status[alt] == int'(cpl_status)
           && a_restarts[alt] == int'(cpl_restarts) && a_iterations[alt] == int'(cpl_iterations)) begin
-        e.status = a_status[alt];
-        e.stage = a_stage[alt];
-        e.retry = a_retry[alt];
-        e.iterations = a_iterations[alt];
-        e.corrected = a_corrected[alt];
-        e.words = a_words[alt];
-        e.data_base = a_data_base[alt];
-        e.path = a_path[alt];
-        e.restarts = a_restarts[alt];
-        e.alt = alt;
-        return e;
+        return result(e, alt);
       end
     end
     return e;
@@ -472,7 +601,7 @@ module acf_tb_scoreboard #(
 
   function automatic int most_restarts(input int job);
     int most = 0;
-    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+    for (int alt = alt_base(job); alt < alt_base(job) + alt_count(job); alt++) begin
       if (a_gen[alt] == s_gen[job] && a_restarts[alt] > most) most = a_restarts[alt];
     end
     return most;
@@ -494,7 +623,7 @@ module acf_tb_scoreboard #(
     int slot = j_slot[job];
     // An aborted job has no matched outcome but may have met any error of its outcomes first
     if (!j_state_possible[job] || (e.alt < 0 && !aborted)) return;
-    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+    for (int alt = alt_base(job); alt < alt_base(job) + alt_count(job); alt++) begin
       if (a_gen[alt] != s_gen[job]) continue;
       if (!aborted && !same_outcome(job, e.alt, alt)) continue;
       if (low < 0 || a_state_errors[alt] < low) low = a_state_errors[alt];
@@ -530,8 +659,8 @@ module acf_tb_scoreboard #(
     return 1'b0;
   endfunction
 
-  function automatic logic [5:0] irq_known_mask();
-    return (state_irq == STATE_UNKNOWN || !state_settled()) ? ~IRQ_STATE : 6'h3F;
+  function automatic logic [6:0] irq_known_mask();
+    return (state_irq == STATE_UNKNOWN || !state_settled()) ? ~IRQ_STATE : 7'h7F;
   endfunction
 
   // A job that ended in a soft stage, which HISTOGRAM counts by its iterations
@@ -603,10 +732,14 @@ module acf_tb_scoreboard #(
       live[slot][1] = 0;
       corrected_count[slot] = 0;
       uncorrectable_count[slot] = 0;
+      up_count[slot] = 0;
       for (int bin = 0; bin < HISTOGRAM_BINS; bin++) histogram_count[slot][bin] = 0;
     end
+    u_tracker.reset();
     drop_count  = 0;
     drop_due    = 1'b0;
+    read_checked = 1'b0;
+    pslverr_predicted = 1'b0;
     update_next = 1'b0;
     update_now  = 1'b0;
     irq_status  = '0;
@@ -638,6 +771,12 @@ module acf_tb_scoreboard #(
     reset_view();
     cycle = 0;
     in_access = 1'b0;
+    read_checked = 1'b0;
+    read_expected = '0;
+    read_corrected = '0;
+    read_irq_track = 1'b0;
+    pslverr_predicted = 1'b0;
+    pslverr_expected = 1'b0;
     errors = 0;
     checks = 0;
     cover_hits = 0;
@@ -672,16 +811,120 @@ module acf_tb_scoreboard #(
     return merged;
   endfunction
 
-  function automatic void raise_irq(input logic [5:0] bits, input logic [5:0] cleared_now);
+  function automatic void raise_irq(input logic [6:0] bits, input logic [6:0] cleared_now);
     if ((bits & cleared_now) != 0) cover_hits |= 1 << COVER_IRQ_CLEAR_EVENT;
     irq_status |= bits;
   endfunction
 
-  function automatic void flip_bank(input int slot, input int gen, input logic [5:0] cleared_now);
+  function automatic void flip_bank(input int slot, input int gen, input logic [6:0] cleared_now);
     int other = 1 - admission_bank[slot];
     bank_gen[slot][other] = gen;
     admission_bank[slot]  = other;
     raise_irq(IRQ_COMMIT, cleared_now);
+  endfunction
+
+  // The offset the flash model read a job at, which selects the job's results
+  function automatic void take_offset();
+    int job = offset_job;
+    int slot;
+    if (job < 0) return;
+    if (job >= job_count) begin
+      fail($sformatf("the flash model took an offset for job %0d, which the case does not have", job
+           ));
+      return;
+    end
+    slot = j_slot[job];
+    check(offset_value == int'(signed'(read_offset[8*slot+:8])), $sformatf(
+          "job %0d: the flash model read offset %0d, the port shows %0d for slot %0d",
+          job,
+          offset_value,
+          int'(signed'(read_offset[8*slot+:8])),
+          slot
+          ));
+    s_offset_taken[job] = 1'b1;
+    s_offset[job] = offset_value;
+    for (
+        int record = j_record_base[job]; record < j_record_base[job] + j_records[job]; record++
+    ) begin
+      if (t_offset[record] == offset_value) s_record[job] = record;
+    end
+  endfunction
+
+  // The offset port against the tracker, reported once per run of differing cycles
+  logic offset_mismatch = 1'b0;
+
+  function automatic void check_offsets();
+    logic same = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (int'(signed'(read_offset[8*slot+:8])) != u_tracker.offset[slot]) same = 1'b0;
+    end
+    checks++;
+    if (!same && !offset_mismatch) begin
+      fail($sformatf(
+           "read_offset %016h, the tracker holds %0d %0d %0d %0d %0d %0d %0d %0d (slots 7 to 0)",
+           read_offset,
+           u_tracker.offset[7],
+           u_tracker.offset[6],
+           u_tracker.offset[5],
+           u_tracker.offset[4],
+           u_tracker.offset[3],
+           u_tracker.offset[2],
+           u_tracker.offset[1],
+           u_tracker.offset[0]
+           ));
+    end
+    offset_mismatch = !same;
+  endfunction
+
+  // A read samples the registers in the first cycle of its access phase. TRACK_OFFSET,
+  // TRACK_ACCUMULATOR and UP are checked on every read, CORRECTED and the TRACK interrupt bit where
+  // the script asks for them.
+  function automatic void sample_read();
+    logic [11:0] offset;
+    int slot;
+    read_checked   = 1'b0;
+    read_irq_track = irq_status[6];
+    if (paddr[1:0] != 2'b00) return;
+    if (paddr >= REG_TRACK_OFFSET && paddr < REG_TRACK_ACCUMULATOR) begin
+      read_checked  = 1'b1;
+      read_expected = u_tracker.offset_word(int'(paddr[4:2]));
+    end else if (paddr >= REG_TRACK_ACCUMULATOR && paddr < REG_TRACK_END) begin
+      read_checked  = 1'b1;
+      read_expected = u_tracker.accumulator_word(int'(paddr[4:2]));
+    end else if (paddr >= REG_COUNTERS && paddr < REG_COUNTERS_END) begin
+      offset = paddr - REG_COUNTERS;
+      slot = int'(offset[8:6]);
+      read_corrected = 32'(corrected_count[slot]);
+      if (offset[5:0] == COUNTER_UP) begin
+        read_checked  = 1'b1;
+        read_expected = 32'(up_count[slot]);
+      end
+    end
+  endfunction
+
+  // Offset writes act in the first cycle of their access phase, and TRACK_BOUND has no wait state,
+  // so its first access cycle is its only one
+  function automatic void tracker_write();
+    int slot;
+    if (paddr[1:0] != 2'b00) return;
+    if (paddr >= REG_TRACK_OFFSET && paddr < REG_TRACK_ACCUMULATOR) begin
+      slot = int'(paddr[4:2]);
+      pslverr_predicted = 1'b1;
+      pslverr_expected = u_tracker.offset_write_refused(pwdata, pstrb);
+      if (pslverr_expected) return;
+      if (update_now && update_slot == slot) begin
+        $display("[%0d] offset write of slot %0d meets the update of a completion of the slot",
+                 cycle, slot);
+      end
+      u_tracker.write_offset(slot, int'(signed'(pwdata)));
+    end else if (paddr >= REG_TRACK_ACCUMULATOR && paddr < REG_TRACK_END) begin
+      pslverr_predicted = 1'b1;
+      pslverr_expected  = 1'b1;
+    end else if (paddr == REG_TRACK_BOUND) begin
+      pslverr_predicted = 1'b1;
+      pslverr_expected  = u_tracker.bound_write_refused(pwdata, pstrb);
+      if (pstrb[0] && !pslverr_expected) u_tracker.write_bound(int'(pwdata[6:0]));
+    end
   endfunction
 
   // Per-cycle processing
@@ -691,7 +934,7 @@ module acf_tb_scoreboard #(
   logic in_fire;
   logic out_fire;
   logic cpl_fire;
-  logic [5:0] cleared_now;
+  logic [6:0] cleared_now;
   int admitted_slot;
   longint closed_waiting;
 
@@ -706,6 +949,7 @@ module acf_tb_scoreboard #(
     cleared_now = '0;
     admitted_slot = -1;
     if (access_first) last_access_cycle = longint'(cycle);
+    take_offset();
 
     if (!rst_n) begin
       reset_view();
@@ -719,6 +963,7 @@ module acf_tb_scoreboard #(
       update_corrected = update_next_corrected;
       update_stage = update_next_stage;
       update_iterations = update_next_iterations;
+      update_up = update_next_up;
       update_next = 1'b0;
 
       // The command and APB access of the first cycle after reset must be taken at once
@@ -735,6 +980,20 @@ module acf_tb_scoreboard #(
           first_cycle_item = -1;
         end
         first_after_reset = 1'b0;
+      end
+
+      // Tracker registers as they stand in this cycle
+      check_offsets();
+      if (access_first && !pwrite) sample_read();
+      if (apb_done && !pwrite && read_checked) begin
+        check(!pslverr && prdata == read_expected, $sformatf(
+              "read of %03h: %08h with PSLVERR %0d, the tracker holds %08h",
+              paddr,
+              prdata,
+              pslverr,
+              read_expected
+              ));
+        read_checked = 1'b0;
       end
 
       // First presentation of an output job and of a completion
@@ -779,7 +1038,7 @@ module acf_tb_scoreboard #(
 
       // IRQ_STATUS clears and IRQ_ENABLE writes act before this cycle's events
       if (access_first && pwrite && paddr == REG_IRQ_STATUS) begin
-        cleared_now = 6'(strobe_merge('0, pwdata, pstrb));
+        cleared_now = 7'(strobe_merge('0, pwdata, pstrb));
         irq_status &= ~cleared_now;
         if (cleared_now[5]) begin
           state_irq = state_settled() ? 0 : STATE_UNKNOWN;
@@ -787,7 +1046,7 @@ module acf_tb_scoreboard #(
         end
       end
       if (apb_done && pwrite && !pslverr && paddr == REG_IRQ_ENABLE) begin
-        irq_enable = 6'(strobe_merge(32'(irq_enable), pwdata, pstrb));
+        irq_enable = 7'(strobe_merge(32'(irq_enable), pwdata, pstrb));
       end
 
       // Admission
@@ -795,6 +1054,20 @@ module acf_tb_scoreboard #(
 
       // Commit, abort and parity injection
       if (apb_done && pwrite) control_write();
+
+      // Offset and bound writes, whose PSLVERR the tracker predicts
+      if (access_first && pwrite) tracker_write();
+      if (apb_done && pwrite && pslverr_predicted) begin
+        check(pslverr == pslverr_expected, $sformatf(
+              "write of %08h to %03h with strobes %0h: PSLVERR %0d, expected %0d",
+              pwdata,
+              paddr,
+              pstrb,
+              pslverr,
+              pslverr_expected
+              ));
+        pslverr_predicted = 1'b0;
+      end
 
       // A stray beat counts, and raises DROP, in the cycle after it was accepted
       if (drop_due) begin
@@ -846,7 +1119,18 @@ module acf_tb_scoreboard #(
             histogram_count[update_slot][update_iterations]++;
           end
         end
+        if (update_status == OK) begin
+          up_count[update_slot] += longint'(update_up);
+          if (up_count[update_slot] > 64'hFFFF_FFFF) up_count[update_slot] = 64'hFFFF_FFFF;
+        end
       end
+      u_tracker.end_cycle();
+      if (u_tracker.stepped) begin
+        $display("[%0d] slot %0d steps %s to offset %0d", cycle, u_tracker.step_slot,
+                 u_tracker.step_direction > 0 ? "up" : "down",
+                 u_tracker.offset[u_tracker.step_slot]);
+      end
+      if (u_tracker.at_bound) raise_irq(IRQ_TRACK, cleared_now);
       if (apb_done && pwrite && !pslverr && paddr == REG_DROP_COUNT) begin
         if (last_stray_cycle == longint'(cycle) - 1) cover_hits |= 1 << COVER_DROP_CLEAR;
         drop_count = 0;
@@ -859,7 +1143,8 @@ module acf_tb_scoreboard #(
         if (offset[5:0] == 6'h00 || offset[5:0] == 6'h04) begin
           if (update_now && update_slot == slot) cover_hits |= 1 << COVER_CLEAR_UPDATE;
         end
-        if (offset[5:0] == 6'h00) corrected_count[slot] = 0;
+        if (offset[5:0] == COUNTER_CORRECTED) corrected_count[slot] = 0;
+        if (offset[5:0] == COUNTER_UP) up_count[slot] = 0;
         if (offset[5:0] == 6'h04) uncorrectable_count[slot] = 0;
         if (offset[5:0] >= 6'h08 && offset[5:0] < 6'(8 + 4 * HISTOGRAM_BINS)) begin
           histogram_count[slot][int'(offset[5:2])-2] = 0;
@@ -887,7 +1172,7 @@ module acf_tb_scoreboard #(
 
   // Path of the model's result under the bound profile version, whatever an abort does
   function automatic int model_path(input int job);
-    for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
+    for (int alt = alt_base(job); alt < alt_base(job) + alt_count(job); alt++) begin
       if (a_gen[alt] == s_gen[job]) return a_path[alt];
     end
     return PATH_EITHER;
@@ -965,9 +1250,10 @@ module acf_tb_scoreboard #(
       automatic int job = order[i];
       automatic expected_t e = expected(job);
       $display(
-          "waiting: job %0d tag %0d slot %0d reads %0d op %0d, passes %s, expected status %0d stage %0d, path %0d%s",
+          "waiting: job %0d tag %0d slot %0d reads %0d op %0d, passes %s, expected status %0d stage %0d, path %0d%s%s",
           job, j_tag[job], j_slot[job], j_reads[job], j_op[job], s_closed[job] ? "closed" : "open",
-          e.status, e.stage, model_path(job), s_presented[job] ? ", presented" : "");
+          e.status, e.stage, model_path(job), s_presented[job] ? ", presented" : "",
+          s_offset_taken[job] ? $sformatf(", read at offset %0d", s_offset[job]) : "");
     end
   endfunction
 
@@ -983,6 +1269,7 @@ module acf_tb_scoreboard #(
              tally_iterations[0], tally_iterations[1], tally_iterations[2], tally_iterations[3],
              tally_iterations[4], tally_iterations[5], tally_iterations[6], tally_iterations[7],
              tally_iterations[8]);
+    u_tracker.report();
   endfunction
 
   function automatic void admit();
@@ -995,6 +1282,7 @@ module acf_tb_scoreboard #(
     end
     tag  = j_tag[job];
     slot = j_slot[job];
+    s_stamp[job] = u_tracker.stamp_of(slot) != 0;
     if (marking && first_cmd_after_mark < 0) first_cmd_after_mark = longint'(cycle);
     check(
         int'(cmd_tag) == tag && int'(cmd_slot) == slot && int'(cmd_reads) == j_reads[job]
@@ -1168,6 +1456,7 @@ module acf_tb_scoreboard #(
           "job %0d: iterations %0d, expected %0d", job, cpl_iterations, e.iterations));
     check(int'(cpl_corrected) == e.corrected, $sformatf(
           "job %0d: corrected %0d, expected %0d", job, cpl_corrected, e.corrected));
+    check(int'(cpl_up) == e.up, $sformatf("job %0d: up %0d, expected %0d", job, cpl_up, e.up));
     check(int'(cpl_slot) == slot, $sformatf("job %0d: slot %0d, expected %0d", job, cpl_slot, slot
           ));
     check(int'(cpl_bank) == e.bank, $sformatf(
@@ -1175,6 +1464,8 @@ module acf_tb_scoreboard #(
     if (has_data(e.status)) begin
       check(s_out_done[job], $sformatf("job %0d completed before all of its data was accepted", job
             ));
+      check(j_records[job] == 0 || s_offset_taken[job], $sformatf(
+            "tracked job %0d completed with data, but the flash model never took its offset", job));
     end
     if (j_abort_state[job] == ABORT_KNOWN) begin
       check(s_aborted[job], $sformatf("job %0d: the model says the abort must land", job));
@@ -1189,7 +1480,12 @@ module acf_tb_scoreboard #(
     update_next_corrected = e.corrected;
     update_next_stage = e.stage;
     update_next_iterations = e.iterations;
+    update_next_up = e.up;
     s_complete_cycle[job] = longint'(cycle);
+
+    // The tracker takes the model's counts of the offset the job was read at
+    u_tracker.complete(slot, e.status == OK && e.stage != STAGE_NONE, e.limit, s_stamp[job],
+                       e.corrected, e.up);
     s_iterations[job] = int'(cpl_iterations);
     if (int'(cpl_status) < 8) tally_status[cpl_status]++;
     tally_restarts += int'(cpl_restarts);
