@@ -39,6 +39,10 @@ module acf_tb;
   localparam int STEP_STATE_INJECT_AT = 'h1E;
   localparam int STEP_WRITE_AT = 'h1F;
   localparam int STEP_NEXT_PART = 'h20;
+  localparam int STEP_FORCE_OFFSET = 'h21;
+  localparam int STEP_CHECK_OFFSET = 'h22;
+  localparam int STEP_TIMED_WRITE = 'h23;
+  localparam int STEP_CHECK_STEPS = 'h24;
   localparam int STEP_END = 'hFF;
 
   // Input windows of the commit measurement
@@ -68,10 +72,16 @@ module acf_tb;
   localparam logic [11:0] REG_PARITY_INJECT = 12'h014;
   localparam logic [11:0] REG_STATE_INJECT = 12'h020;
 
-  // Events of a job that a timed state injection counts from
+  // Events of a job that a timed state injection or write counts from
   localparam int AFTER_CLOSE = 0;
   localparam int AFTER_OUTPUT = 1;
   localparam int AFTER_COMPLETION = 2;
+  localparam int AFTER_ADMISSION = 3;
+
+  // Stored offsets of the tracker: eight slots of an 8-bit offset and its four check bits
+  localparam int OFFSET_SLOTS = 8;
+  localparam int OFFSET_CODE_BITS = 12;
+  localparam int EVERY_SLOT = 8;
 
   // Ports of acf_top
   logic        clk;
@@ -877,6 +887,200 @@ module acf_tb;
     check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
   endtask
 
+  // Stored offset bits, each forced by a process of its own because a force names a constant bit.
+  // The bit is held at the inverse of its value in the first forced cycle and released before the
+  // last forced cycle ends, so the tracker rewrites it at that edge.
+  int   force_slot = -1;
+  int   force_bit = -1;
+  int   force_cycles = 0;
+  event force_start;
+  event force_done;
+
+  for (genvar slot = 0; slot < OFFSET_SLOTS; slot++) begin : g_offset_force
+    for (genvar code_bit = 0; code_bit < OFFSET_CODE_BITS; code_bit++) begin : g_bit
+      logic forced_value;
+
+      initial begin
+        forever begin
+          @(force_start);
+          if (force_slot == slot && force_bit == code_bit) begin
+            forced_value = !u_dut.u_out.u_track.offset_code_q[slot][code_bit];
+            force u_dut.u_out.u_track.offset_code_q[slot][code_bit] = forced_value;
+            for (int held = 0; held < force_cycles; held++) begin
+              #1;
+              check(
+                  u_dut.u_out.u_track.offset_code_q[slot][code_bit] == forced_value, $sformatf(
+                  "stored offset bit %0d of slot %0d does not hold its forced value", code_bit, slot
+                  ));
+              if (held + 1 < force_cycles) @(posedge clk);
+            end
+            @(negedge clk);
+            release u_dut.u_out.u_track.offset_code_q[slot][code_bit];
+            ->force_done;
+          end
+        end
+      end
+    end
+  end
+
+  // One stored offset bit flipped for cycles cycles, from now or from offset cycles after the
+  // completion handshake of a job
+  task automatic do_force_offset(input int slot, input int code_bit, input int cycles,
+                                 input int job, input int offset);
+    longint origin;
+    if (slot >= OFFSET_SLOTS || code_bit >= OFFSET_CODE_BITS || cycles < 1) begin
+      $fatal(1, "FORCE_OFFSET of bit %0d of slot %0d for %0d cycles", code_bit, slot, cycles);
+    end
+    if (job != NONE) begin
+      if (offset < 1) $fatal(1, "FORCE_OFFSET %0d cycles after a completion handshake", offset);
+      while (!u_sb.s_completed[job]) wait_for_progress($sformatf("the completion of job %0d", job));
+      settle();
+      origin = u_sb.s_complete_cycle[job];
+      while (longint'(cycle) < origin + longint'(offset)) begin
+        @(posedge clk);
+        settle();
+      end
+      check(longint'(cycle) == origin + longint'(offset), $sformatf(
+            "FORCE_OFFSET starts %0d cycles after the completion of job %0d, not %0d",
+            longint'(cycle) - origin,
+            job,
+            offset
+            ));
+    end else begin
+      settle();
+    end
+    $display("[%0d] stored offset bit %0d of slot %0d forced for %0d cycles", cycle, code_bit,
+             slot, cycles);
+    force_slot = slot;
+    force_bit = code_bit;
+    force_cycles = cycles;
+    ->force_start;
+    @(force_done);
+  endtask
+
+  // read_offset now, against the tracker, and against a value from the case in mode 1
+  function automatic void check_offset(input int slot, input int mode, input int value);
+    int wanted = int'(signed'(8'(value)));
+    for (int index = 0; index < OFFSET_SLOTS; index++) begin
+      int seen;
+      if (slot != EVERY_SLOT && index != slot) continue;
+      seen = int'(signed'(read_offset[8*index+:8]));
+      check(seen == u_sb.u_tracker.offset[index], $sformatf(
+            "read_offset of slot %0d is %0d, the tracker holds %0d",
+            index,
+            seen,
+            u_sb.u_tracker.offset[index]
+            ));
+      if (mode == 1) begin
+        check(seen == wanted && u_sb.u_tracker.offset[index] == wanted, $sformatf(
+              "read_offset of slot %0d is %0d with %0d in the tracker, the test expects %0d",
+              index,
+              seen,
+              u_sb.u_tracker.offset[index],
+              wanted
+              ));
+      end
+    end
+  endfunction
+
+  // An accepted write whose first access cycle is offset cycles after the completion handshake or
+  // the command handshake of a job. The held completion is released, or the command presented, so
+  // that its handshake falls right.
+  task automatic do_timed_write(input int addr, input int data, input int job, input int event_kind,
+                                input int offset);
+    logic   error;
+    int     wait_states = addr >= 'h400 && addr < 'h800 ? 1 : 0;
+    int     event_at;
+    int     setup_at;
+    longint origin;
+    if (event_kind == AFTER_COMPLETION) begin
+      // The handshake falls in the cycle in which cpl_ready is forced high
+      do wait_for_progress("a held completion"); while (!cpl_valid);
+      settle();
+      check(int'(cpl_tag) == u_sb.j_tag[job], $sformatf(
+            "timed write: the held completion has tag %0d, not the tag %0d of job %0d",
+            cpl_tag,
+            u_sb.j_tag[job],
+            job
+            ));
+      event_at = offset >= 1 ? 0 : 1 - offset;
+      setup_at = event_at + offset - 1;
+      fork
+        begin
+          repeat (setup_at) @(posedge clk);
+          u_apb.write(12'(addr), 32'(data), 4'hF, wait_states, error);
+        end
+        begin
+          repeat (event_at) @(posedge clk);
+          #1;
+          cpl_force = 1'b1;
+          @(posedge clk);
+          #1;
+          cpl_force = 1'b0;
+        end
+      join
+      origin = u_sb.s_complete_cycle[job];
+    end else if (event_kind == AFTER_ADMISSION) begin
+      // A command presented in cycle p is taken in cycle p + 1
+      while (!u_cmd.idle()) wait_for_progress("the command port");
+      settle();
+      event_at = offset >= 0 ? 0 : -offset;
+      setup_at = event_at + offset;
+      fork
+        begin
+          repeat (setup_at) @(posedge clk);
+          u_apb.write(12'(addr), 32'(data), 4'hF, wait_states, error);
+        end
+        begin
+          repeat (event_at) @(posedge clk);
+          #1;
+          present_command(job);
+        end
+      join
+      while (!u_sb.job_admitted(job)) wait_for_progress("the command of a timed write");
+      origin = u_sb.s_admit_cycle[job];
+    end else begin
+      $fatal(1, "TIMED_WRITE counts from event %0d, which it does not know", event_kind);
+    end
+    settle();
+    check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
+    check(u_sb.last_access_cycle - origin == longint'(offset), $sformatf(
+          "timed write of %03h: first access cycle %0d cycles after event %0d of job %0d, not %0d",
+          addr,
+          u_sb.last_access_cycle - origin,
+          event_kind,
+          job,
+          offset
+          ));
+    $display("[%0d] write %08h to %03h, first access cycle %0d cycles after event %0d of job %0d",
+             cycle, data, addr, u_sb.last_access_cycle - origin, event_kind, job);
+  endtask
+
+  // Steps of a slot since the last reset, and its offset now
+  function automatic void check_steps(input int slot, input int least_up, input int least_down,
+                                      input int lowest, input int highest);
+    int offset = u_sb.u_tracker.offset[slot];
+    int up = u_sb.u_tracker.steps_up[slot];
+    int down = u_sb.u_tracker.steps_down[slot];
+    $display("TRACKING slot=%0d steps_up=%0d steps_down=%0d clamped=%0d offset=%0d", slot, up,
+             down, u_sb.u_tracker.clamped[slot], offset);
+    check(up >= least_up && down >= least_down, $sformatf(
+          "slot %0d stepped up %0d and down %0d times, the test asks for %0d and %0d",
+          slot,
+          up,
+          down,
+          least_up,
+          least_down
+          ));
+    check(offset >= int'(signed'(8'(lowest))) && offset <= int'(signed'(8'(highest))), $sformatf(
+          "slot %0d offset %0d is outside %0d to %0d",
+          slot,
+          offset,
+          int'(signed'(8'(lowest))),
+          int'(signed'(8'(highest)))
+          ));
+  endfunction
+
   // The flash model reads each job at an offset from the records the scoreboard loaded
   function automatic void share_case();
     for (int job = 0; job < u_sb.job_count; job++) begin
@@ -980,6 +1184,16 @@ module acf_tb;
       STEP_STATE_INJECT_AT: do_state_inject_at(a, b, c, d);
       STEP_WRITE_AT: do_write_at(a, b, c, d, e);
       STEP_NEXT_PART: next_part(a);
+      STEP_FORCE_OFFSET: do_force_offset(a, b, c, d, e - DELTA_BIAS);
+      STEP_CHECK_OFFSET: begin
+        settle();
+        check_offset(a, b, c);
+      end
+      STEP_TIMED_WRITE: do_timed_write(a, b, c, d, e - DELTA_BIAS);
+      STEP_CHECK_STEPS: begin
+        settle();
+        check_steps(a, b, c, d, e);
+      end
       STEP_CHECK_ADMITTED: begin
         settle();
         check(u_sb.job_admitted(a) == (b != 0), $sformatf(

@@ -4,3 +4,5 @@
 lint_off -rule BLKSEQ -file "*dv/tb/acf_tb_*.sv"
 // Table indices are int, wider than the tables they index
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/acf_tb*.sv" -match "Bits of *"
+// FORCE_OFFSET forces and releases stored offset bits of the design from the testbench
+lint_off -rule MULTIDRIVEN -file "*dv/tb/acf_tb.sv"
