@@ -39,6 +39,10 @@ module acf_tb;
   localparam int STEP_STATE_INJECT_AT = 'h1E;
   localparam int STEP_WRITE_AT = 'h1F;
   localparam int STEP_NEXT_PART = 'h20;
+  localparam int STEP_FORCE_OFFSET = 'h21;
+  localparam int STEP_CHECK_OFFSET = 'h22;
+  localparam int STEP_TIMED_WRITE = 'h23;
+  localparam int STEP_CHECK_STEPS = 'h24;
   localparam int STEP_END = 'hFF;
 
   // Input windows of the commit measurement
@@ -59,16 +63,25 @@ module acf_tb;
   localparam int TRACK_STATUS = 9;
   localparam int TRACK_STATE_ERRORS = 10;
   localparam int TRACK_STATE_LAST = 11;
+  localparam int TRACK_OFFSET_VALUE = 12;
+  localparam int TRACK_ACCUMULATOR_VALUE = 13;
+  localparam int TRACK_UP_COUNT = 14;
 
   localparam logic [11:0] REG_ABORT = 12'h008;
   localparam logic [11:0] REG_COMMIT = 12'h00C;
   localparam logic [11:0] REG_PARITY_INJECT = 12'h014;
   localparam logic [11:0] REG_STATE_INJECT = 12'h020;
 
-  // Events of a job that a timed state injection counts from
+  // Events of a job that a timed state injection or write counts from
   localparam int AFTER_CLOSE = 0;
   localparam int AFTER_OUTPUT = 1;
   localparam int AFTER_COMPLETION = 2;
+  localparam int AFTER_ADMISSION = 3;
+
+  // Stored offsets of the tracker: eight slots of an 8-bit offset and its four check bits
+  localparam int OFFSET_SLOTS = 8;
+  localparam int OFFSET_CODE_BITS = 12;
+  localparam int EVERY_SLOT = 8;
 
   // Ports of acf_top
   logic        clk;
@@ -107,9 +120,11 @@ module acf_tb;
   logic [ 1:0] cpl_stage;
   logic [ 3:0] cpl_iterations;
   logic [10:0] cpl_corrected;
+  logic [10:0] cpl_up;
   logic [ 2:0] cpl_slot;
   logic        cpl_bank;
   logic [ 1:0] cpl_restarts;
+  logic [63:0] read_offset;
   logic        irq;
 
   // Testbench wiring
@@ -122,6 +137,8 @@ module acf_tb;
   logic        gate_open;
   int          skip_job;
   logic        gate_skip;
+  int          offset_job;
+  int          offset_value;
   int          in_gap = 0;
   int          out_stall = 0;
   int          cpl_stall = 0;
@@ -178,21 +195,24 @@ module acf_tb;
   );
 
   acf_tb_flash u_flash (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .gap_percent(in_gap),
-      .tdata      (s_axis_tdata),
-      .tvalid     (s_axis_tvalid),
-      .tready     (s_axis_tready),
-      .tlast      (s_axis_tlast),
-      .tuser      (s_axis_tuser),
-      .beat_item  (beat_item),
-      .beat_index (beat_index),
-      .beat_stray (beat_stray),
-      .gate_job   (gate_job),
-      .gate_open  (gate_open),
-      .skip_job   (skip_job),
-      .gate_skip  (gate_skip)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gap_percent (in_gap),
+      .tdata       (s_axis_tdata),
+      .tvalid      (s_axis_tvalid),
+      .tready      (s_axis_tready),
+      .tlast       (s_axis_tlast),
+      .tuser       (s_axis_tuser),
+      .beat_item   (beat_item),
+      .beat_index  (beat_index),
+      .beat_stray  (beat_stray),
+      .gate_job    (gate_job),
+      .gate_open   (gate_open),
+      .skip_job    (skip_job),
+      .gate_skip   (gate_skip),
+      .read_offset (read_offset),
+      .offset_job  (offset_job),
+      .offset_value(offset_value)
   );
 
   acf_tb_scoreboard #(
@@ -207,6 +227,7 @@ module acf_tb;
       .pwdata        (pwdata),
       .pstrb         (pstrb),
       .pready        (pready),
+      .prdata        (prdata),
       .pslverr       (pslverr),
       .cmd_valid     (cmd_valid),
       .cmd_ready     (cmd_ready),
@@ -233,9 +254,13 @@ module acf_tb;
       .cpl_stage     (cpl_stage),
       .cpl_iterations(cpl_iterations),
       .cpl_corrected (cpl_corrected),
+      .cpl_up        (cpl_up),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
       .cpl_restarts  (cpl_restarts),
+      .read_offset   (read_offset),
+      .offset_job    (offset_job),
+      .offset_value  (offset_value),
       .gate_job      (gate_job),
       .gate_open     (gate_open),
       .skip_job      (skip_job),
@@ -279,9 +304,11 @@ module acf_tb;
       .cpl_stage     (cpl_stage),
       .cpl_iterations(cpl_iterations),
       .cpl_corrected (cpl_corrected),
+      .cpl_up        (cpl_up),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
       .cpl_restarts  (cpl_restarts),
+      .read_offset   (read_offset),
       .irq           (irq)
   );
 
@@ -322,9 +349,11 @@ module acf_tb;
       .cpl_stage     (cpl_stage),
       .cpl_iterations(cpl_iterations),
       .cpl_corrected (cpl_corrected),
+      .cpl_up        (cpl_up),
       .cpl_slot      (cpl_slot),
       .cpl_bank      (cpl_bank),
       .cpl_restarts  (cpl_restarts),
+      .read_offset   (read_offset),
       .irq           (irq)
   );
 
@@ -420,13 +449,15 @@ module acf_tb;
     known = 1'b1;
     case (kind)
       TRACK_DROP_COUNT: return 32'(u_sb.drop_count);
-      TRACK_CORRECTED: return 32'(u_sb.corrected_count[slot]);
+      TRACK_CORRECTED: return u_sb.read_corrected;
       TRACK_UNCORRECTABLE: return 32'(u_sb.uncorrectable_count[slot]);
-      TRACK_IRQ_STATUS: return 32'({u_sb.state_irq == 1, u_sb.irq_status[4:0]});
+      TRACK_IRQ_STATUS:
+      return 32'({u_sb.read_irq_track, u_sb.state_irq == 1, u_sb.irq_status[4:0]});
       TRACK_IRQ_ENABLE: return 32'(u_sb.irq_enable);
       TRACK_LIVE: return 32'(u_sb.live_value(slot));
       TRACK_COMMIT_STATUS: return 32'(u_sb.commit_status_value());
       TRACK_HISTOGRAM: return 32'(u_sb.histogram_count[slot][index]);
+      TRACK_OFFSET_VALUE, TRACK_ACCUMULATOR_VALUE, TRACK_UP_COUNT: return u_sb.read_expected;
       TRACK_STATUS: begin
         known = u_sb.all_done() && u_cmd.idle();
         return 32'(0);
@@ -782,8 +813,8 @@ module acf_tb;
 
   // The irq line, where the unsettled STATE bit could change it
   function automatic void check_irq_line();
-    logic [5:0] status = {u_sb.state_irq == 1, u_sb.irq_status[4:0]};
-    logic [5:0] known = u_sb.irq_known_mask();
+    logic [6:0] status = {u_sb.irq_status[6], u_sb.state_irq == 1, u_sb.irq_status[4:0]};
+    logic [6:0] known = u_sb.irq_known_mask();
     logic low = |(status & known & u_sb.irq_enable);
     logic high = |((status | ~known) & u_sb.irq_enable);
     check(irq == low || irq == high, $sformatf(
@@ -856,6 +887,211 @@ module acf_tb;
     check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
   endtask
 
+  // Stored offset bits, each forced by a process of its own because a force names a constant bit.
+  // The bit is held at the inverse of its value in the first forced cycle and released before the
+  // last forced cycle ends, so the tracker rewrites it at that edge.
+  int   force_slot = -1;
+  int   force_bit = -1;
+  int   force_cycles = 0;
+  event force_start;
+  event force_done;
+
+  for (genvar slot = 0; slot < OFFSET_SLOTS; slot++) begin : g_offset_force
+    for (genvar code_bit = 0; code_bit < OFFSET_CODE_BITS; code_bit++) begin : g_bit
+      logic forced_value;
+
+      initial begin
+        forever begin
+          @(force_start);
+          if (force_slot == slot && force_bit == code_bit) begin
+            forced_value = !u_dut.u_out.u_track.offset_code_q[slot][code_bit];
+            force u_dut.u_out.u_track.offset_code_q[slot][code_bit] = forced_value;
+            for (int held = 0; held < force_cycles; held++) begin
+              #1;
+              check(
+                  u_dut.u_out.u_track.offset_code_q[slot][code_bit] == forced_value, $sformatf(
+                  "stored offset bit %0d of slot %0d does not hold its forced value", code_bit, slot
+                  ));
+              if (held + 1 < force_cycles) @(posedge clk);
+            end
+            @(negedge clk);
+            release u_dut.u_out.u_track.offset_code_q[slot][code_bit];
+            ->force_done;
+          end
+        end
+      end
+    end
+  end
+
+  // One stored offset bit flipped for cycles cycles, from now or from offset cycles after the
+  // completion handshake of a job
+  task automatic do_force_offset(input int slot, input int code_bit, input int cycles,
+                                 input int job, input int offset);
+    longint origin;
+    if (slot >= OFFSET_SLOTS || code_bit >= OFFSET_CODE_BITS || cycles < 1) begin
+      $fatal(1, "FORCE_OFFSET of bit %0d of slot %0d for %0d cycles", code_bit, slot, cycles);
+    end
+    if (job != NONE) begin
+      if (offset < 1) $fatal(1, "FORCE_OFFSET %0d cycles after a completion handshake", offset);
+      while (!u_sb.s_completed[job]) wait_for_progress($sformatf("the completion of job %0d", job));
+      settle();
+      origin = u_sb.s_complete_cycle[job];
+      while (longint'(cycle) < origin + longint'(offset)) begin
+        @(posedge clk);
+        settle();
+      end
+      check(longint'(cycle) == origin + longint'(offset), $sformatf(
+            "FORCE_OFFSET starts %0d cycles after the completion of job %0d, not %0d",
+            longint'(cycle) - origin,
+            job,
+            offset
+            ));
+    end else begin
+      settle();
+    end
+    $display("[%0d] stored offset bit %0d of slot %0d forced for %0d cycles", cycle, code_bit,
+             slot, cycles);
+    force_slot = slot;
+    force_bit = code_bit;
+    force_cycles = cycles;
+    ->force_start;
+    @(force_done);
+  endtask
+
+  // read_offset now, against the tracker, and against a value from the case in mode 1
+  function automatic void check_offset(input int slot, input int mode, input int value);
+    int wanted = int'(signed'(8'(value)));
+    for (int index = 0; index < OFFSET_SLOTS; index++) begin
+      int seen;
+      if (slot != EVERY_SLOT && index != slot) continue;
+      seen = int'(signed'(read_offset[8*index+:8]));
+      check(seen == u_sb.u_tracker.offset[index], $sformatf(
+            "read_offset of slot %0d is %0d, the tracker holds %0d",
+            index,
+            seen,
+            u_sb.u_tracker.offset[index]
+            ));
+      if (mode == 1) begin
+        check(seen == wanted && u_sb.u_tracker.offset[index] == wanted, $sformatf(
+              "read_offset of slot %0d is %0d with %0d in the tracker, the test expects %0d",
+              index,
+              seen,
+              u_sb.u_tracker.offset[index],
+              wanted
+              ));
+      end
+    end
+  endfunction
+
+  // An accepted write whose first access cycle is offset cycles after the completion handshake or
+  // the command handshake of a job. The held completion is released, or the command presented, so
+  // that its handshake falls right.
+  task automatic do_timed_write(input int addr, input int data, input int job, input int event_kind,
+                                input int offset);
+    logic   error;
+    int     wait_states = addr >= 'h400 && addr < 'h800 ? 1 : 0;
+    int     event_at;
+    int     setup_at;
+    longint origin;
+    if (event_kind == AFTER_COMPLETION) begin
+      // The handshake falls in the cycle in which cpl_ready is forced high
+      do wait_for_progress("a held completion"); while (!cpl_valid);
+      settle();
+      check(int'(cpl_tag) == u_sb.j_tag[job], $sformatf(
+            "timed write: the held completion has tag %0d, not the tag %0d of job %0d",
+            cpl_tag,
+            u_sb.j_tag[job],
+            job
+            ));
+      event_at = offset >= 1 ? 0 : 1 - offset;
+      setup_at = event_at + offset - 1;
+      fork
+        begin
+          repeat (setup_at) @(posedge clk);
+          u_apb.write(12'(addr), 32'(data), 4'hF, wait_states, error);
+        end
+        begin
+          repeat (event_at) @(posedge clk);
+          #1;
+          cpl_force = 1'b1;
+          @(posedge clk);
+          #1;
+          cpl_force = 1'b0;
+        end
+      join
+      origin = u_sb.s_complete_cycle[job];
+    end else if (event_kind == AFTER_ADMISSION) begin
+      // A command presented in cycle p is taken in cycle p + 1
+      while (!u_cmd.idle()) wait_for_progress("the command port");
+      settle();
+      event_at = offset >= 0 ? 0 : -offset;
+      setup_at = event_at + offset;
+      fork
+        begin
+          repeat (setup_at) @(posedge clk);
+          u_apb.write(12'(addr), 32'(data), 4'hF, wait_states, error);
+        end
+        begin
+          repeat (event_at) @(posedge clk);
+          #1;
+          present_command(job);
+        end
+      join
+      while (!u_sb.job_admitted(job)) wait_for_progress("the command of a timed write");
+      origin = u_sb.s_admit_cycle[job];
+    end else begin
+      $fatal(1, "TIMED_WRITE counts from event %0d, which it does not know", event_kind);
+    end
+    settle();
+    check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
+    check(u_sb.last_access_cycle - origin == longint'(offset), $sformatf(
+          "timed write of %03h: first access cycle %0d cycles after event %0d of job %0d, not %0d",
+          addr,
+          u_sb.last_access_cycle - origin,
+          event_kind,
+          job,
+          offset
+          ));
+    $display("[%0d] write %08h to %03h, first access cycle %0d cycles after event %0d of job %0d",
+             cycle, data, addr, u_sb.last_access_cycle - origin, event_kind, job);
+  endtask
+
+  // Steps of a slot since the last reset, and its offset now
+  function automatic void check_steps(input int slot, input int least_up, input int least_down,
+                                      input int lowest, input int highest);
+    int offset = u_sb.u_tracker.offset[slot];
+    int up = u_sb.u_tracker.steps_up[slot];
+    int down = u_sb.u_tracker.steps_down[slot];
+    $display("TRACKING slot=%0d steps_up=%0d steps_down=%0d clamped=%0d offset=%0d", slot, up,
+             down, u_sb.u_tracker.clamped[slot], offset);
+    check(up >= least_up && down >= least_down, $sformatf(
+          "slot %0d stepped up %0d and down %0d times, the test asks for %0d and %0d",
+          slot,
+          up,
+          down,
+          least_up,
+          least_down
+          ));
+    check(offset >= int'(signed'(8'(lowest))) && offset <= int'(signed'(8'(highest))), $sformatf(
+          "slot %0d offset %0d is outside %0d to %0d",
+          slot,
+          offset,
+          int'(signed'(8'(lowest))),
+          int'(signed'(8'(highest)))
+          ));
+  endfunction
+
+  // The flash model reads each job at an offset from the records the scoreboard loaded
+  function automatic void share_case();
+    for (int job = 0; job < u_sb.job_count; job++) begin
+      u_flash.set_job(job, u_sb.j_slot[job], u_sb.j_op[job], u_sb.j_invalid[job],
+                      u_sb.j_record_base[job], u_sb.j_records[job]);
+    end
+    for (int record = 0; record < u_sb.record_count; record++) begin
+      u_flash.set_record(record, u_sb.t_offset[record], u_sb.t_image[record]);
+    end
+  endfunction
+
   // The next part of a long case, which the sequencer runs from its first step
   function automatic void next_part(input int part);
     string dir = $sformatf("%s/part%0d", case_dir, part);
@@ -864,6 +1100,7 @@ module acf_tb;
     load_script(dir);
     u_sb.load(dir);
     u_flash.load(dir);
+    share_case();
     part_loaded = 1'b1;
   endfunction
 
@@ -947,6 +1184,16 @@ module acf_tb;
       STEP_STATE_INJECT_AT: do_state_inject_at(a, b, c, d);
       STEP_WRITE_AT: do_write_at(a, b, c, d, e);
       STEP_NEXT_PART: next_part(a);
+      STEP_FORCE_OFFSET: do_force_offset(a, b, c, d, e - DELTA_BIAS);
+      STEP_CHECK_OFFSET: begin
+        settle();
+        check_offset(a, b, c);
+      end
+      STEP_TIMED_WRITE: do_timed_write(a, b, c, d, e - DELTA_BIAS);
+      STEP_CHECK_STEPS: begin
+        settle();
+        check_steps(a, b, c, d, e);
+      end
       STEP_CHECK_ADMITTED: begin
         settle();
         check(u_sb.job_admitted(a) == (b != 0), $sformatf(
@@ -976,6 +1223,7 @@ module acf_tb;
     load_script(case_dir);
     u_sb.load(case_dir);
     u_flash.load(case_dir);
+    share_case();
 
     u_clock.begin_reset();
     repeat (5) @(posedge clk);
@@ -993,7 +1241,8 @@ module acf_tb;
     if (!done) fail("the script has no END step");
 
     total_checks = checks + u_sb.checks + u_apb.checks;
-    total_errors = errors + u_sb.errors + u_apb.errors + u_flash.errors + u_ports.errors;
+    total_errors = errors + u_sb.errors + u_apb.errors + u_flash.errors + u_ports.errors +
+        u_sb.u_tracker.errors;
     if (total_errors == 0 && total_checks > 0) begin
       $display("TEST PASSED %s checks=%0d", test_name, total_checks);
       $finish;
