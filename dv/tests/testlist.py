@@ -158,6 +158,8 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     # Parts of about 250 jobs, so that every run loads later parts into the testbench's tables
     random_run(seed=1, jobs=500, part_jobs=250),
     unit("unit_regs", "regs", "acf_regs_tb", "acf_regs"),
+    # The scoreboard's own tracker against hand-worked completions and writes
+    dict(unit("unit_tb_tracker", "tb", "acf_tb_tracker_test", "tracker"), lists=["dv/tb/acf_tb_tracker_test.f"]),
     # The held speculative error and the stale flag are driven by the unit bench, because the top
     # level never produces them (see the coverage notes)
     unit("unit_jobq", "jobq", "jobq_tb", "jobq_tb",
