@@ -10,6 +10,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
+import numpy as np  # noqa: E402
+
 import acftxn  # noqa: E402
 import gen_cases  # noqa: E402
 from acfmodel import codes  # noqa: E402
@@ -55,7 +57,21 @@ EPISODES = (
     ("state_hit", 4),
     ("state_traffic", 5),
     ("contexts_traffic", 6),
+    ("track_seed", 3),
 )
+
+# Read-threshold tracking runs in two slots under a bound of TRACK_REACH. A tracked job's read 0 at
+# offset o holds the cells whose margin to the nominal threshold, in steps, lies below o, so the
+# reads of a job nest from offset to offset. Margins are exponential with a mean of MARGIN_MEAN
+# steps, which moves about 0.2 % of the cells per step.
+TRACKED_SLOTS = 2
+TRACK_REACH = 4
+MARGIN_MEAN = 500.0
+TRACK_LIMITS = (0, 1, 2, 3, 5, 8)
+
+# Episodes whose jobs are named in state parity hits: their reads stay the same at every offset,
+# because a hit needs the same iterations whatever the offset
+SAME_READS_EPISODES = ("state_hit", "state_traffic")
 
 POLICY_NAMES = {0: "none", HARD: "H", SOFT1: "S1", SOFT3: "S3", HARD | SOFT1: "H+S1", HARD | SOFT3: "H+S3",
                 SOFT1 | SOFT3: "S1+S3", HARD | SOFT1 | SOFT3: "H+S1+S3"}
@@ -71,6 +87,9 @@ class RandomRun:
         self.layout = [None] * k.NUM_SLOTS
         self.since_idle = 0
         self.events = collections.Counter()
+        self.tracked = sorted(int(slot) for slot in self.rng.choice(k.NUM_SLOTS, TRACKED_SLOTS, replace=False))
+        self.same_reads = False
+        sc.spread = self.spread
 
     # Profiles
     def random_map1(self):
@@ -92,10 +111,11 @@ class RandomRun:
         lam = int(self.rng.integers(2, 9))
         map1 = self.random_map1() if self.rng.random() < 0.3 else (6, -6)
         map3 = self.random_map3() if self.rng.random() < 0.3 else (12, 4, 4, -4, 4, -4, -4, -12)
+        limit = int(self.rng.choice(TRACK_LIMITS)) if slot in self.tracked else 0
         self.layout[slot] = dict(code=code, shortening=shortening, policy=policy)
         flips = self.sc.events.count(("flip", slot))
         err = self.sc.profile(slot, code, shortening, policy, commit=commit, kmax=kmax, tau=tau, lam=lam,
-                              map1=map1, map3=map3)
+                              map1=map1, map3=map3, limit=limit)
         if commit:
             if err != 0:
                 raise acftxn.ScenarioError(f"commit on slot {slot} refused")
@@ -105,6 +125,7 @@ class RandomRun:
     def program_all(self):
         """Every policy on one slot, in a random order, with random codes and shortenings."""
         self.idle()
+        self.sc.write(k.REG_TRACK_BOUND, TRACK_REACH, expect=0)
         policies = [int(p) for p in self.rng.permutation(8)]
         for slot, policy in enumerate(policies):
             code = int(self.rng.integers(0, 3))
@@ -119,6 +140,21 @@ class RandomRun:
         self.program(slot, entry["code"], entry["shortening"], policy, commit=False)
 
     # Jobs
+    def spread(self, sc, job, image):
+        """Images by offset of a DECODE job on a tracked slot, from its image at offset 0."""
+        if self.same_reads:
+            return sc.same_at_every_offset(image, TRACK_REACH)
+        read0 = image.reads[0]
+        margin = self.rng.exponential(MARGIN_MEAN, read0.size) * np.where(read0 == 1, -1.0, 1.0)
+        images = {}
+        for offset in range(-TRACK_REACH, TRACK_REACH + 1):
+            if offset == 0:
+                images[offset] = image
+                continue
+            moved = (margin < offset).astype(np.uint8)
+            images[offset] = sc.image(image.codeword, [moved ^ image.codeword] + image.errors[1:])
+        return images
+
     def decode_image(self, slot, reads):
         entry = self.layout[slot]
         code, shortening, policy = entry["code"], entry["shortening"], entry["policy"]
@@ -617,10 +653,14 @@ class RandomRun:
         sc.read(k.REG_CONTEXTS)
         self.read_state_all()
         sc.check_irq()
-        sc.write(k.REG_IRQ_ENABLE, int(self.rng.integers(0, 32)))
+        for slot in self.tracked:
+            for addr in (k.track_offset_addr(slot), k.track_accumulator_addr(slot), k.up_addr(slot)):
+                sc.read(addr)
+        sc.read(k.REG_TRACK_BOUND)
+        sc.write(k.REG_IRQ_ENABLE, int(self.rng.integers(0, 128)))
         sc.check_irq()
         if self.rng.random() < 0.5:
-            sc.write(k.REG_IRQ_STATUS, int(self.rng.integers(0, 32)))
+            sc.write(k.REG_IRQ_STATUS, int(self.rng.integers(0, 128)))
             sc.read(k.REG_IRQ_STATUS)
             sc.check_irq()
         if self.rng.random() < 0.3:
@@ -630,6 +670,26 @@ class RandomRun:
             for index in range(k.HISTOGRAM_BINS):
                 sc.write(k.histogram_addr(slot, index), 0)
         self.events["quiet check"] += 1
+
+    def track_seed(self):
+        """At a quiet point, seed a tracked slot's offset and move the bound within the reach,
+        then traffic on the tracked slots."""
+        sc = self.sc
+        self.idle()
+        slot = int(self.rng.choice(self.tracked))
+        sc.write(k.REG_TRACK_BOUND, int(self.rng.integers(1, TRACK_REACH + 1)), expect=0)
+        value = int(self.rng.integers(-sc.bound, sc.bound + 1))
+        sc.write(k.track_offset_addr(slot), value & 0xFFFF_FFFF, expect=0)
+        sc.write(k.track_offset_addr(slot), (sc.bound + 1) & 0xFFFF_FFFF, expect=1)
+        sc.read(k.track_offset_addr(slot))
+        sc.check_offset(slot, value)
+        self.random_knobs()
+        for _ in range(int(self.rng.integers(8, 30))):
+            self.job(int(self.rng.choice(self.tracked)))
+        self.idle()
+        sc.check_offset()
+        sc.write(k.REG_TRACK_BOUND, TRACK_REACH, expect=0)
+        self.events["tracking seed"] += 1
 
     # State parity
     def soft1_slots(self):
@@ -935,7 +995,9 @@ class RandomRun:
                 self.program_all()
             name = plan.pop() if plan else str(self.rng.choice(names, p=weights))
             self.events[f"episode {name}"] += 1
+            self.same_reads = name in SAME_READS_EPISODES
             getattr(self, name)()
+            self.same_reads = False
         self.quiet_check()
 
 

@@ -33,6 +33,10 @@ class OffsetCheck:
 class Tracking:
     """Mixin of Scenario for the tracker's registers and the jobs of tracked slots."""
 
+    # A test may set spread to a function (scenario, job, image) -> images by offset, which then
+    # gives the images of a DECODE job on a slot that may have moved
+    spread = None
+
     def _track_power_on(self):
         self.bound = k.BOUND_RESET
         # A slot may move once a job that can feed it was admitted or a nonzero value written
@@ -44,8 +48,9 @@ class Tracking:
     def _track_command(self, job, image):
         """Take a command's image, or its images per offset, and check that an untracked job is
         certainly read at offset 0."""
-        job.event_position = len(self.events)
-        self.events.append(("command", job.index))
+        if not job.event_position:
+            job.event_position = len(self.events)
+            self.events.append(("command", job.index))
         if isinstance(image, dict):
             reach = max(image)
             if sorted(image) != list(range(-reach, reach + 1)):
@@ -62,6 +67,9 @@ class Tracking:
         else:
             job.image = image
         if job.invalid != INVALID_NONE or job.op != k.OP_DECODE:
+            return
+        if job.offset_images is None and self.may_move[job.slot] and self.spread is not None:
+            self._track_command(job, self.spread(self, job, image))
             return
         if job.offset_images is None and self.may_move[job.slot]:
             raise ScenarioError(f"job {job.index}: slot {job.slot} may have moved from offset 0, so the job "
