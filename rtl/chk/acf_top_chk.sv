@@ -40,7 +40,7 @@ module acf_top_chk
     acf_done_if     hard_done,
     acf_done_if     soft_done,
 
-    input logic [SLOT_COUNT*OFFSET_WIDTH-1:0] read_offset,
+    input logic [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] read_offset,
     acf_track_if track
 );
 
@@ -381,8 +381,9 @@ module acf_top_chk
                    cpl_valid && cpl_status != STATUS_OK |-> cpl_up == '0)
   else fail("a_cpl_up_ok_only");
 
-  // Offsets: zero from the first edge in reset to the first write or step after it, known, and
-  // within the bound that the register file holds in every cycle
+  // Offsets: zero in the first cycle after reset, known, and within the bound that the register
+  // file holds in every cycle. The check after reset uses a flag that the reset itself has
+  // written, so a run started from random register values cannot trip it.
   logic in_reset_q;
 
   always_ff @(posedge clk) begin
@@ -390,19 +391,23 @@ module acf_top_chk
   end
 
   a_offset_zero_after_reset :
-  assert property (@(posedge clk) in_reset_q |-> read_offset == '0)
+  assert property (@(posedge clk) rst_n && in_reset_q |-> read_offset == '0)
   else fail("a_offset_zero_after_reset");
+
+  a_offset_zero_in_reset :
+  assert property (@(posedge clk) !rst_n |-> read_offset == '0)
+  else fail("a_offset_zero_in_reset");
 
   a_offset_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(read_offset))
   else fail("a_offset_known");
 
   for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_offset
-    logic signed [OFFSET_WIDTH:0] offset;
-    logic signed [OFFSET_WIDTH:0] bound;
+    logic signed [READ_OFFSET_WIDTH:0] offset;
+    logic signed [READ_OFFSET_WIDTH:0] bound;
 
-    assign offset = (OFFSET_WIDTH + 1)'(offset_t'(read_offset[slot*OFFSET_WIDTH+:OFFSET_WIDTH]));
-    assign bound  = signed'((OFFSET_WIDTH + 1)'(track.bound));
+    assign offset = (READ_OFFSET_WIDTH + 1)'(offset_t'(read_offset[slot*READ_OFFSET_WIDTH+:READ_OFFSET_WIDTH]));
+    assign bound  = signed'((READ_OFFSET_WIDTH + 1)'(track.bound));
 
     a_offset_within_bound :
     assert property (@(posedge clk) disable iff (!rst_n) offset <= bound && offset >= -bound)
