@@ -531,6 +531,11 @@ module acf_tb;
           ));
   endfunction
 
+  // Registers from 0x400 to 0x7FF answer with one wait state, all others with none
+  function automatic int wait_states_of(input int addr);
+    return addr >= 'h400 && addr < 'h800 ? 1 : 0;
+  endfunction
+
   task automatic do_reset(input int cycles, input int job, input int read_addr,
                           input int read_value, input int first_item);
     logic [31:0] data;
@@ -552,7 +557,7 @@ module acf_tb;
     u_clock.end_reset();
     if (read_addr != 'hFFF) begin
       // The setup phase was in the last reset cycle, so the access is the first cycle after it
-      u_apb.access(0, data, error);
+      u_apb.access(wait_states_of(read_addr), data, error);
       check(!error && data == 32'(read_value), $sformatf(
             "read of %03h in the first cycle after reset: %08h, PSLVERR %0d", read_addr, data, error
             ));
@@ -933,8 +938,12 @@ module acf_tb;
     end
     if (job != NONE) begin
       if (offset < 1) $fatal(1, "FORCE_OFFSET %0d cycles after a completion handshake", offset);
-      while (!u_sb.s_completed[job]) wait_for_progress($sformatf("the completion of job %0d", job));
+      // Settled after every edge, so that the completion is seen in the cycle after its handshake
       settle();
+      while (!u_sb.s_completed[job]) begin
+        wait_for_progress($sformatf("the completion of job %0d", job));
+        settle();
+      end
       origin = u_sb.s_complete_cycle[job];
       while (longint'(cycle) < origin + longint'(offset)) begin
         @(posedge clk);
@@ -989,7 +998,7 @@ module acf_tb;
   task automatic do_timed_write(input int addr, input int data, input int job, input int event_kind,
                                 input int offset);
     logic   error;
-    int     wait_states = addr >= 'h400 && addr < 'h800 ? 1 : 0;
+    int     wait_states = wait_states_of(addr);
     int     event_at;
     int     setup_at;
     longint origin;
