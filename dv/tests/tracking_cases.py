@@ -598,7 +598,8 @@ def track_reset(sc):
     beat in the first cycle after reset."""
     sc.knobs(**STALLS)
     reach = 4
-    for round_index, cycles in enumerate((1, 3, 2)):
+    reads = (k.track_offset_addr(0), k.REG_TRACK_BOUND, k.track_accumulator_addr(1))
+    for round_index, (cycles, first_read) in enumerate(zip((1, 3, 2), reads)):
         tags = Tags(0x10 + 0x30 * round_index)
         bound(sc, reach)
         sc.profile(0, MEDIUM, 0, HARD, limit=1)
@@ -612,8 +613,7 @@ def track_reset(sc):
             sc.command(tags(), 1, image=crafted(sc, SMALL, 2, 0, reach))
         sc.delay(int(sc.rng.integers(50, 400)))
         first = dict(tag=tags(), slot=0, reads=1, opcode=k.OP_DECODE, image=sc.decode_image(2, 0, [3]))
-        # The read in the first cycle after reset must have no wait state, so it is TRACK_BOUND
-        sc.reset(cycles=cycles, first_read=k.REG_TRACK_BOUND, first_beat=True, first_job_args=first)
+        sc.reset(cycles=cycles, first_read=first_read, first_beat=True, first_job_args=first)
         sc.wait_idle()
         sc.check_offset(value=0)
         sc.read(k.REG_TRACK_BOUND)
