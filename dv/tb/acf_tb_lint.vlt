@@ -4,5 +4,6 @@
 lint_off -rule BLKSEQ -file "*dv/tb/acf_tb_*.sv"
 // Table indices are int, wider than the tables they index
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/acf_tb*.sv" -match "Bits of *"
-// FORCE_OFFSET forces and releases stored offset bits of the design from the testbench
-lint_off -rule MULTIDRIVEN -file "*dv/tb/acf_tb.sv"
+// FORCE_OFFSET forces and releases stored offset bits of the tracker from the testbench, which
+// lint reports as a second writer at the always_ff that stores them
+lint_off -rule MULTIDRIVEN -file "*rtl/out/acf_out_track.sv" -match "*'offset_code_q'*"
