@@ -162,6 +162,7 @@ module acf_tb_scoreboard #(
   int t_alt_base[MAX_RECORDS];
   int t_alts[MAX_RECORDS];
   int record_count = 0;
+  logic slot_tracked[SLOTS];
 
   // Alternatives by bound profile
   int a_gen[MAX_ALTS];
@@ -257,6 +258,7 @@ module acf_tb_scoreboard #(
   logic in_access;
   logic read_checked;
   logic [31:0] read_expected;
+  logic [31:0] read_mask;
   logic [31:0] read_corrected;
   logic read_irq_track;
   logic pslverr_predicted;
@@ -437,7 +439,9 @@ module acf_tb_scoreboard #(
       close_job[item][0] = -1;
       close_job[item][1] = -1;
     end
+    foreach (slot_tracked[slot]) slot_tracked[slot] = 1'b0;
     for (int job = 0; job < job_count; job++) begin
+      if (j_records[job] != 0) slot_tracked[j_slot[job]] = 1'b1;
       s_record[job] = -1;
       j_state_possible[job] = 1'b0;
       for (int alt = j_alt_base[job]; alt < j_alt_base[job] + j_alts[job]; alt++) begin
@@ -773,6 +777,7 @@ module acf_tb_scoreboard #(
     in_access = 1'b0;
     read_checked = 1'b0;
     read_expected = '0;
+    read_mask = '1;
     read_corrected = '0;
     read_irq_track = 1'b0;
     pslverr_predicted = 1'b0;
@@ -877,14 +882,20 @@ module acf_tb_scoreboard #(
   endfunction
 
   // A read samples the registers in the first cycle of its access phase. TRACK_OFFSET,
-  // TRACK_ACCUMULATOR and UP are checked on every read, CORRECTED and the TRACK interrupt bit where
-  // the script asks for them.
+  // TRACK_ACCUMULATOR, UP and the TRACK interrupt bit are checked on every read, and CORRECTED on
+  // every read of a slot with tracked jobs.
   function automatic void sample_read();
     logic [11:0] offset;
     int slot;
-    read_checked   = 1'b0;
+    read_checked = 1'b0;
+    read_mask = '1;
     read_irq_track = irq_status[6];
     if (paddr[1:0] != 2'b00) return;
+    if (paddr == REG_IRQ_STATUS) begin
+      read_checked  = 1'b1;
+      read_mask     = 32'(IRQ_TRACK);
+      read_expected = 32'(irq_status & IRQ_TRACK);
+    end
     if (paddr >= REG_TRACK_OFFSET && paddr < REG_TRACK_ACCUMULATOR) begin
       read_checked  = 1'b1;
       read_expected = u_tracker.offset_word(int'(paddr[4:2]));
@@ -898,6 +909,10 @@ module acf_tb_scoreboard #(
       if (offset[5:0] == COUNTER_UP) begin
         read_checked  = 1'b1;
         read_expected = 32'(up_count[slot]);
+      end
+      if (offset[5:0] == COUNTER_CORRECTED && slot_tracked[slot]) begin
+        read_checked  = 1'b1;
+        read_expected = read_corrected;
       end
     end
   endfunction
@@ -986,12 +1001,13 @@ module acf_tb_scoreboard #(
       check_offsets();
       if (access_first && !pwrite) sample_read();
       if (apb_done && !pwrite && read_checked) begin
-        check(!pslverr && prdata == read_expected, $sformatf(
-              "read of %03h: %08h with PSLVERR %0d, the tracker holds %08h",
+        check(!pslverr && (prdata & read_mask) == (read_expected & read_mask), $sformatf(
+              "read of %03h: %08h with PSLVERR %0d, the testbench holds %08h under %08h",
               paddr,
               prdata,
               pslverr,
-              read_expected
+              read_expected,
+              read_mask
               ));
         read_checked = 1'b0;
       end
