@@ -6,6 +6,7 @@
 module track_tb;
   import acf_pkg::*;
   import acf_out_track_pkg::offset_encode;
+  import acf_out_track_pkg::OFFSET_CODE_WIDTH;
 
   localparam int RANDOM_CYCLES = 40000;
   localparam int BOUND_MAX = (1 << BOUND_WIDTH) - 1;
@@ -387,7 +388,7 @@ module track_tb;
     bound_write_percent = 0;
     stale_percent = 0;
     track.bound = BOUND_WIDTH'(model_bound);
-    for (int bit_index = 0; bit_index < OFFSET_WIDTH + 4; bit_index++) begin
+    for (int bit_index = 0; bit_index < OFFSET_CODE_WIDTH; bit_index++) begin
       hold_upset(bit_index, 200);
     end
 
