@@ -186,8 +186,10 @@ module acf_out_track_formal
   a_event_shadow :
   assert property (@(posedge clk) !rst_n || (u_track.event_valid == seen_valid && (!seen_valid ||
       (u_track.event_feed == seen_feed && u_track.event_slot == seen_slot &&
-       u_track.event_limit == seen_limit && u_track.event_stamp == seen_stamp &&
+       u_track.event_stamp == seen_stamp &&
        u_track.event_delta == accumulator_t'({seen_up, 1'b0}) - accumulator_t'(seen_corrected) &&
+       u_track.event_high == u_track.event_delta - accumulator_t'(seen_limit) &&
+       u_track.event_low == u_track.event_delta + accumulator_t'(seen_limit) - accumulator_t'(1) &&
        seen_up <= seen_corrected && 32'(seen_corrected) <= MAX_N))));
 
   a_stamp_shadow :

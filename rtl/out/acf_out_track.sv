@@ -42,17 +42,23 @@ module acf_out_track
   // The data bits of the code load what the port register loads. Keep them apart, or synthesis
   // joins the two and a stored upset shows at the port until the next edge.
   (* keep *)
-  logic         [ SLOT_COUNT-1:0][OFFSET_CODE_WIDTH-1:0] offset_code_q;
-  accumulator_t [ SLOT_COUNT-1:0]                        accumulator_q;
-  logic         [ SLOT_COUNT-1:0]                        stamp_q;
+  logic         [SLOT_COUNT-1:0][OFFSET_CODE_WIDTH-1:0] offset_code_q;
+  accumulator_t [SLOT_COUNT-1:0]                        accumulator_q;
+  logic         [SLOT_COUNT-1:0]                        stamp_q;
 
-  // Completion event
-  logic                                                  event_valid;
-  logic                                                  event_feed;
-  logic         [ SLOT_WIDTH-1:0]                        event_slot;
-  logic         [LIMIT_WIDTH-1:0]                        event_limit;
-  logic                                                  event_stamp;
-  accumulator_t                                          event_delta;
+  // Completion event. Up minus down is 2 * up - corrected, and the two limit compares are taken
+  // as signs of sums with the limit folded in before the event register, so the update cycle adds
+  // once and selects.
+  logic                                                 event_valid;
+  logic                                                 event_feed;
+  logic         [SLOT_WIDTH-1:0]                        event_slot;
+  logic                                                 event_stamp;
+  accumulator_t                                         event_delta;
+  accumulator_t                                         event_high;
+  accumulator_t                                         event_low;
+  accumulator_t                                         handshake_delta;
+
+  assign handshake_delta = accumulator_t'({cpl_up, 1'b0}) - accumulator_t'(cpl_corrected);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -62,81 +68,152 @@ module acf_out_track
     end
   end
 
-  // Up minus down is 2 * up - corrected, taken before the event register
   always_ff @(posedge clk) begin
     if (cpl_handshake) begin
       event_feed  <= cpl_status == STATUS_OK && cpl_stage != STAGE_NONE && cpl_limit != '0;
       event_slot  <= cpl_slot;
-      event_limit <= cpl_limit;
       event_stamp <= cpl_stamp;
-      event_delta <= accumulator_t'({cpl_up, 1'b0}) - accumulator_t'(cpl_corrected);
+      event_delta <= handshake_delta;
+      event_high  <= handshake_delta - accumulator_t'(cpl_limit);
+      event_low   <= handshake_delta + accumulator_t'(cpl_limit) - accumulator_t'(1);
     end
   end
 
-  // Sum and step of the event's slot
+  // Sum and step of the event's slot: sum >= L when A + delta - L is not negative, and
+  // sum <= -L when A + delta + L - 1 is negative
   logic         update;
   accumulator_t accumulator_read;
   sum_t         sum;
-  sum_t         limit_high;
-  sum_t         limit_low;
+  sum_t         above;
+  sum_t         below;
   logic         step_up;
   logic         step_down;
 
   assign update = event_valid && event_feed && event_stamp == stamp_q[event_slot];
   assign accumulator_read = accumulator_q[event_slot];
   assign sum = sum_t'(accumulator_read) + sum_t'(event_delta);
-  assign limit_high = sum_t'({1'b0, event_limit});
-  assign limit_low = -limit_high;
-  assign step_up = sum >= limit_high;
-  assign step_down = sum <= limit_low;
+  assign above = sum_t'(accumulator_read) + sum_t'(event_high);
+  assign below = sum_t'(accumulator_read) + sum_t'(event_low);
+  assign step_up = !above[ACCUMULATOR_WIDTH];
+  assign step_down = below[ACCUMULATOR_WIDTH];
 
-  // Bound of the cycle, so that a bound write clamps at the edge where the register takes it
-  logic         [BOUND_WIDTH-1:0] bound;
-  wide_offset_t                   bound_high;
-  wide_offset_t                   bound_low;
+  // Bound of the cycle, so that a bound write clamps at the edge where the register takes it. A
+  // bound write arrives late from the APB pins, so both bounds are compared and the write only
+  // picks the outcome.
+  typedef struct packed {
+    offset_t value;
+    logic    at_bound;
+  } clamped_t;
 
-  assign bound = track.bound_write ? track.bound_value : track.bound;
-  assign bound_high = wide_offset_t'({2'b00, bound});
-  assign bound_low = -bound_high;
+  wide_offset_t held_high;
+  wide_offset_t held_low;
+  wide_offset_t written_high;
+  wide_offset_t written_low;
 
-  // Next offset and accumulator of every slot
-  offset_t      [SLOT_COUNT-1:0] offset_stored;
-  wide_offset_t [SLOT_COUNT-1:0] offset_moved;
-  offset_t      [SLOT_COUNT-1:0] offset_next;
-  accumulator_t [SLOT_COUNT-1:0] accumulator_next;
-  logic         [SLOT_COUNT-1:0] slot_write;
-  logic         [SLOT_COUNT-1:0] slot_update;
-  logic         [SLOT_COUNT-1:0] slot_step;
-  logic         [SLOT_COUNT-1:0] slot_at_bound;
+  assign held_high = wide_offset_t'({2'b00, track.bound});
+  assign held_low = -held_high;
+  assign written_high = wide_offset_t'({2'b00, track.bound_value});
+  assign written_low = -written_high;
+
+  function automatic clamped_t clamp(wide_offset_t value, wide_offset_t high_held,
+                                     wide_offset_t low_held, wide_offset_t high_written,
+                                     wide_offset_t low_written, logic bound_write);
+    logic         above;
+    logic         below;
+    wide_offset_t high;
+    wide_offset_t low;
+    above = bound_write ? value >= high_written : value >= high_held;
+    below = bound_write ? value <= low_written : value <= low_held;
+    high  = bound_write ? high_written : high_held;
+    low   = bound_write ? low_written : low_held;
+    if (above) return '{value: offset_t'(high), at_bound: 1'b1};
+    if (below) return '{value: offset_t'(low), at_bound: 1'b1};
+    return '{value: offset_t'(value), at_bound: 1'b0};
+  endfunction
+
+  // Candidates of every slot, ready before the event's decision: the offset as it stands, one step
+  // up and one step down, each clamped to the cycle's bound. The decision then only selects, which
+  // keeps the accumulator add off the clamp and the encoder.
+  offset_t  [SLOT_COUNT-1:0] offset_stored;
+  clamped_t [SLOT_COUNT-1:0] stay;
+  clamped_t [SLOT_COUNT-1:0] up;
+  clamped_t [SLOT_COUNT-1:0] down;
+  clamped_t                  written;
+
+  assign written = clamp(
+      wide_offset_t'(offset_write_value),
+      held_high,
+      held_low,
+      written_high,
+      written_low,
+      track.bound_write
+  );
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
       offset_stored[slot] = offset_decode(offset_code_q[slot]);
+      stay[slot] = clamp(
+        wide_offset_t'(offset_stored[slot]),
+        held_high,
+        held_low,
+        written_high,
+        written_low,
+        track.bound_write
+      );
+      up[slot] = clamp(
+        wide_offset_t'(offset_stored[slot]) + wide_offset_t'(1),
+        held_high,
+        held_low,
+        written_high,
+        written_low,
+        track.bound_write
+      );
+      down[slot] = clamp(
+        wide_offset_t'(offset_stored[slot]) - wide_offset_t'(1),
+        held_high,
+        held_low,
+        written_high,
+        written_low,
+        track.bound_write
+      );
+    end
+  end
+
+  // Next offset, code and accumulator of every slot
+  offset_t      [SLOT_COUNT-1:0] offset_next;
+  offset_code_t [SLOT_COUNT-1:0] code_next;
+  accumulator_t [SLOT_COUNT-1:0] accumulator_next;
+  logic         [SLOT_COUNT-1:0] slot_write;
+  logic         [SLOT_COUNT-1:0] slot_update;
+  logic         [SLOT_COUNT-1:0] slot_up;
+  logic         [SLOT_COUNT-1:0] slot_down;
+  logic         [SLOT_COUNT-1:0] slot_at_bound;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
       slot_write[slot] = offset_write && offset_write_slot == SLOT_WIDTH'(slot);
       slot_update[slot] = update && event_slot == SLOT_WIDTH'(slot) && !slot_write[slot];
-      slot_step[slot] = slot_update[slot] && (step_up || step_down);
+      slot_up[slot] = slot_update[slot] && step_up;
+      slot_down[slot] = slot_update[slot] && step_down;
 
-      offset_moved[slot] = wide_offset_t'(offset_stored[slot]);
       if (slot_write[slot]) begin
-        offset_moved[slot] = wide_offset_t'(offset_write_value);
-      end else if (slot_update[slot] && step_up) begin
-        offset_moved[slot] = offset_moved[slot] + wide_offset_t'(1);
-      end else if (slot_update[slot] && step_down) begin
-        offset_moved[slot] = offset_moved[slot] - wide_offset_t'(1);
-      end
-
-      if (offset_moved[slot] > bound_high) begin
-        offset_next[slot] = offset_t'(bound_high);
-      end else if (offset_moved[slot] < bound_low) begin
-        offset_next[slot] = offset_t'(bound_low);
+        offset_next[slot] = written.value;
+        code_next[slot]   = offset_encode(written.value);
+      end else if (slot_up[slot]) begin
+        offset_next[slot] = up[slot].value;
+        code_next[slot]   = offset_encode(up[slot].value);
+      end else if (slot_down[slot]) begin
+        offset_next[slot] = down[slot].value;
+        code_next[slot]   = offset_encode(down[slot].value);
       end else begin
-        offset_next[slot] = offset_t'(offset_moved[slot]);
+        offset_next[slot] = stay[slot].value;
+        code_next[slot]   = offset_encode(stay[slot].value);
       end
-      slot_at_bound[slot] = slot_step[slot] &&
-          (offset_moved[slot] >= bound_high || offset_moved[slot] <= bound_low);
+      slot_at_bound[slot] = (slot_up[slot] && up[slot].at_bound) ||
+          (slot_down[slot] && down[slot].at_bound);
 
       accumulator_next[slot] = accumulator_q[slot];
-      if (slot_write[slot] || slot_step[slot]) begin
+      if (slot_write[slot] || slot_up[slot] || slot_down[slot]) begin
         accumulator_next[slot] = '0;
       end else if (slot_update[slot]) begin
         accumulator_next[slot] = accumulator_t'(sum);
@@ -155,9 +232,7 @@ module acf_out_track
       accumulator_q <= '0;
       stamp_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
-        offset_code_q[slot] <= offset_encode(offset_next[slot]);
-      end
+      offset_code_q <= code_next;
       offset <= offset_next;
       accumulator_q <= accumulator_next;
       stamp_q <= stamp_q ^ slot_write;
