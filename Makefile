@@ -113,7 +113,7 @@ coverage: verilator-build
 	-@$(MAKE) --no-print-directory verilator-run
 	@$(MAKE) --no-print-directory coverage-report
 
-# SymbiYosys proofs of job tracking and bank drain on the (63,45) code
+# SymbiYosys proofs of job tracking and bank drain on the (63,45) code, and of the tracker's offset rules
 formal:
 	$(PYTHON) formal/run_formal.py --build build/formal --timeout 1800 $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
 
