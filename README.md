@@ -9,11 +9,12 @@ SystemVerilog for the read path of a NAND mass-memory controller. One instance s
               |                      |                           ^         ^
         +-----v-----+  admission +---v-------+                   |         |
         | acf_regs  |<---------->| acf_jobq  |----records------->+---------+
-        | profiles, |  profiles  | queue,    |                   | acf_out |--> output stream
-        | commit    |  abort     | dispatch, |                   | arbiter,|
-        +-----------+            | order,    |                   | counters|
-                                 | soft      |                   +----^----+
-                                 | scheduler |                        | staging and read 0
+        | profiles, |  profiles  | queue,    |<--write bits------| acf_out |--> output stream
+        | commit,   |  abort     | dispatch, |                   | arbiter,|
+        | tracking  |            | order,    |                   | counters|--> read_offset
+        | bound     |            | soft      |                   | tracker |
+        +-----------+            | scheduler |                   +----^----+
+                                 |           |                        | staging and read 0
                                  +--+-----+--+                        |
                  dispatch, verdicts |     | load requests, phases      |
   input   +----------+  aligned  +--v-------+  words  +---------+     |
@@ -60,6 +61,14 @@ The design notes (``doc/design.rst``) describe the units and the pipelines, and 
   `RESTART_LIMIT` times (0 to 3, reset value 1), before the job completes as STATE_ERROR (status 6, no data).
   Completions report the restarts made (`cpl_restarts`), and per-slot error counters, `STATE_ERROR_LAST` and the
   STATE interrupt report each error. `STATE_INJECT` flips a stored parity bit for test.
+- Read-threshold tracking: every OK decode reports in `cpl_up` how many of its corrected positions were decoded 1
+  where read 0 gave 0, counted against read 0's own bits by the majority-logic decoder, the loader and the bit
+  update. A tracker in acf_out adds up minus down per profile slot and steps that slot's signed offset by one when
+  the sum reaches the profile's limit L (MAP1 [31:16], 0 turns it off), within a global bound (`TRACK_BOUND`,
+  0 to 127). The eight offsets drive the flat `read_offset` port for the flash sequencer and can be read and seeded
+  over APB (`TRACK_OFFSET`, `TRACK_ACCUMULATOR`, per-slot `UP` counters, interrupt bit TRACK). Each offset is kept
+  under a single-error-correcting code and rewritten every cycle, and completions of jobs admitted before an offset
+  write are ignored.
 - Laid out unit by unit on IHP SG13G2 at 80 MHz with positive setup and hold slack at the slow and fast corners,
   every routed unit proved equal to its RTL, and the whole block placed and timed with its nine SRAM macros.
 
@@ -69,7 +78,7 @@ The design notes (``doc/design.rst``) describe the units and the pipelines, and 
 |---|---|
 | `rtl/` | Packages, interfaces, units and bound checkers. `rtl/acf_rtl.f` lists the design, `rtl/acf_sim.f` adds the SRAM simulation model and the checkers. |
 | `dv/` | Reference model (`dv/model`), top-level testbench (`dv/tb`), test cases and list (`dv/tests`), unit benches (`dv/unit`), coverage report (`dv/coverage`), planted faults (`dv/mutants`), the gate-level monitor (`dv/gate`). |
-| `formal/` | SymbiYosys proofs of job tracking and bank drain with their harnesses. |
+| `formal/` | SymbiYosys proofs of job tracking, bank drain and the tracker's offset rules with their harnesses. |
 | `doc/` | Interface specification, design notes and design review. |
 | `syn/` | Timing constraints, the SRAM macro's port declaration, and the layout's configuration, hooks and results table (`syn/layout`). |
 | `sw/acf_regs.h` | Register header for software. |
@@ -89,11 +98,12 @@ OpenROAD-flow-scripts.
 | `make synth` | Synthesis of `acf_top` at the slow corner, 80 MHz (`make synth-unit UNIT=acf_line` for one unit) |
 | `make model-check` | Geometry and galois checks of the three codes |
 | `make fixed-point-study` | Fixed-point loss of the min-sum decoder against floating point |
+| `make drift-study` | The reference model's read-threshold tracking on a drifting flash channel, tracked and untracked |
 | `make throughput` | Hard-path code bits per cycle over 200 back-to-back (1023,813) jobs |
 | `make iterative-throughput` | Cycles per codeword over back-to-back (1023,813) SOFT1 jobs at Kmax 5, at `CONTEXTS` 3 and 2 |
 | `make lone-latency` | Cycles from the last input beat to completion of a lone (1023,813) codeword, per policy |
 | `make coverage` | Line and branch coverage of the RTL from every top-level test on a Verilator build |
-| `make formal` | SymbiYosys proofs of job tracking (hard and soft paths, restarts) and bank drain |
+| `make formal` | SymbiYosys proofs of job tracking (hard and soft paths, restarts), bank drain and the tracker's offset rules |
 | `make mutants` | Planted one-line faults, each run against its catching test |
 | `make verilator-test` | The top-level tests on the Verilator build (the coverage build, shared with `make coverage`) |
 | `make random-long` | The long random run, 4,000 commands by default (`SEED=7 JOBS=10000` to change) |
@@ -117,13 +127,18 @@ OpenROAD-flow-scripts.
 | RTL bit for bit against the fixed-point model, 300 AWGN codewords per code with one read and 300 with three reads, Kmax 5 | equal | equal on every job of all three codes | `make sim-test TESTS="top_awgn_63 top_awgn_255 top_awgn_1023"` |
 | Three soft jobs of the three codes iterating at once, four jobs with one waiting loaded, aborts and state parity errors of parked jobs, `CONTEXTS` changes, resets and commits with three contexts busy | every result equal to the model | all ten `top_context_*` tests pass | `make sim-test TESTS="top_context_three_codes ..."` (the `top_context_*` tests) |
 | Three-read jobs with read noise between the reads, every map3 entry in use on every code with no, odd and maximum shortening | equal to the model | equal on all 137 jobs, and each of 68 wrong maps changes the model's result of some job | `make sim-test TESTS=top_soft_map3_entries` |
+| Read-threshold tracking in the reference model's drift study, seed 1, recommended limits (12 for (255,191), 40 for (1023,813)), 3,000 jobs per code with the best threshold moving 12 steps: largest distance of the tracked offset from the threshold of fewest errors after the first 300 jobs | within 2 steps (the design's plan) | 1.97 steps for (255,191) and 1.74 for (1023,813), against 12.00 untracked | `make drift-study` |
+| The same run: read 0's raw errors against those at the best threshold, worst window of 250 jobs | within 20% (the design's plan) | 1.091 and 1.044 times, against 5.797 and 5.763 untracked | `make drift-study` |
+| Closed-loop tracking at the top level: offsets following a drifting channel through HARD and through HARD, SOFT1 and SOFT3, a SOFT3 map whose sign boundary sits at read 1, an upset stored offset bit, steps at both bounds and a lowered bound, a seed with jobs of its slot in flight, an offset write meeting a step and an admission, commits changing L, completions that feed nothing, reset in mid-traffic, and tracking in two slots of the long random run | offsets, port, registers and every `cpl_up` equal to the scoreboard's tracker fed the model's counts | all eleven `top_track_*` tests and `top_random_long` pass | `make sim-test TESTS="top_track_drift_hard ..."` (the `top_track_*` tests) |
 | Fixed-point loss at FER 1e-2, (255,191), 5 iterations | at most 0.15 dB | 0.029 dB | `make fixed-point-study` |
 | Fixed-point loss at FER 1e-2, (1023,813), 5 iterations | at most 0.15 dB | 0.058 dB | `make fixed-point-study` |
 | Cost of one restart on a lone (1023,813) codeword at Kmax 5 running every iteration, error in the channel ring found by the first line phase (reported beside the targets) | | 988 cycles from the last input beat against 833 without the error, so 155 cycles | `make sim-test TESTS=top_parity_restart_latency` |
 | State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts | data equal to the model and the restart count, status and error counters the interface specification allows | all 22 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values | `make sim-test GROUP=top` (the `top_parity_*` tests) |
 | Flip-flops, cells and area of the third context, whole block at the slow corner | | +25,439 flip-flops, +118,187 cells, +2.10 mm2 against state parity's release | `make synth` |
 | Flip-flops, cells and area of the bit update's term-stage register, the launchers' changes and the tail record's late write, whole block at the slow corner | | +3,721 flip-flops, +13,128 cells, +0.29 mm2 (149,195 flip-flops, 923,094 cells, 15.39 mm2) | `make synth` |
-| Slack of the soft verdict into the scheduler's state, whole block, ideal clocks | no path longer than before | not met: the verdict ends at job tracking's own register, and the path from that register into the scheduler's state is now the worst of the block before repair, -1.083 ns over 35 cells, against +4.82 ns in the last release (see the known issues). The estimate with wires and repair has +0.020 ns for the block | `make synth` |
+| Flip-flops and cells of the tracker in acf_out alone (offsets with their code bits, the port register, accumulators, write bits and the completion event) | a few hundred flip-flops (the design's plan) | 305 flip-flops, 4,327 cells | `make synth-unit UNIT=acf_out_track` |
+| Flip-flops, cells and area of read-threshold tracking, whole block at the slow corner (the tracker, the `UP` counters, the up counts of the decoders and the remainder engines, and the up count, limit and write bit of every job record) | | +1,193 flip-flops, +10,291 cells, +0.12 mm2 (150,388 flip-flops, 933,385 cells, 15.51 mm2) | `make synth` |
+| Slack of the worst paths before repair, whole block, ideal clocks | no path longer than in the last release (-1.083 ns) | met: the bit update's tau products (`tau8_q` to `terms_q`, -1.064 ns, the same path as in the last release, which that run gave -0.672 ns), acf_jobq's soft flags into a job's outcome (-0.367 ns) and a TRACK_BOUND write from the APB pins into the tracker's stored offsets (-0.341 ns). The soft verdict's path into the scheduler's state, the worst of the last release, is no longer among them. The estimate with wires and repair has +0.030 ns for the block | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.66% of lines (586 of 588) and 98.82% of branches (835 of 845), every cover point reached by a test that demands it, the nine points of phases with no gap by top-level tests and by unit benches, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
@@ -148,10 +163,11 @@ without which the loss exceeds 0.4 dB.
 
 ## Layout
 
-Synthesis of the whole block gives 923,094 cells with the nine macros, 149,195 flip-flops and 15.39 mm2 at the slow
-corner (`make synth`). The bit update's term-stage register added most of the 3,721 flip-flops and 13,128 cells
-since the last release. The third context had added 118,187 cells, 25,439 flip-flops and 2.10 mm2 to the state-parity
-release (791,779 cells, 120,035 flip-flops and 13.00 mm2), most of them the third context's working LLR and message
+Synthesis of the whole block gives 933,385 cells with the nine macros, 150,388 flip-flops and 15.51 mm2 at the slow
+corner (`make synth`). Read-threshold tracking added 1,193 flip-flops and 10,291 cells to the last release (923,094
+cells, 149,195 flip-flops and 15.39 mm2): the tracker and the `UP` counters in acf_out, the up counts beside every
+difference count, and the tracking fields of the job records. The third context had added 118,187 cells, 25,439
+flip-flops and 2.10 mm2 to the state-parity release, most of them the third context's working LLR and message
 rings with their parity, less the second channel ring, and the wider tap and move muxes of acf_mem. That is past
 the size at which the block is laid out whole, so each unit is laid out on its own at full size from one
 configuration (`syn/layout/config.mk`) and the constraints of synthesis (`syn/acf_top.sdc`, with separate minimum
@@ -159,26 +175,26 @@ and maximum delays on every port, a quarter of the period at most and 0.4 ns at 
 get the same budgets as the pins of the chip. acf_mem carries all nine SRAM macros, the three contexts' rings and
 the channel ring, on a die grown from 3,500 to 3,900 um for them. The flow is OpenROAD-flow-scripts on IHP SG13G2
 with `CORNERS = slow fast` (1.08 V and 1.32 V) and a hold margin of 0.2 ns. The table below comes from
-`make pnr-unit UNIT=name` for each unit and `make pnr-report`, which are the two steps of `make pnr`. The eight
-units that the third context changed were laid out again, each meeting its timing and routing on its first run.
-acf_enc, acf_syn and acf_mlgd use none of the changed definitions, their RTL is unchanged since their last layout,
-and their rows are from that run. acf_jobq, acf_vnu and acf_mem were laid out again on the final RTL, after the
-launchers' changes, the bit update's term-stage register and the tail record's late write, and acf_vnu's die grew
-from 2,096 to 2,229 um for the term stage's registers. Run times are the sums of the flow's step times on a machine
-shared with other work, so they are longer than on an idle machine.
+`make pnr-unit UNIT=name` for each unit and `make pnr-report`, which are the two steps of `make pnr`. Tracking changed
+eight units (acf_regs, acf_jobq, acf_soft, acf_enc, acf_syn, acf_out, acf_mlgd and acf_vnu), and each was laid out
+again on the feature's final RTL and met its timing and routing on its first run. acf_out was laid out a second time
+after its tracker's update path was shortened, and its row is from that run. acf_line, acf_bund and acf_mem use
+none of the changed definitions and keep their rows from the last release. The changed units ran with four cores
+(`PNR_CORES=4`) and the others with two, on a machine shared with other work, so the run times, which are the sums
+of the flow's step times, compare only within each group.
 
 | Unit | Die (um) | Cells | Util. (%) | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Unrouted nets | Router DRC | Run time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|
-| acf_regs | 820 x 820 | 20,780 | 50.6 | +3.393 | +0.291 | +5.181 | +0.189 | 0 | 0 | 3.5 |
-| acf_jobq | 662 x 662 | 14,476 | 50.6 | +3.770 | +0.247 | +5.078 | +0.191 | 0 | 0 | 0.7 |
-| acf_soft | 620 x 620 | 13,092 | 51.6 | +4.388 | +0.229 | +5.339 | +0.189 | 0 | 0 | 2.1 |
-| acf_enc (last release) | 488 x 488 | 7,379 | 47.1 | +5.809 | +0.240 | +7.736 | +0.193 | 0 | 0 | 1.5 |
-| acf_syn (last release) | 565 x 565 | 9,637 | 48.7 | +8.020 | +0.237 | +8.685 | +0.192 | 0 | 0 | 1.4 |
-| acf_out | 884 x 884 | 21,950 | 47.6 | +3.512 | +0.297 | +4.967 | +0.194 | 0 | 0 | 3.2 |
-| acf_mlgd (last release) | 1157 x 1157 | 42,495 | 50.0 | +5.383 | +0.242 | +5.743 | +0.183 | 0 | 0 | 7.4 |
+| acf_regs | 832 x 832 | 21,586 | 50.6 | +2.930 | +0.277 | +4.917 | +0.186 | 0 | 0 | 0.7 |
+| acf_jobq | 692 x 692 | 15,898 | 50.9 | +3.674 | +0.261 | +5.042 | +0.189 | 0 | 0 | 0.5 |
+| acf_soft | 626 x 626 | 13,361 | 51.7 | +4.389 | +0.229 | +5.336 | +0.189 | 0 | 0 | 0.5 |
+| acf_enc | 489 x 489 | 7,455 | 47.0 | +6.062 | +0.255 | +7.841 | +0.193 | 0 | 0 | 0.4 |
+| acf_syn | 580 x 580 | 10,096 | 48.7 | +8.124 | +0.248 | +8.726 | +0.192 | 0 | 0 | 0.4 |
+| acf_out | 995 x 995 | 29,651 | 47.8 | +3.441 | +0.296 | +4.937 | +0.189 | 0 | 0 | 0.9 |
+| acf_mlgd | 1163 x 1163 | 42,929 | 49.9 | +5.227 | +0.258 | +5.685 | +0.184 | 0 | 0 | 1.1 |
 | acf_line | 1303 x 1303 | 60,967 | 54.5 | +6.400 | +0.211 | +8.369 | +0.171 | 0 | 0 | 9.0 |
 | acf_bund | 3183 x 3183 | 215,237 | 29.6 | +2.825 | +0.433 | +6.599 | +0.188 | 0 | 0 | 21.6 |
-| acf_vnu | 2229 x 2229 | 204,539 | 53.9 | +5.509 | +0.191 | +7.744 | +0.169 | 0 | 0 | 8.2 |
+| acf_vnu | 2229 x 2229 | 202,276 | 53.2 | +5.566 | +0.240 | +7.676 | +0.185 | 0 | 0 | 5.7 |
 | acf_mem | 3900 x 3900 | 635,844 | 69.2 | +1.041 | +0.265 | +5.723 | +0.148 | 0 | 0 | 49.9 |
 
 acf_mem's clock tree has 2.05 ns of skew after routing and its hold repair inserts 82,248 buffers (72,432 after the
@@ -213,16 +229,16 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 
 | Unit | Cells | Result | Time (s) |
 |---|---|---|---|
-| acf_regs | 20,780 | equal | 65 |
-| acf_jobq | 14,476 | equal | 9 |
-| acf_soft | 13,092 | equal | 37 |
-| acf_enc (last release) | 7,379 | equal | 70 |
-| acf_syn (last release) | 9,637 | equal | 49 |
-| acf_mlgd (last release) | 42,495 | equal | 812 |
-| acf_out | 21,950 | equal | 71 |
+| acf_regs | 21,586 | equal | 28 |
+| acf_jobq | 15,897 | equal | 11 |
+| acf_soft | 13,361 | equal | 11 |
+| acf_enc | 7,455 | equal | 10 |
+| acf_syn | 10,096 | equal | 6 |
+| acf_mlgd | 42,928 | equal | 335 |
+| acf_out | 29,649 | equal, the 96 code bits of the offsets and the 64 port bits each a flip-flop of its own | 57 |
 | acf_line | 60,536 | equal | 39 |
 | acf_bund | 213,533 | equal | 251 |
-| acf_vnu | 203,705 | equal, proved directly | 883 |
+| acf_vnu | 201,251 | equal, proved directly | 132 |
 | acf_mem | 635,710 | equal | 1,285 |
 
 The times were taken on a machine shared with other work. acf_jobq, acf_vnu and acf_mem were proved against the
@@ -247,12 +263,15 @@ None of these is data corruption or a hang.
 | The iterative figure at `CONTEXTS` = 2 (360.2 cycles per codeword against 400) rests on the present timing of the bit phase and the load. The bit update's sixth stage alone took it from 362.2 to 396.4, and it came back to 360.2 only when the context table took a phase's done into readiness in its own cycle. | With two contexts the two jobs end close together, and the second context waits for the shared channel ring, which turns round in its first line phase and a load, about 145 cycles. The non-speculative first line phase of the loaded job then keeps the two contexts in step. A second channel ring, or a second loaded job waiting, would remove the wait. Any change to the bit path or the loader must be checked with `make iterative-throughput`. |
 | The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 12 gcell edges one track over capacity. | Detailed routing of 1.1 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
-| Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.148 ns (acf_mem, fast), and in acf_vnu at the slow corner too (+0.191 ns). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.05 ns of clock skew lies between the macros and the flip-flops. |
-| Before repair, with ideal clocks, the worst paths of the synthesized block are the soft verdict's register into the scheduler's state in acf_jobq (`soft_verdict_job_q` to `soft_state`, 35 cells, -1.083 ns) and the bit update's tau products (`tau8_q` to `terms_q` of acf_vnu, -0.672 ns). The estimate with wires and repair has +0.020 ns for the block, and acf_jobq and acf_vnu laid out alone have +3.770 ns and +5.509 ns. | The register inside the bit update's term stage and the tail record's late write took off the two paths of the last release (-3.396 ns and -3.303 ns). The verdict's path into the state update had +4.82 ns in the last release and is now longer, after the launchers' decision at the next-to-last group and the done cycle's readiness. Its cells were not traced, and it closes only through upsizing. |
+| Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.148 ns (acf_mem). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.05 ns of clock skew lies between the macros and the flip-flops. acf_vnu's slow-corner hold, under the margin in the last release, is +0.240 ns after its new layout. |
+| Before repair, with ideal clocks, the worst paths of the synthesized block are still negative: the bit update's tau products (`tau8_q` to `terms_q` of acf_vnu, -1.064 ns), acf_jobq's soft flags into a job's outcome (-0.367 ns) and a TRACK_BOUND write from the APB pins into the tracker's stored offsets (-0.341 ns). The estimate with wires and repair has +0.030 ns for the block, and every unit laid out alone has more than +2.9 ns at the slow corner. | The tau path has the same RTL as in the last release, where the same synthesis gave it -0.672 ns, so its figure moves with the rest of the block. A bound write must clamp every offset at the edge where the bound changes, so its path starts at PSEL and PENABLE. The tracker compares every candidate with both the held and the written bound, and the write only picks the outcome, but the path still closes only through upsizing. |
 | acf_bund is laid out alone at 30% utilisation. | Its 22,481 interface pins need a die that large. This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
-| Read-threshold tracking from decode statistics is not built. The reference model has the tracker and every decoder's up count, and its drift study (`make drift-study`) met the design's figures on seed 1 for both codes: the tracked offset within 1.97 and 1.74 steps of the best threshold and read 0's raw error rate within 9.1% and 4.4% of its rate there, for (255,191) and (1023,813), against 12 steps and about 5.8 times untracked. | The specification, the RTL and the tests of the feature come next. The study's figures are marginal: at the recommended limits (12 and 40) (255,191) misses the 20% on its seed 2 (21.7%) and (1023,813) the 2 steps on its seed 3 (2.14 steps). |
+| The drift study's figures for read-threshold tracking are marginal. At the recommended limits (12 and 40), seed 1 meets both plan figures for both codes, but (255,191) misses the 20% on its seed 2 (1.217 times) and (1023,813) the 2 steps on its seed 3 (2.14 steps). | The study is the reference model's (`make drift-study`), and the plan's figures are model figures: the block's offsets depend on completion timing and are never compared with a timing-free run. Half and twice the limits do worse. A smaller step of the sequencer's DAC, or a limit per code chosen with the customer's channel data, would give margin. |
+| One write bit per slot cannot tell two offset writes apart. A job of the slot that was live across two writes completes with a matching bit and feeds the tracker although it was read at an older offset. | The interface specification asks software to let the slot's live jobs complete (both counts of `LIVE[s]` at zero) between two writes of one offset, and the model refuses a script that breaks this rule. A wider write count would remove the rule. |
+| The tracker's proof (`make formal`, task `acf_out_track_prove`) proves the offsets' bound, one step per completion, no change without a cause and the port against the store, but not the step's direction, the accumulator's value after an update or the timing of the TRACK pulse, and it has no upset in it. | These are checked in simulation by the tracker's bound checker, its unit bench (`unit_track`, which holds each of the 12 stored bits of a slot wrong under traffic) and the `top_track_*` tests. The correction of a flipped stored bit is proved on the decoder alone. |
+| Accumulators and write bits of the tracker are not protected. | An upset accumulator costs at most one wrong step, and an upset write bit makes the completions of the slot's live jobs stale. The offsets, which steer every read, are corrected. |
 | The formal proofs run on the (63,45) code with host tags limited to 32 values. | The requirements ask for the (63,45) code. |
 | The restart properties are not proved for every reachable state. The induction of the `parity` task does not close at depth 3 and that of `parity_progress` at depth 20. `parity_bmc` holds them for 15 cycles from reset and `parity_late` for 28, which end before the first counted error. The deeper soft and parity covers (two contexts bound, a restart, STATE_ERROR) did not finish at depth 36. | `parity` needs an upper bound on the ring models' done and an invariant that limits the dispatches of one job index while a phase of it runs. `parity_progress` starts from a corrupt job that has waited close to its bound, and no invariant ties that wait to its verdict and drain. `make formal` lists both as known issues. The neighbours now keep the design's verdict bound, so `parity_late` finds no counterexample. |
 | acf_line's control logic (valid pipeline, group fields, lane masks) has no planted fault. | It is built of shifts, copies and selections that no operator of the fixed list applies to, so the draw finds no control line there. |
