@@ -126,6 +126,14 @@ module acf_tb_tracker_test;
     expect_state("stale", 3, -10, 0);
     expect_true(u_tracker.total_stale == 1, "stale completion not counted");
 
+    // A write in the cycle of a completion handshake of its slot makes that completion stale
+    u_tracker.complete(3, 1'b1, 10, u_tracker.stamp[3], 20, 20);
+    u_tracker.write_offset(3, -8);
+    u_tracker.end_cycle();
+    u_tracker.end_cycle();
+    expect_state("write in the handshake cycle", 3, -8, 0);
+    expect_true(u_tracker.total_stale == 2, "completion after a write not stale");
+
     // A write meeting the update of its slot wins; another slot's update goes ahead
     u_tracker.complete(3, 1'b1, 10, u_tracker.stamp[3], 20, 20);
     u_tracker.end_cycle();
