@@ -598,8 +598,8 @@ def track_reset(sc):
     beat in the first cycle after reset."""
     sc.knobs(**STALLS)
     reach = 4
-    for round_index, (cycles, first_read) in enumerate(((1, k.track_offset_addr(0)), (3, k.REG_TRACK_BOUND),
-                                                        (2, k.track_accumulator_addr(1)))):
+    reads = (k.track_offset_addr(0), k.REG_TRACK_BOUND, k.track_accumulator_addr(1))
+    for round_index, (cycles, first_read) in enumerate(zip((1, 3, 2), reads)):
         tags = Tags(0x10 + 0x30 * round_index)
         bound(sc, reach)
         sc.profile(0, MEDIUM, 0, HARD, limit=1)
