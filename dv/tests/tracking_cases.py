@@ -412,17 +412,29 @@ def track_seed_in_flight(sc):
 
 
 def track_write_meets_step(sc):
-    """Offset writes in the update cycle of a step of their slot and around it, one meeting another
-    slot's step, and writes in the cycle of an admission naming the slot."""
+    """Offset writes in the update cycle of a step of their slot and around it, lost updates that
+    would have set TRACK or left an accumulator, one write meeting another slot's step, and writes
+    in the cycle of an admission naming the slot."""
     sc.knobs(in_gap=0, out_stall=10, cpl_stall=0, cmd_gap=0)
     tags = Tags(0xA0)
     slot = 3
     other = 4
+    high_limit = 5
     reach = 8
     bound(sc, reach)
     sc.profile(slot, SMALL, 0, HARD, limit=1)
     sc.profile(other, SMALL, 0, HARD, limit=1)
+    sc.profile(high_limit, SMALL, 0, HARD, limit=4)
     sc.wait_idle()
+
+    def meeting(target, value, image):
+        sc.hold_completions(True)
+        job = sc.command(tags(), target, image=image)
+        sc.timed_offset_write(target, value, job, offset=1)
+        sc.hold_completions(False)
+        sc.wait_cpl(job)
+        sc.wait_idle()
+        sc.check_offset(target, value)
 
     # The write lands one cycle before, in, and one cycle after the update of the step
     values = iter((5, -6, 2, -1, 7, -3, 4, 0, -8))
@@ -438,6 +450,26 @@ def track_write_meets_step(sc):
         sc.check_offset(slot, value)
         sc.read(k.track_offset_addr(slot))
         sc.read(k.track_accumulator_addr(slot))
+
+    # Lost steps that would have ended on the bound, one onto +8 and one clamped at -8. TRACK is
+    # cleared before each so that IRQ_STATUS shows whether the step was taken.
+    for start, direction, value in ((7, (2, 0), 3), (-8, (0, 2), -5)):
+        sc.write(k.track_offset_addr(slot), start & 0xFFFF_FFFF, expect=0)
+        sc.write(k.REG_IRQ_STATUS, k.IRQ_TRACK)
+        sc.read(k.REG_IRQ_STATUS)
+        meeting(slot, value, crafted(sc, SMALL, *direction, reach))
+        sc.read(k.REG_IRQ_STATUS)
+        sc.read(k.track_offset_addr(slot))
+        sc.read(k.track_accumulator_addr(slot))
+
+    # Lost updates below the limit, which would have left the accumulator at +3 and at -1
+    sc.command(tags(), high_limit, image=crafted(sc, SMALL, 1, 0, reach))
+    sc.wait_idle()
+    sc.read(k.track_accumulator_addr(high_limit))
+    for direction, value in (((2, 0), 2), ((0, 1), -3)):
+        meeting(high_limit, value, crafted(sc, SMALL, *direction, reach))
+        sc.read(k.track_offset_addr(high_limit))
+        sc.read(k.track_accumulator_addr(high_limit))
 
     # A write to one slot in the update cycle of another slot's step: both take effect
     for value in (3, -2):
