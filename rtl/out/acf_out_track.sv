@@ -83,28 +83,23 @@ module acf_out_track
   // sum <= -L when A + delta + L - 1 is negative
   logic         update;
   accumulator_t accumulator_read;
-  sum_t         sum;
-  sum_t         above;
-  sum_t         below;
+  accumulator_t sum;
+  sum_t         high_margin;
+  sum_t         low_margin;
   logic         step_up;
   logic         step_down;
 
   assign update = event_valid && event_feed && event_stamp == stamp_q[event_slot];
   assign accumulator_read = accumulator_q[event_slot];
-  assign sum = sum_t'(accumulator_read) + sum_t'(event_delta);
-  assign above = sum_t'(accumulator_read) + sum_t'(event_high);
-  assign below = sum_t'(accumulator_read) + sum_t'(event_low);
-  assign step_up = !above[ACCUMULATOR_WIDTH];
-  assign step_down = below[ACCUMULATOR_WIDTH];
+  assign sum = accumulator_read + event_delta;
+  assign high_margin = sum_t'(accumulator_read) + sum_t'(event_high);
+  assign low_margin = sum_t'(accumulator_read) + sum_t'(event_low);
+  assign step_up = !high_margin[ACCUMULATOR_WIDTH];
+  assign step_down = low_margin[ACCUMULATOR_WIDTH];
 
   // Bound of the cycle, so that a bound write clamps at the edge where the register takes it. A
   // bound write arrives late from the APB pins, so both bounds are compared and the write only
   // picks the outcome.
-  typedef struct packed {
-    offset_t value;
-    logic    at_bound;
-  } clamped_t;
-
   wide_offset_t held_high;
   wide_offset_t held_low;
   wide_offset_t written_high;
@@ -115,30 +110,37 @@ module acf_out_track
   assign written_high = wide_offset_t'({2'b00, track.bound_value});
   assign written_low = -written_high;
 
-  function automatic clamped_t clamp(wide_offset_t value, wide_offset_t high_held,
-                                     wide_offset_t low_held, wide_offset_t high_written,
-                                     wide_offset_t low_written, logic bound_write);
-    logic         above;
-    logic         below;
-    wide_offset_t high;
-    wide_offset_t low;
+  function automatic offset_t clamp(wide_offset_t value, wide_offset_t high_held,
+                                    wide_offset_t low_held, wide_offset_t high_written,
+                                    wide_offset_t low_written, logic bound_write);
+    logic above;
+    logic below;
     above = bound_write ? value >= high_written : value >= high_held;
     below = bound_write ? value <= low_written : value <= low_held;
-    high  = bound_write ? high_written : high_held;
-    low   = bound_write ? low_written : low_held;
-    if (above) return '{value: offset_t'(high), at_bound: 1'b1};
-    if (below) return '{value: offset_t'(low), at_bound: 1'b1};
-    return '{value: offset_t'(value), at_bound: 1'b0};
+    if (above) return bound_write ? offset_t'(high_written) : offset_t'(high_held);
+    if (below) return bound_write ? offset_t'(low_written) : offset_t'(low_held);
+    return offset_t'(value);
+  endfunction
+
+  function automatic logic reaches_bound(wide_offset_t value, wide_offset_t high_held,
+                                         wide_offset_t low_held, wide_offset_t high_written,
+                                         wide_offset_t low_written, logic bound_write);
+    if (bound_write) return value >= high_written || value <= low_written;
+    return value >= high_held || value <= low_held;
   endfunction
 
   // Candidates of every slot, ready before the event's decision: the offset as it stands, one step
   // up and one step down, each clamped to the cycle's bound. The decision then only selects, which
   // keeps the accumulator add off the clamp and the encoder.
-  offset_t  [SLOT_COUNT-1:0] offset_stored;
-  clamped_t [SLOT_COUNT-1:0] stay;
-  clamped_t [SLOT_COUNT-1:0] up;
-  clamped_t [SLOT_COUNT-1:0] down;
-  clamped_t                  written;
+  offset_t      [SLOT_COUNT-1:0] offset_stored;
+  wide_offset_t [SLOT_COUNT-1:0] offset_raised;
+  wide_offset_t [SLOT_COUNT-1:0] offset_lowered;
+  offset_t      [SLOT_COUNT-1:0] stay;
+  offset_t      [SLOT_COUNT-1:0] up;
+  offset_t      [SLOT_COUNT-1:0] down;
+  logic         [SLOT_COUNT-1:0] up_at_bound;
+  logic         [SLOT_COUNT-1:0] down_at_bound;
+  offset_t                       written;
 
   assign written = clamp(
       wide_offset_t'(offset_write_value),
@@ -152,6 +154,8 @@ module acf_out_track
   always_comb begin
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
       offset_stored[slot] = offset_decode(offset_code_q[slot]);
+      offset_raised[slot] = wide_offset_t'(offset_stored[slot]) + wide_offset_t'(1);
+      offset_lowered[slot] = wide_offset_t'(offset_stored[slot]) - wide_offset_t'(1);
       stay[slot] = clamp(
         wide_offset_t'(offset_stored[slot]),
         held_high,
@@ -160,22 +164,14 @@ module acf_out_track
         written_low,
         track.bound_write
       );
-      up[slot] = clamp(
-        wide_offset_t'(offset_stored[slot]) + wide_offset_t'(1),
-        held_high,
-        held_low,
-        written_high,
-        written_low,
-        track.bound_write
-      );
-      down[slot] = clamp(
-        wide_offset_t'(offset_stored[slot]) - wide_offset_t'(1),
-        held_high,
-        held_low,
-        written_high,
-        written_low,
-        track.bound_write
-      );
+      up[slot] = clamp(offset_raised[slot], held_high, held_low, written_high, written_low,
+                       track.bound_write);
+      down[slot] = clamp(offset_lowered[slot], held_high, held_low, written_high, written_low,
+                         track.bound_write);
+      up_at_bound[slot] = reaches_bound(offset_raised[slot], held_high, held_low, written_high,
+                                        written_low, track.bound_write);
+      down_at_bound[slot] = reaches_bound(offset_lowered[slot], held_high, held_low, written_high,
+                                          written_low, track.bound_write);
     end
   end
 
@@ -197,20 +193,20 @@ module acf_out_track
       slot_down[slot] = slot_update[slot] && step_down;
 
       if (slot_write[slot]) begin
-        offset_next[slot] = written.value;
-        code_next[slot]   = offset_encode(written.value);
+        offset_next[slot] = written;
+        code_next[slot]   = offset_encode(written);
       end else if (slot_up[slot]) begin
-        offset_next[slot] = up[slot].value;
-        code_next[slot]   = offset_encode(up[slot].value);
+        offset_next[slot] = up[slot];
+        code_next[slot]   = offset_encode(up[slot]);
       end else if (slot_down[slot]) begin
-        offset_next[slot] = down[slot].value;
-        code_next[slot]   = offset_encode(down[slot].value);
+        offset_next[slot] = down[slot];
+        code_next[slot]   = offset_encode(down[slot]);
       end else begin
-        offset_next[slot] = stay[slot].value;
-        code_next[slot]   = offset_encode(stay[slot].value);
+        offset_next[slot] = stay[slot];
+        code_next[slot]   = offset_encode(stay[slot]);
       end
-      slot_at_bound[slot] = (slot_up[slot] && up[slot].at_bound) ||
-          (slot_down[slot] && down[slot].at_bound);
+      slot_at_bound[slot] = (slot_up[slot] && up_at_bound[slot]) ||
+          (slot_down[slot] && down_at_bound[slot]);
 
       accumulator_next[slot] = accumulator_q[slot];
       if (slot_write[slot] || slot_up[slot] || slot_down[slot]) begin
