@@ -212,7 +212,7 @@ module acf_out_track
       if (slot_write[slot] || slot_up[slot] || slot_down[slot]) begin
         accumulator_next[slot] = '0;
       end else if (slot_update[slot]) begin
-        accumulator_next[slot] = accumulator_t'(sum);
+        accumulator_next[slot] = sum;
       end
     end
   end
