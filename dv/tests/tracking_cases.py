@@ -624,6 +624,64 @@ def track_reset(sc):
         sc.read(k.REG_IRQ_STATUS)
 
 
+def leveled(sc, code, levels, reach):
+    """Images per offset of one codeword with a few cells a whole number of steps off the
+    threshold. A cell storing 1 at level l > 0 reads 0 at every offset below l, and one storing 0
+    at level l < 0 reads 1 at every offset above l, so each step towards the levels removes errors."""
+    codeword = sc.codeword(code, 0)
+    ones = sc.rng.permutation(np.flatnonzero(codeword == 1))
+    zeros = sc.rng.permutation(np.flatnonzero(codeword == 0))
+    cells = [(ones if level > 0 else zeros)[index] for index, level in enumerate(levels)]
+    images = {}
+    for offset in range(-reach, reach + 1):
+        error = np.zeros_like(codeword)
+        for cell, level in zip(cells, levels):
+            error[cell] = offset < level if level > 0 else offset > level
+        images[offset] = sc.image(codeword, [error])
+    return images
+
+
+# A short closed loop for the synthesized netlist: (63,45) jobs whose best threshold sits at +2
+# and then at -2, under bound 2 with L = 2 and stalls on every port
+def track_short(sc):
+    sc.knobs(in_gap=10, out_stall=20, cpl_stall=20, cmd_gap=10)
+    tags = Tags()
+    slot = 1
+    reach = 2
+    limit = 2
+    bound(sc, reach)
+    sc.profile(slot, SMALL, 0, HARD, limit=limit)
+    sc.write(k.REG_IRQ_ENABLE, k.IRQ_TRACK)
+    sc.wait_idle()
+
+    # The model's own loop must meet both demands at every lag
+    phases = [((1, 2), 3, Demand(2, 2, 0, reach, reach)), ((-1, -2), 5, Demand(7, 2, 4, -reach, -reach))]
+    streams = []
+    for levels, jobs, _ in phases:
+        streams.append([leveled(sc, SMALL, levels, reach) for _ in range(jobs)])
+    predicted = [{offset: sc.predict(slot, image) for offset, image in images.items()}
+                 for stream in streams for images in stream]
+    require(all(result.status == k.OK for results in predicted for result in results.values()),
+            f"{sc.name}: every job must decode OK at every offset")
+    for lag in LAGS:
+        history = loop_counts(predicted, limit, reach, lag, {len(streams[0])})
+        for _, _, demand in phases:
+            up, down, offset = history[demand.job]
+            require(up >= demand.up and down >= demand.down and demand.low <= offset <= demand.high,
+                    f"{sc.name}: the model's loop misses a demand at lag {lag}")
+
+    for stream, (_, _, demand) in zip(streams, phases):
+        for images in stream:
+            sc.command(tags(), slot, image=images)
+        sc.wait_idle()
+        sc.check_steps(slot, demand.up, demand.down, demand.low, demand.high)
+        sc.check_offset(slot)
+        track_registers(sc, slot)
+        sc.read(k.REG_IRQ_STATUS)
+        sc.check_irq()
+        sc.write(k.REG_IRQ_STATUS, k.IRQ_TRACK)
+
+
 CASES = {
     "track_drift_hard": track_drift_hard,
     "track_drift_soft": track_drift_soft,
@@ -635,6 +693,7 @@ CASES = {
     "track_limit_commit": track_limit_commit,
     "track_no_feed": track_no_feed,
     "track_reset": track_reset,
+    "track_short": track_short,
 }
 
 # Cover points of the tracker's checker that a test must reach, handed to its run as +CHECKER_COVER
@@ -645,4 +704,5 @@ CHECKER_COVER = {
     "track_seed_in_flight": "c_stale_dropped",
     "track_write_meets_step": "c_write_meets_update,c_stale_dropped",
     "track_limit_commit": "c_limit_zero",
+    "track_short": "c_step_up,c_step_down",
 }
