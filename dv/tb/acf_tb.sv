@@ -901,6 +901,9 @@ module acf_tb;
   event force_start;
   event force_done;
 
+  // A netlist has no offset_code_q, so a gate-level build defines ACF_TB_NETLIST, leaves these
+  // processes out and fails any FORCE_OFFSET step.
+`ifndef ACF_TB_NETLIST
   for (genvar slot = 0; slot < OFFSET_SLOTS; slot++) begin : g_offset_force
     for (genvar code_bit = 0; code_bit < OFFSET_CODE_BITS; code_bit++) begin : g_bit
       logic forced_value;
@@ -927,12 +930,16 @@ module acf_tb;
       end
     end
   end
+`endif
 
   // One stored offset bit flipped for cycles cycles, from now or from offset cycles after the
   // completion handshake of a job
   task automatic do_force_offset(input int slot, input int code_bit, input int cycles,
                                  input int job, input int offset);
     longint origin;
+`ifdef ACF_TB_NETLIST
+    $fatal(1, "FORCE_OFFSET names a stored offset bit of the RTL, which the netlist does not have");
+`endif
     if (slot >= OFFSET_SLOTS || code_bit >= OFFSET_CODE_BITS || cycles < 1) begin
       $fatal(1, "FORCE_OFFSET of bit %0d of slot %0d for %0d cycles", code_bit, slot, cycles);
     end
