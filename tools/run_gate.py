@@ -41,8 +41,10 @@ def gate_test(tests, name, netlist_list, build, extra_lists=()):
         raise SystemExit(f"{name} starts from a random two-state value; gate-level runs start from X")
     test["lists"] = [str(netlist_list), "dv/tb/acf_tb.f", *extra_lists]
     test["gen"] = list(test["gen"])
-    # The cell models' specify blocks are left out: the netlist runs with zero delays
-    test["plusargs"] = list(test["plusargs"]) + ["-nospecify", "--threads", "2", "--cache", str(build / "cache")]
+    # The cell models' specify blocks are left out: the netlist runs with zero delays. The define
+    # drops the testbench's forces on RTL registers, which the netlist does not have.
+    test["plusargs"] = list(test["plusargs"]) + ["-nospecify", "+define+ACF_TB_NETLIST", "--threads", "2",
+                                                 "--cache", str(build / "cache")]
     return test
 
 
