@@ -177,8 +177,9 @@ the channel ring, on a die grown from 3,500 to 3,900 um for them. The flow is Op
 with `CORNERS = slow fast` (1.08 V and 1.32 V) and a hold margin of 0.2 ns. The table below comes from
 `make pnr-unit UNIT=name` for each unit and `make pnr-report`, which are the two steps of `make pnr`. Tracking changed
 eight units (acf_regs, acf_jobq, acf_soft, acf_enc, acf_syn, acf_out, acf_mlgd and acf_vnu), and each was laid out
-again on the feature's final RTL and met its timing and routing on its first run. acf_out was laid out a second time
-after its tracker's update path was shortened, and its row is from that run. acf_line, acf_bund and acf_mem use
+again and met its timing and routing on its first run. acf_out was laid out again after its tracker's update path
+was shortened and rewritten for lint, and its row is from that run on the final RTL. The other seven ran on the RTL
+before the tracker's change, which none of them contains. acf_line, acf_bund and acf_mem use
 none of the changed definitions and keep their rows from the last release. The changed units ran with four cores
 (`PNR_CORES=4`) and the others with two, on a machine shared with other work, so the run times, which are the sums
 of the flow's step times, compare only within each group.
@@ -190,7 +191,7 @@ of the flow's step times, compare only within each group.
 | acf_soft | 626 x 626 | 13,361 | 51.7 | +4.389 | +0.229 | +5.336 | +0.189 | 0 | 0 | 0.5 |
 | acf_enc | 489 x 489 | 7,455 | 47.0 | +6.062 | +0.255 | +7.841 | +0.193 | 0 | 0 | 0.4 |
 | acf_syn | 580 x 580 | 10,096 | 48.7 | +8.124 | +0.248 | +8.726 | +0.192 | 0 | 0 | 0.4 |
-| acf_out | 995 x 995 | 29,651 | 47.8 | +3.441 | +0.296 | +4.937 | +0.189 | 0 | 0 | 0.9 |
+| acf_out | 992 x 992 | 29,565 | 48.0 | +3.701 | +0.260 | +5.042 | +0.191 | 0 | 0 | 0.7 |
 | acf_mlgd | 1163 x 1163 | 42,929 | 49.9 | +5.227 | +0.258 | +5.685 | +0.184 | 0 | 0 | 1.1 |
 | acf_line | 1303 x 1303 | 60,967 | 54.5 | +6.400 | +0.211 | +8.369 | +0.171 | 0 | 0 | 9.0 |
 | acf_bund | 3183 x 3183 | 215,237 | 29.6 | +2.825 | +0.433 | +6.599 | +0.188 | 0 | 0 | 21.6 |
@@ -204,20 +205,21 @@ flip-flops. The last release's attempt with the flow's clock-tree variables for 
 the configuration keeps its settings.
 
 The whole `acf_top` was run once at full size with its macros through placement, clock tree and global route
-(`make pnr-top`), and timed on the global routes at both corners. It had 1,107,243 cells after the clock tree and
-repair on a 6,179 um square die at 44.4% utilisation, and the flow took 20 minutes after synthesis. Nothing fails.
-It ran on the RTL before the last two changes to job tracking (the restart's claim on the channel ring and the drain
-before an aborted job's completion, and the tail record's late write), which acf_jobq's own layout above includes.
-Its global route leaves 12 gcell edges one track over capacity. Its worst paths:
+(`make pnr-top`), and timed on the global routes at both corners. It ran on the feature's RTL before the tracker's
+lint rewrite, which changed no logic (acf_out's routed netlist from the final RTL is proved equal to it, and
+`make synth` gives the same cells, flip-flops and worst paths on both). It had 1,174,479 cells after global route,
+8,150 of them hold buffers, on a 6,263 um square die at 44.8% utilisation, and the flow took 19 minutes after
+synthesis. Nothing fails. Its global route leaves 11 gcell edges one track over their adjusted capacity, each with
+free tracks. Its worst paths:
 
 | Corner and check | Path | Slack |
 |---|---|---|
-| slow, setup | `u_regs.target_word[0]` to `pslverr` | +0.885 ns |
-| slow, setup | `s_axis_tuser[2]` to the encoder's input skid register | +0.904 ns |
-| slow, setup, register to register | `u_mem.u_rings.u_ctl.u_line_issue.group_q[59]` to a tap register of acf_line | +1.486 ns |
-| slow, hold | worst of the block | +0.394 ns |
-| fast, setup | worst of the block | +3.915 ns |
-| fast, hold | message ring slot of context 2 to a later slot | +0.198 ns |
+| slow, setup | `u_regs.target_word[1]` to `pslverr` | +0.682 ns |
+| slow, setup | `rst_n` to the ingress's pass state | +0.697 ns |
+| slow, setup | `rst_n` to `read_offset[32]` | +0.806 ns |
+| slow, hold | message ring slot of context 2 to a later slot | +0.396 ns |
+| fast, setup | `rst_n` to `pslverr` | +3.758 ns |
+| fast, hold | working LLR ring slot of context 0 to a later slot | +0.198 ns |
 
 ## Netlist checks
 
@@ -235,24 +237,30 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 | acf_enc | 7,455 | equal | 10 |
 | acf_syn | 10,096 | equal | 6 |
 | acf_mlgd | 42,928 | equal | 335 |
-| acf_out | 29,649 | equal, the 96 code bits of the offsets and the 64 port bits each a flip-flop of its own | 57 |
+| acf_out | 29,563 | equal, the 96 code bits of the offsets and the 64 port bits each a flip-flop of its own | 50 |
 | acf_line | 60,536 | equal | 39 |
 | acf_bund | 213,533 | equal | 251 |
 | acf_vnu | 201,251 | equal, proved directly | 132 |
 | acf_mem | 635,710 | equal | 1,285 |
 
-The times were taken on a machine shared with other work. acf_jobq, acf_vnu and acf_mem were proved against the
-final RTL. `make synth`, the layouts of acf_jobq and acf_mem and the gate-level runs below used the RTL before the
-issuer's two step compares were rewritten to share one step-count signal, the same logic, which the proof of
-acf_mem's routed netlist against the final RTL confirms. The synthesized netlist of the whole block passes `hard_decode_1023`
-(10,119 cycles), `awgn_short` (685 cycles), `parity_restart_short` (588 cycles, one (63,45) job that restarts once
-and completes OK) and `context_short` (284 cycles, three (63,45) jobs iterating in the three contexts) with
-`make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"`.
+The times were taken on a machine shared with other work. acf_out was proved against the final RTL, and the other
+seven changed units against the RTL before the tracker's lint rewrite, which none of them contains. The routed
+acf_out keeps the offsets' protection: each of the 96 stored code bits and each of the 64 port bits is a flip-flop of
+its own, found by their names among the netlist's flip-flops, and a keep attribute stops synthesis from joining the
+code's data bits with the port register that loads the same value. `make synth` and the gate-level runs below used
+the final RTL. The synthesized netlist of the whole block passes `hard_decode_1023` (10,119 cycles), `awgn_short`
+(685 cycles), `parity_restart_short` (588 cycles, one (63,45) job that restarts once and completes OK),
+`context_short` (284 cycles, three (63,45) jobs iterating in the three contexts) and `track_short` (165 cycles,
+eight (63,45) jobs on a tracked slot whose offset steps up to +2 and then down to -2 through the closed loop) with
+`make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short"`. The
+testbench leaves out its force of a stored offset bit for a netlist, which has no such register name, so
+`track_offset_upset` runs on the RTL only.
 
-Started from X, every valid and ready, `pready`, `pslverr` and `irq` is known from the first cycle after reset. The
-payload fields without a reset are X until their first transfer, while their valid is low: `m_axis_tdata`,
-`m_axis_tlast`, `m_axis_tuser`, and every `cpl_*` field other than `cpl_valid`, `cpl_restarts` included. `prdata` is
-known in every cycle. This was checked with `make gate-x` (`hard_decode_63` after 2,000 idle cycles, 3,385 edges).
+Started from X, every valid and ready, `pready`, `pslverr`, `irq` and `read_offset` are known from the first cycle
+after reset. The payload fields without a reset are X until their first transfer, while their valid is low:
+`m_axis_tdata`, `m_axis_tlast`, `m_axis_tuser`, and every `cpl_*` field other than `cpl_valid`, with `cpl_restarts`
+and `cpl_up` among them. `prdata` is known in every cycle. This was checked with `make gate-x` (`hard_decode_63`
+after 2,000 idle cycles, 3,389 cycles).
 
 ## Known issues
 
@@ -261,7 +269,7 @@ None of these is data corruption or a hang.
 | Issue | Reason |
 |---|---|
 | The iterative figure at `CONTEXTS` = 2 (360.2 cycles per codeword against 400) rests on the present timing of the bit phase and the load. The bit update's sixth stage alone took it from 362.2 to 396.4, and it came back to 360.2 only when the context table took a phase's done into readiness in its own cycle. | With two contexts the two jobs end close together, and the second context waits for the shared channel ring, which turns round in its first line phase and a load, about 145 cycles. The non-speculative first line phase of the loaded job then keeps the two contexts in step. A second channel ring, or a second loaded job waiting, would remove the wait. Any change to the bit path or the loader must be checked with `make iterative-throughput`. |
-| The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 12 gcell edges one track over capacity. | Detailed routing of 1.1 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
+| The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 11 gcell edges one track over their adjusted capacity. | Detailed routing of 1.2 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
 | Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.148 ns (acf_mem). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.05 ns of clock skew lies between the macros and the flip-flops. acf_vnu's slow-corner hold, under the margin in the last release, is +0.240 ns after its new layout. |
 | Before repair, with ideal clocks, the worst paths of the synthesized block are still negative: the bit update's tau products (`tau8_q` to `terms_q` of acf_vnu, -1.064 ns), acf_jobq's soft flags into a job's outcome (-0.367 ns) and a TRACK_BOUND write from the APB pins into the tracker's stored offsets (-0.341 ns). The estimate with wires and repair has +0.030 ns for the block, and every unit laid out alone has more than +2.9 ns at the slow corner. | The tau path has the same RTL as in the last release, where the same synthesis gave it -0.672 ns, so its figure moves with the rest of the block. A bound write must clamp every offset at the edge where the bound changes, so its path starts at PSEL and PENABLE. The tracker compares every candidate with both the held and the written bound, and the write only picks the outcome, but the path still closes only through upsizing. |
