@@ -146,8 +146,8 @@ OpenROAD-flow-scripts.
 | Planted faults | every row killed or proved, at most two waived | 77 rows: 64 killed by their tests, 12 proved equivalent, 1 waived (M17). Seven rows left the table because the third context rewrote their lines, and twelve new rows (M72 to M83, six in control logic) are on its lines, all killed. M84 and M85 put the operators of M38 and M60 back on their rewritten lines, and both are killed. In the CI run below every row but M36 was killed or proved; M36 survived the job tracking bench and now names `top_abort_waiting_record`, which kills it (runner on that row alone) | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
-| Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included | `make equiv-unit UNIT=name` for each unit |
-| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short` and `context_short` | pass | all pass (10,119, 685, 588 and 284 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short"` |
+| Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included, and acf_out's routed netlist keeps every stored code bit of the offsets as a flip-flop of its own | `make equiv-unit UNIT=name` for each unit |
+| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short` and `track_short` | pass | all pass (10,119, 685, 588, 284 and 165 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,385 edges checked), `cpl_restarts` watched | `make gate-x` |
 
 CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the final RTL (the tree before the M36 row change
