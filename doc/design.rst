@@ -457,12 +457,17 @@ Carrying the counts
   up count as ``cpl_up`` and adds it to ``UP[s]`` beside ``CORRECTED[s]``.
 The tracker
   ``acf_out_track`` (instance ``u_track`` of acf_out) keeps, per slot, the coded offset, a 12-bit accumulator and the
-  write bit. It registers every completion handshake with the fields it needs, and forms up - down = 2 up -
-  corrected before that register. The update cycle then has one add of the slot's accumulator and two compares of
-  the sum with L and -L, and a step adds or subtracts one from the slot's offset. All eight next offsets go through
-  a clamp to the bound of the cycle, which is the ``TRACK_BOUND`` value from acf_regs (``acf_track_if``), or the
-  value being written while ``bound_write`` is high. A lowered bound therefore clamps every offset at the edge at
-  which the register takes it, and a step in that cycle lands inside the new bound.
+  write bit. It registers every completion handshake with the fields it needs. Before that register it forms
+  delta = up - down = 2 up - corrected, and also delta - L and delta + L - 1, so that in the update cycle the two
+  limit compares are the signs of the accumulator plus each of these (sum >= L when A + delta - L is not negative,
+  and sum <= -L when A + delta + L - 1 is negative). The update cycle therefore has the slot's accumulator mux and
+  three 13-bit adds side by side. Each slot's next offset is chosen from candidates that are ready before that
+  decision: the offset as it stands, one step up and one step down, each clamped to the bound of the cycle, and the
+  written value. The bound of the cycle is the ``TRACK_BOUND`` value from acf_regs (``acf_track_if``), or the value
+  being written while ``bound_write`` is high. ``bound_write`` comes late, from the APB pins through the register
+  decode, so every candidate is compared with both bounds and ``bound_write`` only picks the outcome. A lowered
+  bound therefore clamps every offset at the edge at which the register takes it, and a step in that cycle lands
+  inside the new bound.
 Writes and stale completions
   An offset write reaches the tracker from the register decode of acf_out, which has already checked it against the
   bound. It replaces the slot's next offset, clears the accumulator and toggles the write bit, and it masks the
@@ -483,26 +488,28 @@ Protection
   A test flips bit b (0 to 11) of ``u_dut.u_out.u_track.offset_code_q[s]`` with a force held for one or more
   cycles. While the bit is held wrong the decoded offset, the port and every step stay right, and the edge after
   the release repairs the word. The port register and the data bits of the stored words load the same values, so
-  synthesis could merge them, and an upset of a merged flop would reach the port for a cycle. The closure runs
-  therefore check the synthesized acf_out for all 96 stored bits beside the 64 port flops, as well as proving it
-  equal to its RTL.
+  synthesis would join them, and an upset of a joined flop would reach the port for a cycle. ``offset_code_q``
+  therefore carries a keep attribute, and the routed acf_out is checked for all 96 stored bits beside the 64 port
+  flops, as well as being proved equal to its RTL.
 
   Accumulators and write bits are not protected. An upset accumulator can cause at most one wrong step before it
   restarts from zero, and an upset write bit drops the completions of the jobs of its slot that were live at the
   time. Later completions make good either loss, whereas an upset of bit 6 of an offset would move the threshold 64
   steps, where every job is uncorrectable and feeds nothing back.
 Cost and timing
-  The tracker holds a few hundred flops: the coded offsets, their port copy, the accumulators, the write bits and
-  the completion register. ``UP[s]`` adds eight 32-bit counters, and every job record gains its up count, limit
-  and write bit. The decoders only gain an up count beside each difference count. The update cycle runs from the
-  completion register, the accumulators and the stored offsets through the slot mux, the add, the compares, the
-  step, the clamp and the encoder back into the same flops. The one tracker path that starts at a port is the bound
-  of the cycle, which comes from ``psel`` and ``penable`` through the register decode into the clamp. Synthesis and
-  timing have not been run on the tracked design yet.
+  The tracker holds 305 flops in synthesis of the unit alone: the coded offsets, their port copy, the
+  accumulators, the write bits and the completion register. ``UP[s]`` adds eight 32-bit counters, and every job
+  record gains its up count, limit and write bit. The decoders only gain an up count beside each difference count.
+  In the first version of the tracker the update ran from the completion register through the slot mux, the add,
+  the compares, the step, the clamp and the encoder into the stored offsets, 52 cells and -3.36 ns before repair in
+  synthesis of the whole block, the worst path of the block. With the limit folded in before the register and the
+  candidates clamped ahead of the decision, the worst tracker path in the block is the bound write from ``psel``
+  and ``penable`` through the register decode into the clamp, -0.341 ns before repair with ideal clocks, which
+  upsizing closes (the README gives the figures).
 Checker and proofs
   ``acf_out_track_chk``, bound to acf_out_track, holds every offset within the bound in every cycle, allows at most
   one step per update and no change of an offset without an update, a write or a bound clamp, holds the port equal
-  to the decoded stored offsets, keeps the accumulators within -1023 to +1023 between completions and every sum
+  to the decoded stored offsets, keeps the accumulators within -1022 to +1022 between completions and every sum
   within -2045 to +2045, and allows ``at_bound`` only with a step. Its cover points are ``c_step_up``,
   ``c_step_down``, ``c_clamp_high``, ``c_clamp_low``, ``c_bound_lowered_clamp``, ``c_stale_dropped``,
   ``c_write_meets_update`` and ``c_limit_zero``. ``formal/acf_out_track.sby``, with the harness
