@@ -1,4 +1,4 @@
-# M52: acf_syn against its planted fault. The fault loads check_job, check_attempt and check_count in
+# M52: acf_syn against its planted fault. The fault loads check_job, check_attempt, check_count and check_up in
 # more cycles, so the check stage stays out of the matching and the partitions that read it are proved
 # by PDR. Both
 # sides start with every register at zero, which is the state after reset, because every reset value in
@@ -34,6 +34,8 @@ gold-nomatch *check_attempt
 gate-nomatch *check_attempt
 gold-nomatch *check_count
 gate-nomatch *check_count
+gold-nomatch *check_up
+gate-nomatch *check_up
 
 [strategy sat]
 use sat
