@@ -141,14 +141,14 @@ OpenROAD-flow-scripts.
 | Slack of the worst paths before repair, whole block, ideal clocks | no path longer than in the last release (-1.083 ns) | met: the bit update's tau products (`tau8_q` to `terms_q`, -1.064 ns, the same path as in the last release, which that run gave -0.672 ns), acf_jobq's soft flags into a job's outcome (-0.367 ns) and a TRACK_BOUND write from the APB pins into the tracker's stored offsets (-0.341 ns). The soft verdict's path into the scheduler's state, the worst of the last release, is no longer among them. The estimate with wires and repair has +0.030 ns for the block | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
-| Line and branch coverage of the RTL | at least 90% each | 99.66% of lines (586 of 588) and 98.82% of branches (835 of 845), every cover point reached by a test that demands it, the nine points of phases with no gap by top-level tests and by unit benches, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
-| Formal properties | proved | 321 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles) and the bank-drain tasks, covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
-| Planted faults | every row killed or proved, at most two waived | 77 rows: 64 killed by their tests, 12 proved equivalent, 1 waived (M17). Seven rows left the table because the third context rewrote their lines, and twelve new rows (M72 to M83, six in control logic) are on its lines, all killed. M84 and M85 put the operators of M38 and M60 back on their rewritten lines, and both are killed. In the CI run below every row but M36 was killed or proved; M36 survived the job tracking bench and now names `top_abort_waiting_record`, which kills it (runner on that row alone) | `make mutants` |
+| Line and branch coverage of the RTL | at least 90% each | 99.67% of lines (605 of 607) and 98.41% of branches (869 of 883), every cover point reached by a test that demands it, the eight tracker points (a step up and down, a clamp at each bound, a bound lowered below an offset, a stale completion dropped, an offset write meeting an update, a completion with L = 0) by top-level tests, the nine points of phases with no gap by top-level tests and by unit benches, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
+| Formal properties | proved | 378 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles), the bank-drain tasks and the tracker's task (53: the offsets within the bound, one step per completion, no change without a cause, the port equal to the store, the accumulator and sum ranges, the single-bit correction of the code), covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
+| Planted faults | every row killed or proved, at most two waived | 90 rows: 76 killed by their tests, 13 proved equivalent, 1 waived (M17). Read-threshold tracking added M86 to M102, drawn on its own lines with the tracker first and then the decoders' up counts (six in control logic), and two rows written to swap up and down in the majority-logic decoder and the bit update (M97 and M98), which the closed-loop drift tests kill. M92 left the table because it does not build, M87 to M89 because the tracker's shortened update no longer has their lines, and M100 is proved equivalent on the final tracker | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included, and acf_out's routed netlist keeps every stored code bit of the offsets as a flip-flop of its own | `make equiv-unit UNIT=name` for each unit |
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short` and `track_short` | pass | all pass (10,119, 685, 588, 284 and 165 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short"` |
-| Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,385 edges checked), `cpl_restarts` watched | `make gate-x` |
+| Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,389 cycles checked), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
 
 CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the final RTL (the tree before the M36 row change
 and the README and formal-notes commits after it) and gave 465 passed and 1 failed, the failure being planted fault
@@ -280,6 +280,7 @@ None of these is data corruption or a hang.
 | One write bit per slot cannot tell two offset writes apart. A job of the slot that was live across two writes completes with a matching bit and feeds the tracker although it was read at an older offset. | The interface specification asks software to let the slot's live jobs complete (both counts of `LIVE[s]` at zero) between two writes of one offset, and the model refuses a script that breaks this rule. A wider write count would remove the rule. |
 | The tracker's proof (`make formal`, task `acf_out_track_prove`) proves the offsets' bound, one step per completion, no change without a cause and the port against the store, but not the step's direction, the accumulator's value after an update or the timing of the TRACK pulse, and it has no upset in it. | These are checked in simulation by the tracker's bound checker, its unit bench (`unit_track`, which holds each of the 12 stored bits of a slot wrong under traffic) and the `top_track_*` tests. The correction of a flipped stored bit is proved on the decoder alone. |
 | Accumulators and write bits of the tracker are not protected. | An upset accumulator costs at most one wrong step, and an upset write bit makes the completions of the slot's live jobs stale. The offsets, which steer every read, are corrected. |
+| Three branches of the tracker's clamp and bound-reach functions are not reached by the top-level tests. | They are the arms taken with a bound write in the same cycle, which the top-level tests make only at quiet points. The tracker's unit bench (`unit_track`) writes the bound under traffic and reaches them, and its checker's `c_bound_lowered_clamp` is demanded by `top_track_bounds`. |
 | The formal proofs run on the (63,45) code with host tags limited to 32 values. | The requirements ask for the (63,45) code. |
 | The restart properties are not proved for every reachable state. The induction of the `parity` task does not close at depth 3 and that of `parity_progress` at depth 20. `parity_bmc` holds them for 15 cycles from reset and `parity_late` for 28, which end before the first counted error. The deeper soft and parity covers (two contexts bound, a restart, STATE_ERROR) did not finish at depth 36. | `parity` needs an upper bound on the ring models' done and an invariant that limits the dispatches of one job index while a phase of it runs. `parity_progress` starts from a corrupt job that has waited close to its bound, and no invariant ties that wait to its verdict and drain. `make formal` lists both as known issues. The neighbours now keep the design's verdict bound, so `parity_late` finds no counterexample. |
 | acf_line's control logic (valid pipeline, group fields, lane masks) has no planted fault. | It is built of shifts, copies and selections that no operator of the fixed list applies to, so the draw finds no control line there. |
