@@ -280,7 +280,7 @@ None of these is data corruption or a hang.
 | One write bit per slot cannot tell two offset writes apart. A job of the slot that was live across two writes completes with a matching bit and feeds the tracker although it was read at an older offset. | The interface specification asks software to let the slot's live jobs complete (both counts of `LIVE[s]` at zero) between two writes of one offset, and the model refuses a script that breaks this rule. A wider write count would remove the rule. |
 | The tracker's proof (`make formal`, task `acf_out_track_prove`) proves the offsets' bound, one step per completion, no change without a cause and the port against the store, but not the step's direction, the accumulator's value after an update or the timing of the TRACK pulse, and it has no upset in it. | These are checked in simulation by the tracker's bound checker, its unit bench (`unit_track`, which holds each of the 12 stored bits of a slot wrong under traffic) and the `top_track_*` tests. The correction of a flipped stored bit is proved on the decoder alone. |
 | Accumulators and write bits of the tracker are not protected. | An upset accumulator costs at most one wrong step, and an upset write bit makes the completions of the slot's live jobs stale. The offsets, which steer every read, are corrected. |
-| Three branches of the tracker's clamp and bound-reach functions are not reached by the top-level tests. | They are the arms taken with a bound write in the same cycle, which the top-level tests make only at quiet points. The tracker's unit bench (`unit_track`) writes the bound under traffic and reaches them, and its checker's `c_bound_lowered_clamp` is demanded by `top_track_bounds`. |
+| Three branch points of the tracker's clamp and bound-reach functions read zero in the coverage report, so the branch figure counts them as unreached. | Each is the arm of an `if` that ends in a `return`, and the coverage build does not count such an arm although it runs: in `clamp` the select inside the arm's `return` is counted 403,658 times against a count of 0 for the arm itself, and in `reaches_bound` the arm's 3,072 runs are the difference between the function's calls and its other arm. The RTL was left as it is, since the layout and the proofs are of this form. |
 | The formal proofs run on the (63,45) code with host tags limited to 32 values. | The requirements ask for the (63,45) code. |
 | The restart properties are not proved for every reachable state. The induction of the `parity` task does not close at depth 3 and that of `parity_progress` at depth 20. `parity_bmc` holds them for 15 cycles from reset and `parity_late` for 28, which end before the first counted error. The deeper soft and parity covers (two contexts bound, a restart, STATE_ERROR) did not finish at depth 36. | `parity` needs an upper bound on the ring models' done and an invariant that limits the dispatches of one job index while a phase of it runs. `parity_progress` starts from a corrupt job that has waited close to its bound, and no invariant ties that wait to its verdict and drain. `make formal` lists both as known issues. The neighbours now keep the design's verdict bound, so `parity_late` finds no counterexample. |
 | acf_line's control logic (valid pipeline, group fields, lane masks) has no planted fault. | It is built of shifts, copies and selections that no operator of the fixed list applies to, so the draw finds no control line there. |
