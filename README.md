@@ -1,4 +1,4 @@
-# Acanthus-FEC 1.2
+# Acanthus-FEC 1.3
 
 Acanthus-FEC is a codec for the two-fold Euclidean-geometry cyclic codes (63,45), (255,191) and (1023,813), written in
 SystemVerilog for the read path of a NAND mass-memory controller. One instance serves one flash channel on a single
