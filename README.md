@@ -204,12 +204,11 @@ first, and the ring flip-flops, and the hold buffers come from the 0.2 ns margin
 flip-flops. The last release's attempt with the flow's clock-tree variables for acf_mem alone gave no less skew, so
 the configuration keeps its settings.
 
-The whole `acf_top` was run once at full size with its macros through placement, clock tree and global route
-(`make pnr-top`), and timed on the global routes at both corners. It ran on the feature's RTL before the tracker's
-lint rewrite, which changed no logic (acf_out's routed netlist from the final RTL is proved equal to it, and
-`make synth` gives the same cells, flip-flops and worst paths on both). It had 1,174,479 cells after global route,
-8,150 of them hold buffers, on a 6,263 um square die at 44.8% utilisation, and the flow took 19 minutes after
-synthesis. Nothing fails. Its global route leaves 11 gcell edges one track over their adjusted capacity, each with
+The whole `acf_top` was taken at full size with its macros through placement, clock tree and global route
+(`make pnr-top`), and timed on the global routes at both corners, on the final RTL. It had 1,174,479 cells after
+global route, 8,150 of them hold buffers, on a 6,263 um square die at 44.8% utilisation, and the flow took 33 minutes
+after synthesis on a machine loaded by CI (19 minutes on the RTL before the tracker's lint rewrite, which gave the
+same cells and slacks). Nothing fails. Its global route leaves 11 gcell edges one track over their adjusted capacity, each with
 free tracks. Its worst paths:
 
 | Corner and check | Path | Slack |
