@@ -150,12 +150,13 @@ OpenROAD-flow-scripts.
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short` and `track_short` | pass | all pass (10,119, 685, 588, 284 and 165 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,389 cycles checked), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
 
-CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the final RTL (the tree before the M36 row change
-and the README and formal-notes commits after it) and gave 465 passed and 1 failed, the failure being planted fault
-M36 against its old test, in 3,467 s (58 minutes) of its own wall time on our 8-core machine while layouts and other
-runs kept the load between 30 and 56, against an aim of half an hour. The last release's run on a lighter load took
-1,436 s. It prints that wall time before the closing count. The longest lane is the simulation tests, whose longest test
-(`top_soft_abort_interleaved`) alone takes 16 minutes there. The package installation before it is not counted.
+CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the final tree before the README's last commits
+and gave 526 passed and 0 failed in 2,809 s (47 minutes) of its own wall time on our 8-core machine while the whole
+block's layout ran beside it, against an aim of half an hour. An earlier run, before planted fault M52's proof kept
+the remainder engine's new `check_up` register out of its matching, gave 525 passed and 1 failed (that proof) in
+3,013 s. It prints that wall time before the closing count. The longest lane is the simulation tests, whose longest
+test (`top_soft_abort_interleaved`) alone takes about 11 minutes there. The package installation before it is not
+counted.
 
 The fixed-point study ran 8,000 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
