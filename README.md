@@ -155,7 +155,7 @@ and gave 526 passed and 0 failed in 2,809 s (47 minutes) of its own wall time on
 block's layout ran beside it, against an aim of half an hour. An earlier run, before planted fault M52's proof kept
 the remainder engine's new `check_up` register out of its matching, gave 525 passed and 1 failed (that proof) in
 3,013 s. It prints that wall time before the closing count. The longest lane is the simulation tests, whose longest
-test (`top_soft_abort_interleaved`) alone takes about 11 minutes there. The package installation before it is not
+test (`top_soft_abort_interleaved`) alone took 30 minutes there (1,771 s). The package installation before it is not
 counted.
 
 The fixed-point study ran 8,000 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
