@@ -11,6 +11,7 @@ interface acf_phase_if;
   logic                        from_channel;
   code_e                       code;
   logic  [      POS_WIDTH-1:0] shortening;
+  algorithm_e                  algorithm;
   logic  [    SCALE_WIDTH-1:0] tau8;
   logic  [    SCALE_WIDTH-1:0] lambda8;
 
@@ -33,6 +34,7 @@ interface acf_phase_if;
       output from_channel,
       output code,
       output shortening,
+      output algorithm,
       output tau8,
       output lambda8,
       input issuing,
@@ -50,6 +52,7 @@ interface acf_phase_if;
       input from_channel,
       input code,
       input shortening,
+      input algorithm,
       input tau8,
       input lambda8,
       output issuing,
@@ -67,6 +70,7 @@ interface acf_phase_if;
       input from_channel,
       input code,
       input shortening,
+      input algorithm,
       input tau8,
       input lambda8,
       input issuing,

@@ -118,6 +118,18 @@ package acf_pkg;
   localparam logic signed [LLR_WIDTH-1:0] LLR_MAX = 7'sd63;
   localparam logic [MSG_MAG_WIDTH-1:0] MSG_MAG_MAX = '1;
 
+  // Decoding algorithm of the iterative path, the profile field ALGORITHM
+  typedef enum logic {
+    ALGORITHM_MINSUM = 1'b0,
+    ALGORITHM_TABLE  = 1'b1
+  } algorithm_e;
+
+  // Table mode: phi-domain values of the forward table F, and their exact sums over a line's q
+  // points. The tables themselves and their fractional bits are in acf_phi_tables_pkg.
+  localparam int unsigned PHI_WIDTH = 6;
+  localparam int unsigned PHI_SUM_WIDTH = PHI_WIDTH + $clog2(MAX_Q);
+  localparam logic [PHI_WIDTH-1:0] PHI_MAX = '1;
+
   // Iterative path groups: a phase visits ceil(n / 16) groups of 16 positions in descending order,
   // the partial group first with its top lane masked
   localparam int unsigned MAX_STEPS = (MAX_N + 1) / LANE_COUNT;
@@ -134,9 +146,12 @@ package acf_pkg;
   localparam int unsigned CHAN_ADDR_WIDTH = JOB_INDEX_WIDTH + STEP_INDEX_WIDTH;
 
   // Message of one line, as kept in the line message ring. own_sign is the sign of the
-  // working LLR of the point that shares the line's index (tap 0, since b_0 = 0).
+  // working LLR of the point that shares the line's index (tap 0, since b_0 = 0), and own_phi is
+  // F of its magnitude in table mode (0 in min-sum). In table mode min1 holds the magnitude of
+  // the line value G(S) and min2 with min_index holds S, the line's sum of F.
   typedef struct packed {
     logic                       own_sign;
+    logic [PHI_WIDTH-1:0]       own_phi;
     logic                       sign;
     logic [MSG_MAG_WIDTH-1:0]   min1;
     logic [MSG_MAG_WIDTH-1:0]   min2;
@@ -145,7 +160,8 @@ package acf_pkg;
 
   localparam int unsigned LINE_MSG_WIDTH = $bits(line_msg_t);
 
-  // One of a bit's q lines in the bit phase, as acf_bund hands it to acf_vnu
+  // One of a bit's q lines in the bit phase, as acf_bund hands it to acf_vnu. In table mode min1
+  // and min2 carry the line's S instead (see svar_phi_sum), and at_minimum is 0.
   typedef struct packed {
     logic                        sign;
     logic [MSG_MAG_WIDTH-1:0]    min1;
@@ -153,6 +169,15 @@ package acf_pkg;
     logic                        at_minimum;
     logic signed [SVN_WIDTH-1:0] super_value;
   } svar_t;
+
+  // S of a line in the table-mode fields of a message and of a super value
+  function automatic logic [PHI_SUM_WIDTH-1:0] msg_phi_sum(line_msg_t msg);
+    return PHI_SUM_WIDTH'({msg.min2, msg.min_index});
+  endfunction
+
+  function automatic logic [PHI_SUM_WIDTH-1:0] svar_phi_sum(svar_t line);
+    return PHI_SUM_WIDTH'({line.min1, line.min2});
+  endfunction
 
   // Stores of the iterative path's working state, each word with an even parity bit
   localparam int unsigned STORE_WIDTH = 2;
@@ -174,6 +199,7 @@ package acf_pkg;
     code_e                       code;
     logic                        from_channel;
     logic [POS_WIDTH-1:0]        shortening;
+    algorithm_e                  algorithm;
     logic [SCALE_WIDTH-1:0]      tau8;
     logic [SCALE_WIDTH-1:0]      lambda8;
     logic [STEP_INDEX_WIDTH-1:0] step;
@@ -202,7 +228,8 @@ package acf_pkg;
   localparam int unsigned CFG_TAU_LSB = 20;
   localparam int unsigned CFG_LAMBDA_LSB = 24;
   localparam int unsigned CFG_POLICY_LSB = 28;
-  localparam logic [WORD_WIDTH-1:0] CFG_WRITABLE_MASK = 32'h7FFF_3FF3;
+  localparam int unsigned CFG_ALGORITHM_BIT = 31;
+  localparam logic [WORD_WIDTH-1:0] CFG_WRITABLE_MASK = 32'hFFFF_3FF3;
   localparam logic [WORD_WIDTH-1:0] MAP_WRITABLE_MASK = 32'h1F1F_1F1F;
   localparam int unsigned MAP1_LIMIT_LSB = 16;
 
@@ -212,6 +239,7 @@ package acf_pkg;
   localparam int unsigned POLICY_SOFT3 = 2;
 
   typedef struct packed {
+    algorithm_e              algorithm;
     logic [POLICY_WIDTH-1:0] policy;
     logic [SCALE_WIDTH-1:0]  lambda8;
     logic [SCALE_WIDTH-1:0]  tau8;
@@ -471,6 +499,7 @@ package acf_pkg;
     profile.cfg.tau8 = words[PROFILE_CFG_WORD][CFG_TAU_LSB+:SCALE_WIDTH];
     profile.cfg.lambda8 = words[PROFILE_CFG_WORD][CFG_LAMBDA_LSB+:SCALE_WIDTH];
     profile.cfg.policy = words[PROFILE_CFG_WORD][CFG_POLICY_LSB+:POLICY_WIDTH];
+    profile.cfg.algorithm = algorithm_e'(words[PROFILE_CFG_WORD][CFG_ALGORITHM_BIT]);
     for (int unsigned entry = 0; entry < MAP1_ENTRIES; entry++) begin
       profile.map1[entry] = words[PROFILE_MAP1_WORD][entry*MAP_ENTRY_STRIDE+:CHAN_LLR_WIDTH];
     end
