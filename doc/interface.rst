@@ -24,7 +24,7 @@ empties the pending queue and every in-flight job without completing them, clear
 the interrupt status and enable, ``STATE_ERROR_LAST`` and waiting state injections, frees every context and the
 channel ring, sets ``RESTART_LIMIT`` to 1, ``CONTEXTS`` to 3 and ``TRACK_BOUND`` to 127, cancels pending commits,
 selects bank 0 as the admission bank of every slot, and loads every staging profile and bank with the reset profile
-and correct parity. It also sets the tracking offset, accumulator and write bit of each slot to zero, so
+and correct parity. It also sets the tracking offset and accumulator of each slot to zero, so
 ``read_offset`` stays zero after reset until software writes an offset or the tracker takes a step.
 Jobs that were in the block when reset was asserted produce no further beats or completions, so the host resets
 its own view of them at the same time.
@@ -376,6 +376,56 @@ f in eighths.
 
 The initial hard decisions are those of the channel LLRs. ``tau`` and ``lambda`` are the profile's.
 
+Table mode
+----------
+
+A profile whose ``algorithm`` field is 1 decodes its soft stages with the reference paper's Table I instead, which
+works with phi(x) = ln((e^x + 1)/(e^x - 1)) on every line and every bit. phi is taken from two constant tables of
+64 entries. The forward table F maps a working LLR magnitude m (0 to 63) to a phi-domain value F(m) of 6 bits with
+4 fractional bits, and the inverse table G maps a phi-domain value v (0 to 63) back to a working LLR magnitude.
+One working LLR unit stands for a quarter of a nat, so a channel LLR unit is one nat, and the maps should be
+programmed on that scale for table mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Table
+     - Entries
+   * - F(m)
+     - F(0) = 63, and for m >= 1, F(m) = min(63, floor(16 phi(m / 4) + 1/2))
+   * - G(v)
+     - G(0) = min(63, floor(4 phi(1/64) + 1/2)) = 19, for 1 <= v <= 62, G(v) = min(63, floor(4 phi(v / 16) + 1/2)),
+       and G(63) = 0
+
+The value 0 of the phi domain stands for everything below half a step, so G(0) takes a quarter step as its
+argument. The tables have two properties on which the arithmetic relies. F(m) is 0 for every m from 60 up, which
+is 4 x 15, the largest channel LLR in the working format and the value that a shortened position holds, so
+shortened positions add nothing to a line and keep their full confidence. G is 0 from F(0) = 63 up, so a line that
+holds an LLR of 0 has the value 0, as phi of infinity is 0. Every argument of G is clipped to 63 first.
+
+Table mode changes steps 2 and 3 above and keeps the rest, lambda included. ``tau`` is not used, although its
+range is still checked on every write.
+
+2. Line phase, for every line u: the sign s_u as above, and S(u), the sum of F(``|w|``) over the line's q points,
+   which is exact (at most 32 x 63 = 2016). The line value is v_u = -G(min(S(u), 63)) when s_u is set and
+   G(min(S(u), 63)) otherwise. The bundle totals are formed from these values as above.
+3. Bit phase, for every bit j and each of its lines u = j - b_k: sigma as above,
+   t = max(0, S(u) - F(``|w_j|``) + F(min(``|sigma|``, 63))), and the term G(min(t, 63)), negative when s_u,
+   (w_j < 0) and (sigma < 0) have odd parity. U, the new w_j and the shortened positions follow step 3 above.
+
+F(``|w_j|``) in step 3 is the value that the line phase added for bit j into S of each of its lines, so t is the
+sum of F over the other points of line u and F of sigma. This is the argument of the outer phi of the paper's
+equation 5, where the paper takes phi of the line value and subtracts phi of w_j, which in exact arithmetic gives
+the same value and saves a table pass. t is never below 0 unless the working state is upset within a line phase,
+and the clamp keeps such a case from wrapping while state parity restarts the attempt. The line phase's message
+keeps F(``|w_j|``) of the line's own point beside the point's sign, so the bit phase uses exactly the value that
+the line phase added and reads no working LLR.
+
+Phases of the two algorithms follow each other through the units with no gap, and each job decodes every soft
+stage, restarts included, in the algorithm of the bank it was admitted with. The iterative figures (see
+Performance) hold in both algorithms.
+
 Codeword contexts
 =================
 
@@ -577,12 +627,11 @@ Tracker
 -------
 
 Every slot has an offset (8 bits, signed, always within -bound to +bound, where bound is the value of
-``TRACK_BOUND``), an accumulator (12 bits, signed) and a write bit. A completion feeds the tracker when all of these
-hold:
+``TRACK_BOUND``) and an accumulator (12 bits, signed). A completion feeds the tracker when all of these hold:
 
 - its status is OK and it is a DECODE, so ``cpl_stage`` is HARD, SOFT1 or SOFT3,
 - the limit L that the job latched at dispatch (see Profiles) is not 0,
-- the write bit that the job latched at admission equals its slot's write bit in the update cycle (see Stale reads).
+- the job is not stale, that is, no offset write of its slot was accepted while it was live (see Stale reads).
 
 Such a completion forms sum = A + up - down = A + 2 ``cpl_up`` - ``cpl_corrected``, where A is the accumulator of
 its slot, and updates the slot as follows.
@@ -676,8 +725,8 @@ Offset writes and the bound
 Software writes ``TRACK_OFFSET[s]`` to seed a slot, at boot, after a reset or after a block refresh. The write data
 is a 32-bit two's complement value (0xFFFF_FFFE is -2), and a value outside -bound to +bound, with the bound that
 ``TRACK_BOUND`` holds when the write is made, gets PSLVERR and changes nothing, like a write with ``pstrb`` other
-than 0xF. An accepted write sets the offset to the value, clears the slot's accumulator and toggles its write bit,
-all in the first cycle of the write's access phase, so the port shows the new value from the next cycle. When the
+than 0xF. An accepted write sets the offset to the value, clears the slot's accumulator and marks the slot's live
+jobs stale, all in the first cycle of the write's access phase, so the port shows the new value from the next cycle. When the
 tracker updates the same slot in that cycle, the write wins and the update is lost, its accumulator change and its
 interrupt included. Updates of other slots are made as usual.
 
@@ -688,23 +737,23 @@ before the update.
 A write to ``TRACK_BOUND`` takes effect at the end of its access cycle, since it has no wait state. The tracker
 already uses the new bound in that cycle. Every offset outside it is clamped to it at the same edge at which
 ``TRACK_BOUND`` changes, and a step made in that cycle is clamped to the new bound and sets TRACK when it ends at
-the new bound. The clamp of a bound write changes no accumulator and no write bit, and raises no interrupt. Raising
+the new bound. The clamp of a bound write changes no accumulator, marks no job and raises no interrupt. Raising
 the bound moves no offset.
 
 Stale reads
 -----------
 
-A job admitted before an offset write may have been read at an older offset, so its counts say nothing about the
-new one. Every job latches its slot's write bit at its command handshake, as the bit stands in that cycle.
-A completion whose latched bit differs from its slot's write bit in the update cycle changes no tracker state. A
-write toggles the bit at the end of its first access cycle, so a command accepted in that same cycle latches the old
-bit and its completion is ignored. INVALID commands latch the bit too, although their completions do not feed the
-tracker.
+A job that is live when its slot's offset is written may have been read at an older offset, so its counts say
+nothing about the new one. A job is live from its command handshake up to and including its completion handshake.
+An accepted write of ``TRACK_OFFSET[s]`` marks every live job of slot s stale in the first cycle of its access
+phase, and a command of slot s accepted in that same cycle is marked too, because its reads may already have been
+taken at the old offset. A stale completion changes no tracker state. A mark is never removed, so a job that was
+live across any number of writes is stale, and software may write an offset at any time. A write refused with
+PSLVERR marks nothing. INVALID commands are marked too, although their completions do not feed the tracker.
 
-One bit has a known limit. Two writes of a slot's offset while a job of that slot is live make the job's bit match
-again, and its completion is taken although the job was read at an older offset. Software that writes a slot's
-offset twice must therefore let the jobs of the slot that were live at the first write complete before it makes the
-second. Waiting until both counts of ``LIVE[s]`` have been zero is enough.
+For example, slot 2 has jobs A and B in flight and C pending when software writes +3 to ``TRACK_OFFSET[2]``, and
+writes +5 while B and C are still live. A, B and C are stale and leave the offset at +5 and the accumulator at 0.
+Job D, whose command is accepted after the second write's first access cycle, feeds the tracker as usual.
 
 Protection
 ----------
@@ -712,9 +761,9 @@ Protection
 The offsets steer all later reads of their slots, so the block corrects a single upset of a stored offset bit
 rather than only detecting it. Each offset is stored under a single-error-correcting code and rewritten in every
 cycle from its corrected value. An upset of any one stored bit, data or check bit, does not reach ``read_offset``,
-``TRACK_OFFSET[s]`` or a step, and the stored word is repaired at the next clock edge. Accumulators and write bits
-are not protected. An upset accumulator costs at most one wrong step, and an upset write bit makes the completions
-of the slot's live jobs stale.
+``TRACK_OFFSET[s]`` or a step, and the stored word is repaired at the next clock edge. Accumulators and the stale
+marks are not protected. An upset accumulator costs at most one wrong step, and an upset mark either drops one
+job's counts or lets one stale job feed the tracker.
 
 Choosing the limit
 ------------------
@@ -900,6 +949,9 @@ parity bit, written with the word and checked on every read.
    * -
      - [30:28]
      - ``policy``: bit 28 HARD, bit 29 SOFT1, bit 30 SOFT3
+   * -
+     - [31]
+     - ``algorithm`` of the soft stages: 0 min-sum (Table II), 1 table (Table I, see Soft decoding arithmetic)
    * - 1 MAP1
      - [4:0], [12:8]
      - One-read map entries 0 and 1
@@ -921,11 +973,11 @@ tracker's 12-bit signed accumulator. Between completions an accumulator is small
 wrote it, at most 1022, and one job adds at most 1023 in magnitude, so every sum stays within -2045 to +2045.
 
 The reset profile is CFG 0x7445_0002 ((1023,813), no shortening, Kmax 5, tau and lambda 4/8, all
-three stages), MAP1 0x0000_1A06 (+6 and -6), MAP3_LO 0x1C04_040C and MAP3_HI 0x141C_1C04 (+12, +4,
+three stages, min-sum), MAP1 0x0000_1A06 (+6 and -6), MAP3_LO 0x1C04_040C and MAP3_HI 0x141C_1C04 (+12, +4,
 +4, -4, +4, -4, -4, -12). The reset profile's limit is 0, so tracking is off after reset.
 
-Dispatch latches ``limit`` from the bound bank with the job's other profile fields, and the job keeps it up to its
-completion. A commit therefore changes the limit only for jobs admitted under the new bank, while the slot's offset
+Dispatch latches ``limit`` and ``algorithm`` from the bound bank with the job's other profile fields, and the job
+keeps them up to its completion. A commit therefore changes the limit only for jobs admitted under the new bank, while the slot's offset
 and accumulator carry on across the commit.
 
 Software writes only the staging profile, and a bank changes only by a commit, which copies the staging
@@ -1094,8 +1146,10 @@ accepted. A write to ``DROP_COUNT`` clears it in its access cycle, and a clear w
 A live count counts the jobs bound to a bank, pending and in flight alike. Like a live tag, a job counts from
 the cycle after its command handshake up to and including the cycle of its completion handshake. The counters are
 32 bits and saturate. ``UP[s]`` counts all OK completions of the slot, including those that the tracker ignores
-because their limit is 0 or their write bit is stale. A counter is updated in the cycle after the completion handshake, and a write clears it in the
-first cycle of the write's access phase. When the two fall in one cycle the clear wins and that update is lost.
+because their limit is 0 or they are stale. A counter is updated in the cycle after the completion handshake, and
+a write clears it in the first cycle of the write's access phase. When the two fall in one cycle the clear wins
+and that update is lost. A read of a counter samples it in the first cycle of the read's access phase and answers
+in the second, so a read whose first access cycle is a counter's update cycle returns the value before the update.
 
 Interrupt
 =========
@@ -1105,7 +1159,8 @@ UNCORRECTABLE completion, ERROR at a PROFILE_ERROR, FRAMING_ERROR, INVALID or ST
 every stray beat, COMMIT at every flip of an admission bank, STATE at every counted state parity error, and TRACK at
 every tracker step whose offset ends at the bound (see Read-threshold tracking). Writing 1 clears a bit, and an event in the
 same cycle as its clear leaves it set. A write to ``IRQ_STATUS`` clears its bits in the first cycle of the
-write's access phase. Both interrupt registers hold their bits in byte 0, so a write to either with ``pstrb[0]``
+write's access phase. A read of ``IRQ_STATUS`` or ``IRQ_ENABLE`` samples the register in the first cycle of its
+access phase and answers in the second, so a bit set by an event in that cycle is seen by the next read only. Both interrupt registers hold their bits in byte 0, so a write to either with ``pstrb[0]``
 clear changes nothing and gets no PSLVERR. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
 ``IRQ_ENABLE``. It is a registered output and follows a change of either register by one cycle.
 
@@ -1213,11 +1268,13 @@ Where requests meet
      - The write wins. The update, its accumulator change and its interrupt are lost. Updates of other slots are
        made.
    * - Offset write in the cycle of a completion handshake of that slot
-     - The completion's write bit no longer matches in its update cycle, so it changes no tracker state.
+     - The job is live in that cycle and is marked stale, so its completion changes no tracker state.
    * - Offset write in the cycle of an admission naming that slot
-     - The job latches the old write bit, so its completion changes no tracker state.
+     - The job is marked stale, so its completion changes no tracker state.
+   * - Two or more offset writes of one slot while a job of that slot is live
+     - The job is stale. Its completion changes no tracker state, and the offset keeps the last written value.
    * - Offset write beyond the bound, or with ``pstrb`` other than 0xF
-     - PSLVERR, no effect. The write bit is unchanged.
+     - PSLVERR, no effect. No job is marked.
    * - ``TRACK_BOUND`` write and a step in one cycle
      - The step is clamped to the new bound and sets TRACK when it ends there. Every other offset is clamped to the
        new bound at the same edge.
@@ -1227,8 +1284,24 @@ Where requests meet
      - The read returns the value before the update.
    * - Commit changing the limit while jobs of the old bank are live
      - Every job uses the limit of the bank it was admitted to. The slot's offset and accumulator carry on.
+   * - Commit changing ``algorithm`` while jobs of the old bank are pending
+     - Each pending job decodes in the algorithm of the bank it was admitted with, and jobs admitted after the flip
+       in the new one. The commit flips at once when the other bank has no live job, as for any field.
+   * - Commit changing ``algorithm`` while a job of the old bank is in flight, or in the middle of a phase
+     - The job keeps its latched algorithm to its completion, through every phase, speculative phase and restart.
+       The phase in progress is not affected.
+   * - Phases of different algorithms on one unit back to back
+     - They follow each other with no idle cycle, as phases of one algorithm do, and each group is computed in
+       its own job's algorithm.
+   * - A context whose next job uses the other algorithm
+     - The job binds and decodes in its own algorithm. Nothing of the previous job's algorithm is kept.
+   * - Restart of a table-mode job after a state parity error
+     - The attempt is decoded again from the job's reads in table mode, with the same result as a job without the
+       error.
+   * - ``tau`` out of range in a profile that selects table mode
+     - PSLVERR, no effect, as in min-sum mode, although table mode does not use ``tau``.
    * - Reset with offsets away from zero
-     - Every offset, accumulator and write bit is zero from the first cycle after reset, and ``read_offset`` is zero
+     - Every offset and accumulator is zero and no job is left from the first cycle after reset, and ``read_offset`` is zero
        during and after reset.
 
 Performance
@@ -1252,4 +1325,5 @@ Performance
 
 The requirements ask for 400 cycles per codeword with two codewords interleaved. That figure is measured with
 ``CONTEXTS`` = 2, where two codewords iterate while the next one is loaded in the channel ring. The figure of
-340 cycles with three contexts is the design's own target.
+340 cycles with three contexts is the design's own target. The iterative and lone figures hold for min-sum and
+for table mode alike, since both algorithms take the same phases at the same rate.
