@@ -7,8 +7,8 @@ the requirements and the plan alone. They worked concrete cases through the plan
 show. A second review of the plan later added three cases, entered below from row 18 on, and the design of the
 iterative path (its rings, phase slots and scheduler) had a review of its own, entered from row 21 on. State parity
 with restart was reviewed the same way before its RTL, by a reviewer who worked cases through its plan where it meets
-the released design, and its findings start at row 25. The third codeword context and read-threshold tracking
-were reviewed in the same way, and their findings are in the last two sections. Each row gives the failing case, its severity, the fix now in the design,
+the released design, and its findings start at row 25. The third codeword context, read-threshold tracking and the table-based Table I decoder
+were reviewed in the same way, and their findings are in the last three sections. Each row gives the failing case, its severity, the fix now in the design,
 and the test or run that covers it. Tests named ``top_*`` are top-level tests and ``unit_*`` are unit benches, all in
 the simulation test list (``make test``).
 
@@ -312,7 +312,59 @@ completion per cycle at 80 MHz were recomputed and held. The five findings below
      - After a block refresh software seeds offset 0 where the slot stood at +30. Up to twenty jobs admitted earlier
        were read at +30, and each completes with a large down count that steps the fresh seed away.
      - minor
-     - Each job latches its slot's write bit at admission, and a completion whose bit no longer matches changes no
-       tracker state. Two writes with a job of the slot live in between make the bit match again, and the interface
-       specification asks software to avoid that.
-     - ``top_track_seed_in_flight``
+     - Every job of the slot that is live when an offset write is accepted, and a command accepted in the write's
+       cycle, is marked stale, and a stale completion changes no tracker state. The first release used a one-bit
+       write stamp per job, which two writes made match again, and asked software to drain the slot between writes.
+     - ``top_track_seed_in_flight``, ``top_track_two_writes`` (two writes while jobs of the slot are live, and writes
+       in the cycles of an admission and of a completion handshake), ``unit_track``
+
+Table-based Table I decoder
+===========================
+
+The table-based decoder was reviewed before its RTL by a reviewer who had no part in its plan, read the requirements
+and the whole plan, and worked cases through its section where it meets the released design: equations 2 to 5
+against the plan's arithmetic, the sign rule, an LLR of 0 on a line, iteration 0 reading the channel ring,
+interleaved contexts of both algorithms, a commit changing the algorithm under traffic and a restart. The widths
+(S and t at most 2,016 and 11 bits, bundle totals at most 1,953) and the lookup counts were recomputed and held. No
+serious fault was found. The three findings below continue the numbering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - A working LLR is upset within a line phase (an LLR of 0 read as +32 by the taps after the upset). The bit
+       phase then subtracts more than the line phase added for that bit, t goes negative and, unsigned, wraps to a
+       large value, while a checker of S >= F fires in a run that state parity restarts correctly. The masked lane
+       of the partial group can also see an unmatched pair.
+     - minor
+     - t is clamped at 0. The bit phase takes F of the bit's own working LLR from its own line's message, beside its
+       sign, so it subtracts exactly what the line phase read at that line's tap 0, and an upset after the last line
+       tap is never read. The checker holds for valid lanes of attempts with no state parity report.
+     - ``top_table_parity_between_taps`` (an LLR of 0 forced to +32 in data and parity between two line taps, a
+       restart and the model's result), ``top_table_parity_after_taps`` (an upset after the last line tap, no
+       restart and the model's result), ``top_table_random_start``, ``unit_vnu`` (t at its clamp)
+   * - 37
+     - Tables with G(63) = phi(1.97) rounding to 2 steps give a line that holds an LLR of 0 the value +-0.25 instead
+       of 0, and with F of the largest channel LLR rounding to 1 a maximally shortened (1023,813) line carries about
+       25 in S, so no line in iteration 0 exceeds about 0.43 nats and shortened positions lose their full
+       confidence. The bit-exact tests share the tables and cannot see either.
+     - minor
+     - The interface specification states that G is 0 from F(0) up and that F is 0 from the largest working LLR of
+       a channel value (60) up, and the table generator fails when either does not hold.
+     - The generator's checks (``make model-check``), ``top_table_zero_llr`` (one and two LLRs of 0 on a line) and
+       ``top_table_max_shortening`` (maximum shortening, errors only in parity, compared with the floating-point
+       Table I)
+   * - 38
+     - The plan forbade any latency growth because two cycles of bit-phase drain were said to move the two-context
+       figure by tens of cycles. Worked through, they cost about 5 cycles per codeword at ``CONTEXTS`` = 2 (372.5
+       against 367.5), nothing at 3 and about 10 on a lone codeword.
+     - minor
+     - A unit may take up to two more stages where a stage does not fit the clock, with the same latency in both
+       algorithms, and every figure is measured again.
+     - ``make iterative-throughput`` at ``CONTEXTS`` 2 and 3 and ``make lone-latency``, in both algorithms
