@@ -43,6 +43,7 @@ module acf_tb;
   localparam int STEP_CHECK_OFFSET = 'h22;
   localparam int STEP_TIMED_WRITE = 'h23;
   localparam int STEP_CHECK_STEPS = 'h24;
+  localparam int STEP_FORCE_LLR = 'h25;
   localparam int STEP_END = 'hFF;
 
   // Input windows of the commit measurement
@@ -82,6 +83,11 @@ module acf_tb;
   localparam int OFFSET_SLOTS = 8;
   localparam int OFFSET_CODE_BITS = 12;
   localparam int EVERY_SLOT = 8;
+
+  // Working LLR rings: one per context, a slot per position of the longest code
+  localparam int LLR_CONTEXTS = 3;
+  localparam int LLR_RING_SLOTS = 1023;
+  localparam int LLR_MOVE_TIMEOUT = 20000;
 
   // Ports of acf_top
   logic        clk;
@@ -660,9 +666,13 @@ module acf_tb;
     return name == "" ? "NONE" : name;
   endfunction
 
+  function automatic string algorithm_name(input int algorithm);
+    return algorithm == 0 ? "minsum" : "table";
+  endfunction
+
   // Cycles from the handshake of a lone job's last input beat to its completion handshake
   function automatic void lone_latency(input int job, input int policy, input int kmax,
-                                       input int limit);
+                                       input int limit, input int algorithm);
     longint cycles;
     string  name = policy_name(policy);
     if (!(u_sb.s_completed[job] && u_sb.s_closed[job])) begin
@@ -670,7 +680,8 @@ module acf_tb;
       return;
     end
     cycles = u_sb.s_complete_cycle[job] - u_sb.s_close_cycle[job];
-    $display("LONE_LATENCY policy=%s kmax=%0d cycles=%0d", name, kmax, cycles);
+    $display("LONE_LATENCY policy=%s kmax=%0d cycles=%0d algorithm=%s", name, kmax, cycles,
+             algorithm_name(algorithm));
     check(u_sb.s_iterations[job] == kmax, $sformatf(
           "latency: job %0d ran %0d iterations, not %0d", job, u_sb.s_iterations[job], kmax));
     if (limit > 0) begin
@@ -681,11 +692,13 @@ module acf_tb;
   endfunction
 
   // Average completion spacing over the jobs first to last, which all run the same count of
-  // iterations with CONTEXTS at contexts
+  // iterations. The last argument holds CONTEXTS in [3:0] and the jobs' algorithm in bit 4.
   function automatic void iterative_throughput(
-      input int first, input int last, input int iterations, input int limit, input int contexts);
+      input int first, input int last, input int iterations, input int limit, input int setting);
     real per_codeword;
     real with_fill;
+    int  contexts = setting & 'hF;
+    int  algorithm = (setting >> 4) & 1;
     if (last <= first) begin
       fail("iterative throughput: the window needs at least two jobs");
       return;
@@ -706,15 +719,17 @@ module acf_tb;
         real'(last - first);
     with_fill = real'(u_sb.s_complete_cycle[last] - u_sb.s_admit_cycle[first] + 1) /
         real'(last - first + 1);
-    $display("ITERATIVE_THROUGHPUT contexts=%0d cycles_per_codeword=%0.1f", contexts, per_codeword);
+    $display("ITERATIVE_THROUGHPUT contexts=%0d cycles_per_codeword=%0.1f algorithm=%s", contexts,
+             per_codeword, algorithm_name(algorithm));
     $display("iterative throughput: %0d jobs, %0d cycles from the first to the last completion",
              last - first + 1, u_sb.s_complete_cycle[last] - u_sb.s_complete_cycle[first]);
     $display("iterative throughput: %0.1f cycles per job from the first command handshake",
              with_fill);
     check(per_codeword <= real'(limit), $sformatf(
-          "iterative path takes %0.1f cycles per codeword with CONTEXTS %0d, over %0d",
+          "iterative path takes %0.1f cycles per codeword with CONTEXTS %0d in %s mode, over %0d",
           per_codeword,
           contexts,
+          algorithm_name(algorithm),
           limit
           ));
   endfunction
@@ -974,6 +989,132 @@ module acf_tb;
     @(force_done);
   endtask
 
+  // Working LLR ring slots deposited by FORCE_LLR. A force names a constant slot, so each slot has
+  // a process of its own. The force is released on the falling edge, and the ring then moves or
+  // holds the deposited word at the next rising edge as if an upset had written it.
+  int         llr_force_context = -1;
+  int         llr_force_slot = -1;
+  logic [6:0] llr_force_data;
+  logic       llr_force_parity;
+  event       llr_force_start;
+  event       llr_force_done;
+
+  // A netlist has no ring slots by these names, so a gate-level build fails any FORCE_LLR step
+`ifndef ACF_TB_NETLIST
+  for (genvar slot = 0; slot < LLR_RING_SLOTS; slot++) begin : g_llr_force
+    initial begin
+      forever begin
+        @(llr_force_start);
+        if (llr_force_slot == slot) begin
+          case (llr_force_context)
+            0: begin
+              force u_dut.u_mem.u_rings.g_context[0].u_llr_ring.slots[slot] = llr_force_data;
+              force u_dut.u_mem.u_rings.g_context[0].u_llr_ring.parity[slot] = llr_force_parity;
+            end
+            1: begin
+              force u_dut.u_mem.u_rings.g_context[1].u_llr_ring.slots[slot] = llr_force_data;
+              force u_dut.u_mem.u_rings.g_context[1].u_llr_ring.parity[slot] = llr_force_parity;
+            end
+            default: begin
+              force u_dut.u_mem.u_rings.g_context[2].u_llr_ring.slots[slot] = llr_force_data;
+              force u_dut.u_mem.u_rings.g_context[2].u_llr_ring.parity[slot] = llr_force_parity;
+            end
+          endcase
+          @(negedge clk);
+          case (llr_force_context)
+            0: begin
+              release u_dut.u_mem.u_rings.g_context[0].u_llr_ring.slots[slot];
+              release u_dut.u_mem.u_rings.g_context[0].u_llr_ring.parity[slot];
+            end
+            1: begin
+              release u_dut.u_mem.u_rings.g_context[1].u_llr_ring.slots[slot];
+              release u_dut.u_mem.u_rings.g_context[1].u_llr_ring.parity[slot];
+            end
+            default: begin
+              release u_dut.u_mem.u_rings.g_context[2].u_llr_ring.slots[slot];
+              release u_dut.u_mem.u_rings.g_context[2].u_llr_ring.parity[slot];
+            end
+          endcase
+          ->llr_force_done;
+        end
+      end
+    end
+  end
+
+  // Parity and data of one working LLR ring slot
+  function automatic logic [7:0] llr_ring_word(input int ring, input int slot);
+    case (ring)
+      0:
+      return {
+        u_dut.u_mem.u_rings.g_context[0].u_llr_ring.parity[slot],
+        u_dut.u_mem.u_rings.g_context[0].u_llr_ring.slots[slot]
+      };
+      1:
+      return {
+        u_dut.u_mem.u_rings.g_context[1].u_llr_ring.parity[slot],
+        u_dut.u_mem.u_rings.g_context[1].u_llr_ring.slots[slot]
+      };
+      default:
+      return {
+        u_dut.u_mem.u_rings.g_context[2].u_llr_ring.parity[slot],
+        u_dut.u_mem.u_rings.g_context[2].u_llr_ring.slots[slot]
+      };
+    endcase
+  endfunction
+`endif
+
+  // One working LLR slot of a context deposited with a word and a parity bit of the case's choice,
+  // in the cycle right after the ring's moves-th move counted from this step. The ports show no
+  // move, so a cycle in which any slot of the ring changes counts as one. A ring of the job's own
+  // ring only moves with that job's phases, and no phase leaves every slot unchanged.
+  task automatic do_force_llr(input int ring, input int slot, input int value,
+                              input int moves);
+`ifdef ACF_TB_NETLIST
+    $fatal(1, "FORCE_LLR names a working LLR ring slot of the RTL, which the netlist does not have");
+`else
+    logic   [7:0] previous[LLR_RING_SLOTS];
+    logic   [7:0] word;
+    logic         moved;
+    int           seen = 0;
+    longint       quiet = 0;
+    if (ring >= LLR_CONTEXTS || slot >= LLR_RING_SLOTS || moves < 1) begin
+      $fatal(1, "FORCE_LLR of slot %0d of context %0d after %0d moves", slot, ring, moves);
+    end
+    settle();
+    for (int index = 0; index < LLR_RING_SLOTS; index++) begin
+      previous[index] = llr_ring_word(ring, index);
+    end
+    while (seen < moves) begin
+      @(posedge clk);
+      settle();
+      moved = 1'b0;
+      for (int index = 0; index < LLR_RING_SLOTS; index++) begin
+        word = llr_ring_word(ring, index);
+        if (word !== previous[index]) moved = 1'b1;
+        previous[index] = word;
+      end
+      if (moved) begin
+        seen++;
+        quiet = 0;
+      end else if (++quiet > LLR_MOVE_TIMEOUT) begin
+        fail($sformatf("FORCE_LLR: the ring of context %0d moved %0d of %0d times", ring, seen,
+                       moves));
+        return;
+      end
+    end
+    $display("[%0d] working LLR slot %0d of context %0d, holding %02h, deposited with %02h and parity %0d after %0d moves",
+             cycle, slot, ring, previous[slot], value & 'h7F, (value >> 8) & 1, moves);
+    llr_force_context = ring;
+    llr_force_slot = slot;
+    llr_force_data = 7'(value);
+    llr_force_parity = 1'((value >> 8) & 1);
+    ->llr_force_start;
+    @(llr_force_done);
+    check(llr_ring_word(ring, slot) === {llr_force_parity, llr_force_data}, $sformatf(
+          "working LLR slot %0d of context %0d does not hold its deposited word", slot, ring));
+`endif
+  endtask
+
   // read_offset now, against the tracker, and against a value from the case in mode 1
   function automatic void check_offset(input int slot, input int mode, input int value);
     int wanted = int'(signed'(8'(value)));
@@ -1194,13 +1335,14 @@ module acf_tb;
         while (!u_flash.idle()) wait_for_progress("the input stream");
         settle();
       end
-      STEP_LATENCY: lone_latency(a, b, c, d);
+      STEP_LATENCY: lone_latency(a, b, c, d, e);
       STEP_ITERATIVE_THROUGHPUT: iterative_throughput(a, b, c, d, e);
       STEP_POLL: do_poll(a, b, c, d, e);
       STEP_STATE_INJECT_AT: do_state_inject_at(a, b, c, d);
       STEP_WRITE_AT: do_write_at(a, b, c, d, e);
       STEP_NEXT_PART: next_part(a);
       STEP_FORCE_OFFSET: do_force_offset(a, b, c, d, e - DELTA_BIAS);
+      STEP_FORCE_LLR: do_force_llr(a, b, c, d);
       STEP_CHECK_OFFSET: begin
         settle();
         check_offset(a, b, c);
