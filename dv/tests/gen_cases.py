@@ -1490,11 +1490,12 @@ CHECKER_COVER = {
                         "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,acf_syn_chk.c_back_to_back",
 }
 
-# Tests of corner_cases.py, coverage_cases.py, parity_cases.py, context_cases.py and tracking_cases.py. Each defines CASES = {name: function(sc)} and may
+# Tests of corner_cases.py, coverage_cases.py, parity_cases.py, context_cases.py, tracking_cases.py and table_cases.py. Each defines CASES = {name: function(sc)} and may
 # define COVER like ours; they import this module by name for the Builder and helpers.
 sys.modules.setdefault("gen_cases", sys.modules[__name__])
 sys.path.insert(0, HERE)
-for _module_name in ("corner_cases", "coverage_cases", "parity_cases", "context_cases", "tracking_cases"):
+for _module_name in ("corner_cases", "coverage_cases", "parity_cases", "context_cases", "tracking_cases",
+                     "table_cases"):
     _module = importlib.import_module(_module_name)
     for _name, _function in _module.CASES.items():
         if TESTS.get(_name, _function) is not _function:

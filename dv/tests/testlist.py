@@ -24,9 +24,9 @@ def unit(name, bench, top, marker, seed=1, vectors=None, out="{build}", extra=()
     return test
 
 
-def top(name, seed=1, two_state=False):
+def top(name, seed=1, two_state=False, label=None):
     test = {
-        "name": f"top_{name}" + ("_random_start" if two_state else ""),
+        "name": f"top_{label or name}" + ("_random_start" if two_state else ""),
         "group": "top",
         "top": "acf_tb",
         "seed": seed,
@@ -131,6 +131,10 @@ TRACKING_TESTS = list(dict_literal(TRACKING_FILE, "CASES"))
 COVERAGE_FILE = Path(__file__).resolve().parent / "coverage_cases.py"
 COVERAGE_TESTS = list(dict_literal(COVERAGE_FILE, "CASES"))
 
+# Tests of table_cases.py, the table-based decoder and both algorithms side by side
+TABLE_FILE = Path(__file__).resolve().parent / "table_cases.py"
+TABLE_TESTS = list(dict_literal(TABLE_FILE, "CASES"))
+
 # Seeds other than 1, ours and those of the case files
 SEEDS = {}
 SEEDS.update(dict_literal(CORNER_FILE, "SEEDS"))
@@ -138,8 +142,9 @@ SEEDS.update(dict_literal(COVERAGE_FILE, "SEEDS"))
 SEEDS.update(dict_literal(PARITY_FILE, "SEEDS"))
 SEEDS.update(dict_literal(CONTEXT_FILE, "SEEDS"))
 SEEDS.update(dict_literal(TRACKING_FILE, "SEEDS"))
+SEEDS.update(dict_literal(TABLE_FILE, "SEEDS"))
 
-# Cover points of the bound checkers that a test must reach, from gen_cases.py and the same five files
+# Cover points of the bound checkers that a test must reach, from gen_cases.py and the same six files
 GEN_FILE = Path(__file__).resolve().parent / "gen_cases.py"
 CHECKER_COVER = dict_literal(GEN_FILE, "CHECKER_COVER")
 CHECKER_COVER.update(dict_literal(CORNER_FILE, "CHECKER_COVER"))
@@ -147,14 +152,31 @@ CHECKER_COVER.update(dict_literal(COVERAGE_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(PARITY_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(CONTEXT_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(TRACKING_FILE, "CHECKER_COVER"))
+CHECKER_COVER.update(dict_literal(TABLE_FILE, "CHECKER_COVER"))
+
+# Checker points of a line phase and of a bit phase of each algorithm starting right behind a phase of
+# the other one. The checkers do not name them yet, so nothing is demanded for them. Each name given
+# here joins the demands of the interleaved table-mode tests.
+ALGORITHM_SWITCH_COVER = {
+    "line phase in table mode right behind a min-sum line phase": None,
+    "line phase in min-sum right behind a table-mode line phase": None,
+    "bit phase in table mode right behind a min-sum bit phase": None,
+    "bit phase in min-sum right behind a table-mode bit phase": None,
+}
+for _name in ("table_contexts_two", "table_contexts_three"):
+    _points = [CHECKER_COVER[_name]] + [point for point in ALGORITHM_SWITCH_COVER.values() if point]
+    CHECKER_COVER[_name] = ",".join(_points)
 
 # Runs that start the design from a random two-state value in every register
 RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit"]
 
-GENERATED_TESTS = TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS + CONTEXT_TESTS + TRACKING_TESTS
+GENERATED_TESTS = (TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS + CONTEXT_TESTS + TRACKING_TESTS +
+                   TABLE_TESTS)
 TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
     top(name, seed=2, two_state=True) for name in RANDOM_START_TESTS
 ] + [
+    # Table-mode soft traffic of both algorithms from a random state
+    top("table_mixed_traffic", seed=2, two_state=True, label="table"),
     # Parts of about 250 jobs, so that every run loads later parts into the testbench's tables
     random_run(seed=1, jobs=500, part_jobs=250),
     unit("unit_regs", "regs", "acf_regs_tb", "acf_regs"),
