@@ -55,16 +55,21 @@ throughput:
 	@grep -h "THROUGHPUT" build/test/top_throughput/sim.log
 
 # Iterative path: cycles per (1023,813) codeword over back-to-back SOFT1 jobs at Kmax 5, with CONTEXTS
-# at 3 and at 2
-iterative-throughput:
-	@$(MAKE) sim-test TESTS="top_iterative_throughput top_iterative_throughput_two"; status=$$?; \
-	  grep -h "ITERATIVE_THROUGHPUT" build/test/top_iterative_throughput/sim.log \
-	    build/test/top_iterative_throughput_two/sim.log; exit $$status
+# at 3 and at 2, in min-sum and in table mode
+ITERATIVE_TESTS := top_iterative_throughput top_iterative_throughput_two top_table_iterative_throughput \
+  top_table_iterative_throughput_two
 
-# Lone (1023,813) codeword, last input beat to completion, under each policy at Kmax 5 and 8
+iterative-throughput:
+	@$(MAKE) sim-test TESTS="$(ITERATIVE_TESTS)"; status=$$?; \
+	  grep -h "ITERATIVE_THROUGHPUT" $(foreach test,$(ITERATIVE_TESTS),build/test/$(test)/sim.log); exit $$status
+
+# Lone (1023,813) codeword, last input beat to completion, under each policy at Kmax 5 and 8, in
+# min-sum and in table mode
+LATENCY_TESTS := top_lone_latency top_table_lone_latency
+
 lone-latency:
-	@$(MAKE) sim-test TESTS=top_lone_latency; status=$$?; \
-	  grep -h "LONE_LATENCY" build/test/top_lone_latency/sim.log; exit $$status
+	@$(MAKE) sim-test TESTS="$(LATENCY_TESTS)"; status=$$?; \
+	  grep -h "LONE_LATENCY" $(foreach test,$(LATENCY_TESTS),build/test/$(test)/sim.log); exit $$status
 
 # Long random run over every scenario kind, outside the regression, for example
 # make random-long SEED=7 JOBS=10000. A run longer than the testbench's tables is written in parts.
