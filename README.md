@@ -100,8 +100,8 @@ OpenROAD-flow-scripts.
 | `make fixed-point-study` | Fixed-point loss of the min-sum decoder against floating point |
 | `make drift-study` | The reference model's read-threshold tracking on a drifting flash channel, tracked and untracked |
 | `make throughput` | Hard-path code bits per cycle over 200 back-to-back (1023,813) jobs |
-| `make iterative-throughput` | Cycles per codeword over back-to-back (1023,813) SOFT1 jobs at Kmax 5, at `CONTEXTS` 3 and 2 |
-| `make lone-latency` | Cycles from the last input beat to completion of a lone (1023,813) codeword, per policy |
+| `make iterative-throughput` | Cycles per codeword over back-to-back (1023,813) SOFT1 jobs at Kmax 5, at `CONTEXTS` 3 and 2, in min-sum and in table mode |
+| `make lone-latency` | Cycles from the last input beat to completion of a lone (1023,813) codeword, per policy, in min-sum and in table mode |
 | `make coverage` | Line and branch coverage of the RTL from every top-level test on a Verilator build |
 | `make formal` | SymbiYosys proofs of job tracking (hard and soft paths, restarts), bank drain and the tracker's offset rules |
 | `make mutants` | Planted one-line faults, each run against its catching test |
