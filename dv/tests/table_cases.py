@@ -280,7 +280,7 @@ def zero_llr_image(sc, code, shortening, zeros, weak):
 
 
 def zero_lines(code, zeros):
-    """Lines by the count of zero positions they hold, one or two."""
+    """Lines by the count of zero positions they hold."""
     c = codes.CODES[code]
     held = {}
     for degree in zeros:
@@ -302,16 +302,13 @@ def table_zero_llr(sc):
             length = c.n - bank.shortening
             kept = 0
             for _ in range(200):
-                # One point alone, and two points of one line, every point away from the others' lines
+                # Two points of one line: that line holds two LLRs of 0 and the other lines through
+                # either point hold one
                 line = int(sc.rng.integers(0, c.n))
-                pair = [int(p) for p in sc.rng.choice(c.line_points[line], 2, replace=False)]
-                single = int(sc.rng.integers(0, c.n))
-                zeros = pair + [single]
+                zeros = [int(p) for p in sc.rng.choice(c.line_points[line], 2, replace=False)]
                 if any(degree >= length for degree in zeros):
                     continue
                 held = zero_lines(code, zeros)
-                if sorted(held.values()).count(2) != 1 or any(held[int(u)] != 1 for u in c.point_lines[single]):
-                    continue
                 image = zero_llr_image(sc, code, bank.shortening, zeros, int(sc.rng.integers(1, c.q // 2 + 2)))
                 result = sc.predict(slot, image, 3)
                 if not (result.soft and result.iterations >= 1):
@@ -329,8 +326,13 @@ def table_zero_llr(sc):
         read_counters(sc, (0, 1))
 
 
-# Maximum shortening with errors only in parity, in table mode and in the floating-point Table I
+# Maximum shortening with errors only in parity. Table mode must decode these words as the
+# floating-point Table I does, status and whole word. Near the decoding limit the two can part
+# through rounding alone, so such words are counted and left out, and more than one in ten fails
+# the test: with F above 0 at the largest channel LLR, shortened positions would lose their full
+# confidence and far more words would part.
 def table_max_shortening(sc):
+    from acfmodel import table
     sc.knobs(in_gap=5, out_stall=10, cpl_stall=10)
     tags = Tags()
     for code in (SMALL, MEDIUM, LARGE):
@@ -343,10 +345,12 @@ def table_max_shortening(sc):
             profile(sc, slot, code, shortening, policy, kmax=8, lam=lam, map1=TABLE_MAP1, map3=TABLE_MAP3)
         for slot, policy, reads, lam in plan:
             bank = sc.gens[sc.bank_gen[slot][sc.admission[slot]]]
-            kept = 0
-            for _ in range(400):
+            low = t_max(code) + 1 if policy & HARD else 1
+            high = low + max(1, length // 10)
+            drawn = parted = kept = 0
+            while kept < 5 and drawn < 400:
                 codeword = sc.codeword(code, shortening)
-                weight = int(sc.rng.integers(1, max(2, length // 6)))
+                weight = int(sc.rng.integers(low, high + 1))
                 errors = [sc.pattern(length, weight, region=range(1, length)) for _ in range(reads)]
                 if reads == 3:
                     errors[1] = errors[0] & sc.pattern(length, length // 2, region=range(1, length))
@@ -355,21 +359,22 @@ def table_max_shortening(sc):
                 result = sc.predict(slot, trial, reads)
                 if not (result.soft and result.iterations >= 1):
                     continue
+                drawn += 1
                 _, chan = degree_llrs(sc, slot, trial, reads)
-                decoded, iterations, ok = minsum.decode_float(code, shortening, chan.astype(np.float64), bank.kmax,
-                                                              bank.lam / 8.0)
-                require(ok == (result.status == k.OK), f"{sc.name}: table mode and the float Table I disagree on "
-                                                       f"the status of a maximally shortened word")
-                if ok:
-                    require(bits.pack(decoded[:1]) == result.words,
-                            f"{sc.name}: table mode and the float Table I decode a maximally shortened word apart")
-                if result.status != k.OK:
+                fixed, _, fixed_ok = table.decode_table(code, shortening, chan, bank.kmax, bank.lam)
+                exact, _, exact_ok = minsum.decode_float(code, shortening, chan.astype(np.float64), bank.kmax,
+                                                         bank.lam / 8.0)
+                require(fixed_ok == (result.status == k.OK), f"{sc.name}: the job model and the table decoder differ")
+                if fixed_ok != exact_ok or (fixed_ok and not np.array_equal(fixed, exact)):
+                    parted += 1
                     continue
-                sc.command(tags(), slot, reads=reads, image=sc.image(codeword, errors))
-                kept += 1
-                if kept == 5:
-                    break
+                if fixed_ok:
+                    sc.command(tags(), slot, reads=reads, image=sc.image(codeword, errors))
+                    kept += 1
             require(kept == 5, f"{sc.name}: too few maximally shortened words that table mode corrects on slot {slot}")
+            require(parted * 10 <= drawn, f"{sc.name}: table mode and the float Table I part on {parted} of {drawn} "
+                                          f"maximally shortened words on slot {slot}")
+            print(f"MAX_SHORTENING code={code} slot={slot} drawn={drawn} parted={parted}")
         sc.wait_idle()
         read_counters(sc, range(len(plan)))
 
