@@ -205,40 +205,49 @@ def table_commit_traffic(sc):
     sc.wait_idle()
     tags = Tags()
     jobs = []
+    last = {}
     soft_weights = range(c.j1 // 2 + 6, c.j1 + 10)
 
     def stream(count, hold_last=False):
         for index in range(count):
             hold = hold_last and index == count - 1
-            if len(jobs) % 16 == 15:
+            soft = len(jobs) % 16 == 15
+            if soft:
                 image = algorithm_split(sc, banks, code, soft_weights)
             else:
                 image = sc.decode_image(code, 0, [int(sc.rng.integers(0, t_max(code) + 1))])
             jobs.append(sc.command(tags(), slot, image=image, send=not hold))
+            last[soft] = jobs[-1]
         return jobs[-1]
 
     def stage(round_index):
         profile(sc, slot, code, 0, HARD | SOFT1, algorithms[round_index % 2], commit=False, kmax=5, map1=TABLE_MAP1)
 
+    # Hard and soft jobs complete in their own paths, so a commit that must flip at once waits for the
+    # last job of each path that may hold the bank it overwrites
+    def wait_for(anchors):
+        for anchor in anchors:
+            sc.wait_cpl(anchor)
+
     warm_up, baseline, window, chunk = 32, 96, 48, 80
     stream(warm_up + baseline + chunk)
     sc.lost_window(op.WINDOW_BASELINE, jobs[warm_up], jobs[warm_up + baseline - 1])
-    anchor = jobs[warm_up + baseline - 1]
-
-    # Each immediate commit waits for the last job that may hold the bank it overwrites
+    first = warm_up + baseline
+    anchors = [jobs[max(i for i in range(first) if i % 16 != 15)], jobs[max(i for i in range(first) if i % 16 == 15)]]
     for round_index in range(4):
         stage(round_index)
-        sc.wait_cpl(anchor)
+        wait_for(anchors)
         flips = sc.events.count(("flip", slot))
         sc.commit(slot)
         require(sc.events.count(("flip", slot)) == flips + 1, "an immediate commit did not flip at once")
-        sc.lost_window(op.WINDOW_IMMEDIATE, jobs[anchor.index + 1], jobs[anchor.index + window])
-        anchor = jobs[-1]
+        sc.lost_window(op.WINDOW_IMMEDIATE, jobs[first], jobs[first + window - 1])
+        anchors = list(last.values())
+        first = len(jobs)
         stream(chunk)
 
     # A second commit before the drain holds the slot until the held job's bank has drained
     held = stream(48, hold_last=True)
-    sc.wait_cpl(anchor)
+    wait_for(anchors)
     sc.wait_cmd(held)
     stage(0)
     sc.commit(slot)
@@ -340,7 +349,7 @@ def table_max_shortening(sc):
         shortening = c.k - 1
         length = c.n - shortening
         sc.wait_idle()
-        plan = ((0, SOFT1, 1, 4), (1, SOFT3, 3, 6), (2, HARD | SOFT1, 1, 8), (3, SOFT1, 1, 2))
+        plan = ((0, SOFT1, 1, 4), (1, SOFT3, 3, 6), (2, HARD | SOFT3, 3, 8), (3, SOFT1, 1, 2))
         for slot, policy, _, lam in plan:
             profile(sc, slot, code, shortening, policy, kmax=8, lam=lam, map1=TABLE_MAP1, map3=TABLE_MAP3)
         for slot, policy, reads, lam in plan:
