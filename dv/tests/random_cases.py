@@ -76,6 +76,7 @@ SAME_READS_EPISODES = ("state_hit", "state_traffic")
 POLICY_NAMES = {0: "none", HARD: "H", SOFT1: "S1", SOFT3: "S3", HARD | SOFT1: "H+S1", HARD | SOFT3: "H+S3",
                 SOFT1 | SOFT3: "S1+S3", HARD | SOFT1 | SOFT3: "H+S1+S3"}
 CODE_NAMES = {0: "(63,45)", 1: "(255,191)", 2: "(1023,813)"}
+ALGORITHM_NAMES = {0: "min-sum", 1: "table"}
 
 
 class RandomRun:
@@ -112,10 +113,11 @@ class RandomRun:
         map1 = self.random_map1() if self.rng.random() < 0.3 else (6, -6)
         map3 = self.random_map3() if self.rng.random() < 0.3 else (12, 4, 4, -4, 4, -4, -4, -12)
         limit = int(self.rng.choice(TRACK_LIMITS)) if slot in self.tracked else 0
+        algorithm = int(self.rng.random() < 0.5)
         self.layout[slot] = dict(code=code, shortening=shortening, policy=policy)
         flips = self.sc.events.count(("flip", slot))
         err = self.sc.profile(slot, code, shortening, policy, commit=commit, kmax=kmax, tau=tau, lam=lam,
-                              map1=map1, map3=map3, limit=limit)
+                              map1=map1, map3=map3, limit=limit, algorithm=algorithm)
         if commit:
             if err != 0:
                 raise acftxn.ScenarioError(f"commit on slot {slot} refused")
@@ -1027,6 +1029,8 @@ def mix_lines(sc, run):
         counts["shortened" if profile.shortening else "not shortened"] += 1
         if job.op == k.OP_DECODE:
             counts[f"policy {POLICY_NAMES[profile.policy]}"] += 1
+            if profile.policy & (SOFT1 | SOFT3):
+                counts[f"algorithm {ALGORITHM_NAMES[profile.algorithm]}"] += 1
         if len(gens) > 1:
             counts["bank set by timing"] += 1
         if job.abort_state == model.ABORT_KNOWN:
