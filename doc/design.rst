@@ -132,7 +132,7 @@ status, and acf_out streams either the hard staging region (OK) or read 0 from t
 Iterative path
 ==============
 
-The iterative decoder runs the min-sum two-step algorithm on 16 lanes with up to three codewords in flight, one
+The iterative decoder runs the two-step algorithm, in min-sum or table mode, on 16 lanes with up to three codewords in flight, one
 per context. The soft loader in acf_soft fills the shared channel ring, the soft scheduler in acf_jobq binds jobs
 to contexts and starts their phases, and each iteration is a line phase (acf_line, with acf_bund accumulating)
 followed by a bit phase (acf_bund and acf_vnu) over working state that acf_mem keeps in flop rings. The
@@ -316,6 +316,50 @@ Fixed point
   floating point is over 0.4 dB. Products by tau and lambda are taken on magnitudes as (m f + 4) >> 3 with
   the sign restored. The model's study (``make fixed-point-study``) measures a loss of 0.029 dB on (255,191)
   and 0.058 dB on (1023,813) at a frame error rate of 1e-2 with 5 iterations.
+
+Table mode
+----------
+
+A profile can select the reference paper's Table I instead of min-sum (``ALGORITHM``, bit 31 of its configuration
+word). Both algorithms run on the same rings, launchers and pipelines with the same latencies, so nothing outside
+the three datapath units knows which one a phase uses. The bit is latched at dispatch with tau and lambda, goes
+out with every phase start and travels in every group (``group_t.algorithm``), and each pipeline stage takes it
+from its own group. Phases of the two algorithms therefore follow each other with no gap, and a commit that
+changes the field behaves like a commit of any other field.
+
+Tables
+  phi comes from two constant tables of 64 entries, generated from the model by ``dv/model/gen_phi_tables.py``
+  into ``rtl/pkg/acf_phi_tables_pkg.sv``. F maps a working LLR magnitude to a 6-bit phi value with 4 fractional
+  bits, and G maps such a value back. Each lookup is a case table that synthesis turns into a few levels of logic,
+  one copy per use, 528 in acf_line and about 1,040 in acf_vnu, with no memory and no shared port. The generator
+  checks the two properties that the interface specification states, that F is 0 from 60 up and that G(63) is 0,
+  because the bit-exact tests share the tables and cannot see a wrong entry.
+Line unit
+  F is looked up on every tap after the tap register. The quad stage, which holds the two minima and the index of
+  each quad of four taps in min-sum, holds the quad's sum of F (8 bits) and tap 0's F in the same 14 bits, and the
+  line stage adds the code's quads into S (11 bits, exact) where min-sum picks its subtree. The message stage looks
+  up G(min(S, 63)) for the line value and writes the table-mode message: the line value's magnitude in min1, S in
+  min2 and the index, and F of tap 0 in the new ``own_phi`` field beside ``own_sign``. The latency stays 4 cycles.
+Messages and bundles
+  The line message ring is 6 bits wider for ``own_phi`` (25 bits and parity a slot). The bit phase needs
+  F(``|w_j|``) of its own bit exactly as the line phase added it into each S, and the released bit update reads
+  no working LLR, since it takes the bit's sign from its own line's message. F of the own LLR travels the same way,
+  which costs about 18,400 flops over three contexts but no read port on the working LLR rings. acf_bund keeps the
+  two index bits that min-sum folds into at_minimum in its tap register and forms at_minimum after it, so that a
+  table-mode bit group can hand S on to acf_vnu in the min1 and min2 fields of ``svar_t``. The bundle totals and
+  the super values are formed from min1 in both algorithms.
+Bit update
+  The term stage forms t = S - own_phi + F(min(``|sigma|``, 63)) clamped to 0 to 63 in the register that holds
+  min-sum's bound, and the product stage looks up G(t) where min-sum takes the minimum of the bound and its tau
+  product, with the algorithm in the last select only, so the lookup stays off the path through the multiplier.
+  Lines at k >= q carry t = 63 in table mode, which G maps to 0, because their all-zero inputs would otherwise add
+  G(63 - own_phi) to U in the smaller codes. The partial sums, the channel term, lambda and the output stages are
+  shared, and the latency stays 6 cycles.
+Checks
+  The checkers hold the algorithm bit constant over a phase's groups, equal to the job's latched field at every
+  phase start and equal to the phase's field in every issued group. The top-level checker holds S >= own_phi for
+  every valid lane of a table-mode bit group, except in attempts for which state parity has reported an error,
+  since an upset within a line phase can break it.
 
 State parity
 ============
