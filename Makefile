@@ -10,7 +10,7 @@ TEST_TIMES := dv/tests/run_times.txt
 
 include tools/acf_tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study drift-study throughput \
+.PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables phi-tables fixed-point-study drift-study throughput \
         iterative-throughput lone-latency \
         mutants verilator-build verilator-run verilator-test coverage coverage-report formal clean
 
@@ -30,16 +30,21 @@ lint-slang:
 	$(SLANG) --top acf_top -Wextra -Werror -F rtl/acf_sim.f
 	@echo "RESULT lint-slang PASS"
 
-# Reference model: its own tests, the code checks, the constant table, the fixed-point study and the
+# Reference model: its own tests, the code checks, the constant tables, the fixed-point study and the
 # read-threshold drift study
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
 
 model-check:
 	$(PYTHON) dv/model/check_codes.py
+	$(PYTHON) dv/model/gen_tables.py --check
+	$(PYTHON) dv/model/gen_phi_tables.py --check
 
 tables:
 	$(PYTHON) dv/model/gen_tables.py --out rtl/pkg/acf_code_tables_pkg.sv
+
+phi-tables:
+	$(PYTHON) dv/model/gen_phi_tables.py --out rtl/pkg/acf_phi_tables_pkg.sv
 
 fixed-point-study:
 	$(PYTHON) dv/model/fixed_point_study.py --out build/model/fixed_point.txt

@@ -1,5 +1,6 @@
 pkg/acf_pkg.sv
 pkg/acf_code_tables_pkg.sv
+pkg/acf_phi_tables_pkg.sv
 if/acf_admit_if.sv
 if/acf_profile_if.sv
 if/acf_abort_if.sv

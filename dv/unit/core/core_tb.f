@@ -1,5 +1,6 @@
 ../../../rtl/pkg/acf_pkg.sv
 ../../../rtl/pkg/acf_code_tables_pkg.sv
+../../../rtl/pkg/acf_phi_tables_pkg.sv
 ../../../rtl/if/acf_phase_if.sv
 ../../../rtl/if/acf_chan_if.sv
 ../../../rtl/if/acf_tap_if.sv
