@@ -7,7 +7,7 @@ import numpy as np
 
 import acftxn
 import gen_cases
-from acfmodel import bits, codes, minsum
+from acfmodel import bits, codes, minsum, table
 from acftxn import channel
 from acftxn import constants as k
 from acftxn.outcome import job_result
@@ -774,8 +774,12 @@ def map3_caught(profile, reads, result, wrong):
     differs = np.any(chan != chan[0], axis=1)
     differs[0] = True
     rows = np.flatnonzero(differs)
-    decoded, iterations, ok, _ = minsum.decode_fixed_batch(
-        profile.code, profile.shortening, chan[rows], profile.kmax, profile.tau, profile.lam)
+    if profile.algorithm == k.ALGORITHM_TABLE:
+        decoded, iterations, ok, _ = table.decode_table_batch(
+            profile.code, profile.shortening, chan[rows], profile.kmax, profile.lam)
+    else:
+        decoded, iterations, ok, _ = minsum.decode_fixed_batch(
+            profile.code, profile.shortening, chan[rows], profile.kmax, profile.tau, profile.lam)
     outcomes = [soft_outcome(decoded[i], iterations[i], ok[i], profile.kmax) for i in range(rows.size)]
     require(outcomes[0][:2] == (result.status == OK, result.iterations),
             "the batch decoder disagrees with the model's result for the profile's own map")

@@ -22,6 +22,8 @@ from acftxn.scenario import Image, Job  # noqa: E402
 HARD = k.POLICY_HARD
 SOFT1 = k.POLICY_SOFT1
 SOFT3 = k.POLICY_SOFT3
+MINSUM = k.ALGORITHM_MINSUM
+TABLE = k.ALGORITHM_TABLE
 
 # Read thresholds of a three-read image. Read 0 is always at 0, so with the reset three-read
 # map the index r0 + 2 r1 + 4 r2 takes 0, 4, 5, 7 for LOW_FIRST and 0, 2, 3, 7 for HIGH_FIRST,
@@ -125,8 +127,8 @@ class Builder(acftxn.Scenario):
         return self.image(np.asarray(info, dtype=np.uint8))
 
     def profile(self, slot, code, shortening, policy=HARD, commit=True, kmax=5, tau=4, lam=4, map1=None,
-                map3=None, limit=None):
-        self.write(k.staging_addr(slot, 0), cfg_word(code, shortening, kmax, tau, lam, policy), expect=0)
+                map3=None, limit=None, algorithm=k.ALGORITHM_MINSUM):
+        self.write(k.staging_addr(slot, 0), cfg_word(code, shortening, kmax, tau, lam, policy, algorithm), expect=0)
         if map1 is not None or limit is not None:
             entries = map1 if map1 is not None else RESET.map1
             self.write(k.staging_addr(slot, 1), map1_word(entries, limit or 0), expect=0)
@@ -691,13 +693,18 @@ def profile_registers(sc):
         cfg | 1 << 3,
         cfg | 1 << 14,
         cfg | 1 << 15,
-        cfg | 1 << 31,
+        cfg_word(1, 0, 5, 0, 4, HARD, TABLE),
+        cfg_word(1, 0, 5, 9, 4, HARD, TABLE),
+        cfg_word(1, 0, 5, 4, 0, HARD, TABLE),
     ]
     good_cfgs = [
         cfg_word(0, 44, 1, 1, 1, 0),
         cfg_word(1, 190, 8, 8, 8, 7),
         cfg_word(2, 812, 8, 1, 8, 5),
         cfg_word(2, 0, 1, 8, 1, 2),
+        cfg | 1 << 31,
+        cfg_word(0, 44, 1, 1, 1, 0, TABLE),
+        cfg_word(2, 812, 8, 8, 8, 7, TABLE),
     ]
     for value in bad_cfgs:
         sc.write(k.staging_addr(slot, 0), value, expect=1)
@@ -713,6 +720,12 @@ def profile_registers(sc):
     sc.write(k.staging_addr(slot, 0), 0x0090_0000, strb=0x4, expect=1)
     sc.write(k.staging_addr(slot, 0), 0x0080_0000, strb=0x4, expect=1)
     sc.write(k.staging_addr(slot, 0), 0x0085_0000, strb=0x4, expect=0)
+    sc.read(k.staging_addr(slot, 0))
+    # ALGORITHM shares byte 3 with lambda and the policy
+    sc.write(k.staging_addr(slot, 0), 0x9400_0000, strb=0x8, expect=0)
+    sc.read(k.staging_addr(slot, 0))
+    sc.write(k.staging_addr(slot, 0), 0x9000_0000, strb=0x8, expect=1)
+    sc.write(k.staging_addr(slot, 0), 0x1400_0000, strb=0x8, expect=0)
     sc.read(k.staging_addr(slot, 0))
     # Map entries: -16 is refused, -15 and +15 are fine, and bits outside the entries are reserved
     for word, entries in ((1, 2), (2, 4), (3, 4)):

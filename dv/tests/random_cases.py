@@ -79,10 +79,11 @@ CODE_NAMES = {0: "(63,45)", 1: "(255,191)", 2: "(1023,813)"}
 
 
 class RandomRun:
-    def __init__(self, sc, jobs):
+    def __init__(self, sc, jobs, table_share=0.0):
         self.sc = sc
         self.rng = sc.rng
         self.target = jobs
+        self.table_share = table_share
         self.tags = Tags()
         self.layout = [None] * k.NUM_SLOTS
         self.since_idle = 0
@@ -112,10 +113,14 @@ class RandomRun:
         map1 = self.random_map1() if self.rng.random() < 0.3 else (6, -6)
         map3 = self.random_map3() if self.rng.random() < 0.3 else (12, 4, 4, -4, 4, -4, -4, -12)
         limit = int(self.rng.choice(TRACK_LIMITS)) if slot in self.tracked else 0
+        # Draw the algorithm only when table mode is asked for, so that a min-sum run keeps its seeds' draws
+        algorithm = k.ALGORITHM_MINSUM
+        if self.table_share > 0 and self.rng.random() < self.table_share:
+            algorithm = k.ALGORITHM_TABLE
         self.layout[slot] = dict(code=code, shortening=shortening, policy=policy)
         flips = self.sc.events.count(("flip", slot))
         err = self.sc.profile(slot, code, shortening, policy, commit=commit, kmax=kmax, tau=tau, lam=lam,
-                              map1=map1, map3=map3, limit=limit)
+                              map1=map1, map3=map3, limit=limit, algorithm=algorithm)
         if commit:
             if err != 0:
                 raise acftxn.ScenarioError(f"commit on slot {slot} refused")
@@ -1001,8 +1006,8 @@ class RandomRun:
         self.quiet_check()
 
 
-def random_long(sc, jobs):
-    run = RandomRun(sc, jobs)
+def random_long(sc, jobs, table_share=0.0):
+    run = RandomRun(sc, jobs, table_share)
     run.run()
     return run
 
@@ -1027,6 +1032,7 @@ def mix_lines(sc, run):
         counts["shortened" if profile.shortening else "not shortened"] += 1
         if job.op == k.OP_DECODE:
             counts[f"policy {POLICY_NAMES[profile.policy]}"] += 1
+            counts[f"algorithm {k.ALGORITHM_NAMES[profile.algorithm]}"] += 1
         if len(gens) > 1:
             counts["bank set by timing"] += 1
         if job.abort_state == model.ABORT_KNOWN:
@@ -1071,9 +1077,11 @@ def main():
     parser.add_argument("--out", required=True, help="folder for the case files")
     parser.add_argument("--part-jobs", type=int, default=0,
                         help="jobs per part of the case at most (0: as many as the testbench holds)")
+    parser.add_argument("--table-share", type=float, default=0.0,
+                        help="probability that a programmed profile selects the table algorithm")
     args = parser.parse_args()
     sc = gen_cases.Builder(args.test, args.seed)
-    run = random_long(sc, args.jobs)
+    run = random_long(sc, args.jobs, args.table_share)
     sc.finish()
     sizes = acftxn.write(sc, args.out, part_jobs=args.part_jobs)
     print("\n".join(mix_lines(sc, run)))

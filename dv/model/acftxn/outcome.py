@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 import numpy as np
-from acfmodel import bits, codes, encoder, minsum, mlgd, tracking
+from acfmodel import bits, codes, encoder, minsum, mlgd, table, tracking
 
 from . import constants as k
 
@@ -49,20 +49,24 @@ def no_data(status, path=k.PATH_HARD):
 
 
 def channel_llrs(stage, profile, reads, length):
-    """Channel LLRs of the wire positions; decode_fixed gives shortened positions +15."""
+    """Channel LLRs of the wire positions; the decoders give shortened positions +15."""
     if stage == k.STAGE_SOFT3:
         return minsum.map_three(reads[0][:length], reads[1][:length], reads[2][:length], profile.map3)
     return minsum.map_one(reads[0][:length], profile.map1)
 
 
 def soft_stage(stage, profile, reads):
-    """Run one soft stage; returns (decoded wire bits, iterations, ok)."""
+    """Run one soft stage in the profile's algorithm; returns (decoded wire bits, iterations, ok).
+    Table mode ignores tau."""
     code = codes.CODES[profile.code]
     length = code.n - profile.shortening
     chan = channel_llrs(stage, profile, reads, length)
-    decoded, iterations, ok = minsum.decode_fixed(
-        profile.code, profile.shortening, chan, profile.kmax, profile.tau, profile.lam
-    )
+    if profile.algorithm == k.ALGORITHM_TABLE:
+        decoded, iterations, ok = table.decode_table(profile.code, profile.shortening, chan, profile.kmax, profile.lam)
+    else:
+        decoded, iterations, ok = minsum.decode_fixed(
+            profile.code, profile.shortening, chan, profile.kmax, profile.tau, profile.lam
+        )
     return np.asarray(decoded, dtype=np.uint8), iterations, ok
 
 

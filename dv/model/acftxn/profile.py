@@ -6,7 +6,7 @@ from acfmodel import codes
 
 from . import constants as k
 
-CFG_FIELDS_MASK = 0x0000_0003 | 0x0000_3FF0 | 0x000F_0000 | 0x00F0_0000 | 0x0F00_0000 | 0x7000_0000
+CFG_FIELDS_MASK = 0x0000_0003 | 0x0000_3FF0 | 0x000F_0000 | 0x00F0_0000 | 0x0F00_0000 | 0x7000_0000 | 0x8000_0000
 MAP1_MASK = 0xFFFF_1F1F
 MAP3_MASK = 0x1F1F_1F1F
 WORD_MASKS = (CFG_FIELDS_MASK, MAP1_MASK, MAP3_MASK, MAP3_MASK)
@@ -31,6 +31,7 @@ def word_is_legal(word_index, value):
         shortening = value >> 4 & 0x3FF
         if shortening > codes.CODES[code].k - 1:
             return False
+        # tau keeps its range check in table mode, which ignores it
         for shift in (16, 20, 24):
             field = value >> shift & 0xF
             if not 1 <= field <= 8:
@@ -42,8 +43,10 @@ def word_is_legal(word_index, value):
     return all((value >> (8 * i) & 0x1F) != MAP_ENTRY_MIN for i in range(entries))
 
 
-def cfg_word(code, shortening, kmax=5, tau=4, lam=4, policy=k.POLICY_HARD):
-    return code | shortening << 4 | kmax << 16 | tau << 20 | lam << 24 | policy << 28
+def cfg_word(code, shortening, kmax=5, tau=4, lam=4, policy=k.POLICY_HARD, algorithm=k.ALGORITHM_MINSUM):
+    if algorithm not in k.ALGORITHM_NAMES:
+        raise ValueError(f"algorithm {algorithm} is neither min-sum (0) nor table (1)")
+    return code | shortening << 4 | kmax << 16 | tau << 20 | lam << 24 | policy << 28 | algorithm << k.ALGORITHM_BIT
 
 
 def map_entry(value):
@@ -106,6 +109,10 @@ class Profile:
     @property
     def lam(self):
         return self.words[0] >> 24 & 0xF
+
+    @property
+    def algorithm(self):
+        return self.words[0] >> k.ALGORITHM_BIT & 1
 
     @property
     def map1(self):
