@@ -103,11 +103,15 @@ def dict_literal(path, name):
     return found
 
 
+# Share of the random run's profiles that select table mode
+RANDOM_TABLE_SHARE = 0.5
+
+
 def random_run(seed, jobs, part_jobs=0):
     """The random run of random_cases.py, which takes its length as a job count."""
     test = top("random_long", seed)
     test["gen"] = [f"{PY} dv/tests/random_cases.py --test random_long --seed {seed} --jobs {jobs} "
-                   f"--part-jobs {part_jobs} --out {{build}}"]
+                   f"--part-jobs {part_jobs} --table-share {RANDOM_TABLE_SHARE} --out {{build}}"]
     return test
 
 
