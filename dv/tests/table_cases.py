@@ -5,22 +5,18 @@ import itertools
 import numpy as np
 
 import acftxn
-from acfmodel import bits, codes, minsum
+from acfmodel import bits, codes, minsum, table
+from acftxn import casefile, parity
 from acftxn import constants as k
-from acftxn import parity
-from acftxn import casefile
 from acftxn import script as op
 from acftxn.outcome import channel_llrs, job_result
 from acftxn.scenario import Image, Job
 from context_cases import heavy_word, kmax_word, read_counters
 from corner_cases import (RESET_MAP1, RESET_MAP3, _random_soft_job, _soft_layout, awgn_accept, expect, ok_at_load,
                           require, reset_profile_image, shortening_set, three_read_image)
-from gen_cases import HARD, HIGH_FIRST, LOW_FIRST, SOFT1, SOFT3, Tags, odd_shortening, print_mix, t_max
+from gen_cases import HARD, HIGH_FIRST, LOW_FIRST, MINSUM, SOFT1, SOFT3, TABLE, Tags, odd_shortening, print_mix, t_max
 from parity_cases import LARGE, MEDIUM, SMALL, failing, index_of, iterating, pair_contexts, quiet, timed_sweep, word
 from tracking_cases import DriftSlot, drift_demands, drift_run
-
-MINSUM = 0
-TABLE = 1
 
 # The testbench step that deposits a word into a working LLR ring slot (see the case file notes).
 # The step has plain arguments, so the case writer may split a script around it.
@@ -34,10 +30,8 @@ TABLE_MAP3 = (9, 3, 3, -3, 3, -3, -3, -9)
 
 
 def profile(sc, slot, code, shortening, policy=SOFT1, algorithm=TABLE, **fields):
-    """A profile write and commit with the algorithm field."""
-    if algorithm != MINSUM:
-        fields["algorithm"] = algorithm
-    return sc.profile(slot, code, shortening, policy, **fields)
+    """A profile write and commit, in table mode unless told otherwise."""
+    return sc.profile(slot, code, shortening, policy, algorithm=algorithm, **fields)
 
 
 def degree_llrs(sc, slot, image, reads):
@@ -54,7 +48,6 @@ def decoder_trace(bank, chan, algorithm):
     """The model's iterations of one soft stage with their trace."""
     trace = []
     if algorithm == TABLE:
-        from acfmodel import table
         table.decode_table_batch(bank.code, bank.shortening, chan[None, :], bank.kmax, bank.lam, trace=trace)
     else:
         minsum.decode_fixed_batch(bank.code, bank.shortening, chan[None, :], bank.kmax, bank.tau, bank.lam,
@@ -341,7 +334,6 @@ def table_zero_llr(sc):
 # the test: with F above 0 at the largest channel LLR, shortened positions would lose their full
 # confidence and far more words would part.
 def table_max_shortening(sc):
-    from acfmodel import table
     sc.knobs(in_gap=5, out_stall=10, cpl_stall=10)
     tags = Tags()
     for code in (SMALL, MEDIUM, LARGE):

@@ -73,7 +73,7 @@ class DriftSlot:
     policy: int = HARD
     three_reads: float = 0.0
     map3: tuple = None
-    algorithm: int = 0
+    algorithm: int = k.ALGORITHM_MINSUM
 
 
 @dataclass
@@ -162,9 +162,8 @@ def drift_run(sc, specs, jobs, reach, swing, demands):
     tags = Tags()
     bound(sc, reach)
     for spec in specs:
-        fields = dict(algorithm=spec.algorithm) if spec.algorithm else {}
         sc.profile(spec.slot, spec.code, 0, spec.policy, map1=RESET_MAP1, map3=spec.map3 or RESET_MAP3,
-                   limit=spec.limit, **fields)
+                   limit=spec.limit, algorithm=spec.algorithm)
     sc.write(k.REG_IRQ_ENABLE, k.IRQ_TRACK | k.IRQ_UNCORRECTABLE)
     sc.wait_idle()
     checkpoints = {demand.job + 1 for demand in demands[:-1]}
