@@ -23,7 +23,7 @@ if/acf_inject_if.sv
 if/acf_parity_if.sv
 if/acf_state_error_if.sv
 if/acf_track_if.sv
-if/acf_stamp_if.sv
+if/acf_stale_if.sv
 -F regs/acf_regs.f
 -F jobq/acf_jobq.f
 -F soft/acf_soft.f

@@ -39,7 +39,7 @@ module acf_jobq
     acf_parity_if.sink      acc_parity,
     acf_parity_if.sink      bit_parity,
     acf_state_error_if.jobq state_error,
-    acf_stamp_if.jobq       stamp
+    acf_stale_if.jobq       stale
 );
 
   // Register file
@@ -55,8 +55,8 @@ module acf_jobq
   logic [RESTART_WIDTH-1:0] restart_limit;
   logic [CONTEXTS_WIDTH-1:0] contexts;
 
-  // Offset-write bits of the output unit's tracker
-  logic [SLOT_COUNT-1:0] slot_stamp;
+  // Accepted offset writes, from the output unit
+  logic [SLOT_COUNT-1:0] slot_mark;
 
   // Abort
   logic abort_valid;
@@ -253,7 +253,7 @@ module acf_jobq
   assign restart_limit = admit.restart_limit;
   assign contexts = admit.contexts;
 
-  assign slot_stamp = stamp.stamp;
+  assign slot_mark = stale.mark;
 
   assign abort_valid = abort.valid;
   assign abort_tag = abort.tag;
@@ -441,7 +441,7 @@ module acf_jobq
       .slot_hold     (slot_hold),
       .admit_valid   (admit_valid),
       .admit_slot    (admit_slot),
-      .slot_stamp    (slot_stamp),
+      .slot_mark     (slot_mark),
       .tag_free_valid(tag_free_valid),
       .tag_free      (tag_free),
       .pending_full  (pending_full),
@@ -458,6 +458,7 @@ module acf_jobq
       .pop           (pop),
       .abort_valid   (abort_valid),
       .abort_tag     (abort_tag),
+      .slot_mark     (slot_mark),
       .head_valid    (head_valid),
       .head_entry    (head_entry),
       .head_aborted  (head_aborted),
@@ -476,6 +477,7 @@ module acf_jobq
       .pop                  (pop),
       .abort_valid          (abort_valid),
       .abort_tag            (abort_tag),
+      .slot_mark            (slot_mark),
       .profile_req_valid    (dispatch_req_valid),
       .profile_req_slot     (dispatch_req_slot),
       .profile_req_bank     (dispatch_req_bank),
@@ -523,6 +525,7 @@ module acf_jobq
       .enc_verdict_job       (enc_verdict_job),
       .abort_valid           (abort_valid),
       .abort_tag             (abort_tag),
+      .slot_mark             (slot_mark),
       .job_free_valid        (job_free_valid),
       .job_free              (job_free),
       .verdict_enter         (verdict_enter),
@@ -551,6 +554,7 @@ module acf_jobq
       .job_up       (job_up),
       .abort_valid  (abort_valid),
       .abort_tag    (abort_tag),
+      .slot_mark    (slot_mark),
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_rec     (done_rec)
@@ -569,6 +573,7 @@ module acf_jobq
       .job_result             (job_result),
       .abort_valid            (abort_valid),
       .abort_tag              (abort_tag),
+      .slot_mark              (slot_mark),
       .restart_limit          (restart_limit),
       .contexts               (contexts),
       .stage_req_valid        (stage_req_valid),

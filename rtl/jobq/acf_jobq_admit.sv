@@ -25,8 +25,8 @@ module acf_jobq_admit
     output logic                  admit_valid,
     output logic [SLOT_WIDTH-1:0] admit_slot,
 
-    // Offset-write bits of the slots, from the output unit
-    input logic [SLOT_COUNT-1:0] slot_stamp,
+    // Accepted offset writes of the slots, from the output unit
+    input logic [SLOT_COUNT-1:0] slot_mark,
 
     // Completion handshakes of tag owners
     input logic [PATH_COUNT-1:0]                tag_free_valid,
@@ -64,7 +64,7 @@ module acf_jobq_admit
     push_entry.tag = cmd_tag;
     push_entry.slot = cmd_slot;
     push_entry.bank = admission_bank[cmd_slot];
-    push_entry.stamp = slot_stamp[cmd_slot];
+    push_entry.stale = slot_mark[cmd_slot];
   end
 
   // Live tags

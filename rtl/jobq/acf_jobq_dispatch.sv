@@ -25,6 +25,8 @@ module acf_jobq_dispatch
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
 
+    input logic [SLOT_COUNT-1:0] slot_mark,
+
     // Profile read
     output logic                                     profile_req_valid,
     output logic [   SLOT_WIDTH-1:0]                 profile_req_slot,
@@ -176,7 +178,7 @@ module acf_jobq_dispatch
     job_write_info.slot = head_entry.slot;
     job_write_info.bank = head_entry.bank;
     job_write_info.encode = head_entry.encode;
-    job_write_info.stamp = head_entry.stamp;
+    job_write_info.stale = head_entry.stale || slot_mark[head_entry.slot];
     job_write_info.limit = stage_limit;
     job_write_info.plan = stage_plan;
   end
@@ -189,7 +191,7 @@ module acf_jobq_dispatch
     order_entry.job   = head_entry.invalid ? '0 : dispatch_job;
     order_entry.tag   = head_entry.tag;
     order_entry.slot  = head_entry.slot;
-    order_entry.stamp = head_entry.stamp;
+    order_entry.stale = head_entry.stale || slot_mark[head_entry.slot];
   end
 
 endmodule

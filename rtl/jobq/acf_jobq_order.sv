@@ -30,6 +30,8 @@ module acf_jobq_order
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
 
+    input logic [SLOT_COUNT-1:0] slot_mark,
+
     // Output unit
     output logic  done_valid,
     input  logic  done_ready,
@@ -74,7 +76,7 @@ module acf_jobq_order
       head.job,
       head_abort
   ) : invalid_record(
-      head.tag, head.slot, head.stamp
+      head.tag, head.slot, head.stale
   );
   assign skip = head_valid && head_dropped;
   assign load = head_ready && !head_dropped && (!done_valid || done_ready);
@@ -101,8 +103,12 @@ module acf_jobq_order
   end
 
   always_ff @(posedge clk) begin
-    if (order_push) begin
-      entries[write_index] <= order_entry;
+    for (int unsigned index = 0; index < ORDER_DEPTH; index++) begin
+      if (order_push && write_index == ORDER_INDEX_WIDTH'(index)) begin
+        entries[index] <= order_entry;
+      end else if (entry_valid[index] && slot_mark[entries[index].slot]) begin
+        entries[index].stale <= 1'b1;
+      end
     end
   end
 
@@ -135,12 +141,16 @@ module acf_jobq_order
     end
   end
 
-  // A record taken in the abort cycle is aborted by the output unit, not here
+  // A record taken in the abort cycle is aborted by the output unit, not here. A load takes the
+  // stale mark of its own cycle, which the table entry that the record is built from shows only
+  // from the next cycle.
   always_ff @(posedge clk) begin
     if (load) begin
-      done_rec <= head_rec;
+      done_rec <= stale_marked(head_rec, slot_mark);
     end else if (done_valid && !done_ready && done_abort) begin
-      done_rec <= aborted_record(done_rec);
+      done_rec <= aborted_record(stale_marked(done_rec, slot_mark));
+    end else if (done_valid && slot_mark[done_rec.slot]) begin
+      done_rec.stale <= 1'b1;
     end
   end
 

@@ -18,6 +18,8 @@ module acf_jobq_pending
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
 
+    input logic [SLOT_COUNT-1:0] slot_mark,
+
     output logic     head_valid,
     output pending_t head_entry,
     output logic     head_aborted,
@@ -83,10 +85,14 @@ module acf_jobq_pending
     end
   end
 
-  // Entry storage
+  // Entry storage, with stale marks on waiting entries
   always_ff @(posedge clk) begin
-    if (push_valid) begin
-      entries[write_index] <= push_entry;
+    for (int unsigned index = 0; index < PENDING_DEPTH; index++) begin
+      if (push_valid && write_index == PENDING_INDEX_WIDTH'(index)) begin
+        entries[index] <= push_entry;
+      end else if (occupied[index] && slot_mark[entries[index].slot]) begin
+        entries[index].stale <= 1'b1;
+      end
     end
   end
 

@@ -29,7 +29,7 @@ package acf_jobq_pkg;
     logic [TAG_WIDTH-1:0]  tag;
     logic [SLOT_WIDTH-1:0] slot;
     logic                  bank;
-    logic                  stamp;
+    logic                  stale;
   } pending_t;
 
   // Stage decision taken from the bound profile
@@ -51,7 +51,7 @@ package acf_jobq_pkg;
     logic [SLOT_WIDTH-1:0]  slot;
     logic                   bank;
     logic                   encode;
-    logic                   stamp;
+    logic                   stale;
     logic [LIMIT_WIDTH-1:0] limit;
     plan_t                  plan;
   } job_info_t;
@@ -126,7 +126,7 @@ package acf_jobq_pkg;
     logic [JOB_INDEX_WIDTH-1:0] job;
     logic [TAG_WIDTH-1:0]       tag;
     logic [SLOT_WIDTH-1:0]      slot;
-    logic                       stamp;
+    logic                       stale;
   } order_t;
 
   function automatic logic [PASS_WIDTH-1:0] pass_total(logic encode, logic three_reads);
@@ -186,7 +186,7 @@ package acf_jobq_pkg;
     rec.slot = info.slot;
     rec.bank = info.bank;
     rec.limit = info.limit;
-    rec.stamp = info.stamp;
+    rec.stale = info.stale;
     rec.status = STATUS_OK;
     rec.stage = STAGE_NONE;
     rec.source = SOURCE_NONE;
@@ -266,12 +266,12 @@ package acf_jobq_pkg;
 
   // Record of a command refused at admission
   function automatic done_t invalid_record(logic [TAG_WIDTH-1:0] tag, logic [SLOT_WIDTH-1:0] slot,
-                                           logic stamp);
+                                           logic stale);
     done_t rec;
     rec = '0;
     rec.tag = tag;
     rec.slot = slot;
-    rec.stamp = stamp;
+    rec.stale = stale;
     rec.status = STATUS_INVALID;
     rec.stage = STAGE_NONE;
     rec.source = SOURCE_NONE;

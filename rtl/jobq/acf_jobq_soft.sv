@@ -29,6 +29,8 @@ module acf_jobq_soft
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
 
+    input logic [SLOT_COUNT-1:0] slot_mark,
+
     input logic [ RESTART_WIDTH-1:0] restart_limit,
     input logic [CONTEXTS_WIDTH-1:0] contexts,
 
@@ -619,6 +621,7 @@ module acf_jobq_soft
       .event_pending  (event_pending),
       .abort_valid    (abort_valid),
       .abort_tag      (abort_tag),
+      .slot_mark      (slot_mark),
       .done_valid     (done_valid),
       .done_ready     (done_ready),
       .done_rec       (done_rec)

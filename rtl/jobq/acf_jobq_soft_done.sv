@@ -26,6 +26,8 @@ module acf_jobq_soft_done
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
 
+    input logic [SLOT_COUNT-1:0] slot_mark,
+
     // Output unit
     output logic  done_valid,
     input  logic  done_ready,
@@ -70,11 +72,14 @@ module acf_jobq_soft_done
     end
   end
 
+  // A load takes the stale mark of its own cycle, as the hard path's completion register does
   always_ff @(posedge clk) begin
     if (head_advance) begin
-      done_rec <= head_rec;
+      done_rec <= stale_marked(head_rec, slot_mark);
     end else if (done_valid && !done_ready && done_abort) begin
-      done_rec <= aborted_record(done_rec);
+      done_rec <= aborted_record(stale_marked(done_rec, slot_mark));
+    end else if (done_valid && slot_mark[done_rec.slot]) begin
+      done_rec.stale <= 1'b1;
     end
   end
 

@@ -36,6 +36,8 @@ module acf_jobq_table
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
 
+    input logic [SLOT_COUNT-1:0] slot_mark,
+
     // Completion handshakes of bound jobs
     input logic [PATH_COUNT-1:0]                      job_free_valid,
     input logic [PATH_COUNT-1:0][JOB_INDEX_WIDTH-1:0] job_free,
@@ -113,11 +115,14 @@ module acf_jobq_table
     end
   end
 
-  // Fixed fields and error counts
+  // Fixed fields, stale marks and error counts. An entry is busy until its completion handshake,
+  // so its mark covers the whole life of the job after dispatch.
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
       if (job_write && job_write_index == JOB_INDEX_WIDTH'(index)) begin
         job_info[index] <= job_write_info;
+      end else if (job_busy[index] && slot_mark[job_info[index].slot]) begin
+        job_info[index].stale <= 1'b1;
       end
       if (hard_verdict_valid && hard_verdict_job == JOB_INDEX_WIDTH'(index)) begin
         job_corrected[index] <= hard_verdict_corrected;

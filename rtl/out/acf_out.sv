@@ -45,7 +45,7 @@ module acf_out
     acf_stat_if.out        stat,
     acf_state_error_if.out state_error,
     acf_track_if.out       track,
-    acf_stamp_if.out       stamp
+    acf_stale_if.out       stale
 );
 
   localparam int unsigned PREFETCH_DEPTH = 4;
@@ -135,6 +135,7 @@ module acf_out
   logic       [    BEAT_COUNT_WIDTH-1:0] incoming_words;
   logic                                  abort_incoming;
   logic                                  abort_held;
+  logic       [          SLOT_COUNT-1:0] track_mark;
 
   assign streaming = state == OUT_STREAM;
   // Out of reset since the last edge. Record intake uses this flag rather than rst_n, so that the
@@ -187,14 +188,18 @@ module acf_out
     end
   end
 
+  // The record is live until its completion handshake, so offset writes of its slot mark it stale
+  // while it streams and waits, and a take keeps the mark of its own cycle
   always_ff @(posedge clk) begin
     if (take) begin
-      record <= abort_incoming ? make_aborted(incoming) : incoming;
+      record <= stale_marked(abort_incoming ? make_aborted(incoming) : incoming, track_mark);
       record_path <= pick_soft ? PATH_SOFT : PATH_HARD;
       record_words <= abort_incoming ? '0 : incoming_words;
     end else if (abort_held) begin
-      record <= make_aborted(record);
+      record <= make_aborted(stale_marked(record, track_mark));
       record_words <= '0;
+    end else if (state != OUT_IDLE && track_mark[record.slot]) begin
+      record.stale <= 1'b1;
     end
   end
 
@@ -358,7 +363,6 @@ module acf_out
   offset_t                       offset_write_value;
   offset_t      [SLOT_COUNT-1:0] track_offset;
   accumulator_t [SLOT_COUNT-1:0] track_accumulator;
-  logic         [SLOT_COUNT-1:0] track_stamp;
   logic                          track_at_bound;
 
   acf_out_track u_track (
@@ -369,7 +373,7 @@ module acf_out
       .cpl_stage         (record.stage),
       .cpl_slot          (record.slot),
       .cpl_limit         (record.limit),
-      .cpl_stamp         (record.stamp),
+      .cpl_stale         (record.stale),
       .cpl_corrected     (record.corrected),
       .cpl_up            (record.up),
       .offset_write      (offset_write),
@@ -378,13 +382,13 @@ module acf_out
       .track             (track),
       .offset            (track_offset),
       .accumulator       (track_accumulator),
-      .stamp             (track_stamp),
+      .mark              (track_mark),
       .at_bound          (track_at_bound)
   );
 
   // Zero from the first cycle of a reset, before the tracker's registers have seen it
   assign read_offset = rst_n ? track_offset : '0;
-  assign stamp.stamp = track_stamp;
+  assign stale.mark  = track_mark;
 
   acf_out_regs u_regs (
       .clk               (clk),

@@ -1,8 +1,9 @@
 // Read-threshold tracker. A completion is registered, and in the next cycle an OK decode with a
-// nonzero limit and its slot's current write stamp adds up minus down to the slot's accumulator,
-// stepping the offset by one and restarting the accumulator once the sum reaches the limit. Every
-// offset is stored under a Hamming code and rewritten each cycle from its corrected value, clamped
-// to the cycle's bound. A software write of an offset wins over an update of the same slot.
+// nonzero limit that no offset write of its slot has made stale adds up minus down to the slot's
+// accumulator, stepping the offset by one and restarting the accumulator once the sum reaches the
+// limit. Every offset is stored under a Hamming code and rewritten each cycle from its corrected
+// value, clamped to the cycle's bound. A software write of an offset wins over an update of the
+// same slot.
 module acf_out_track
   import acf_pkg::*;
 (
@@ -15,7 +16,7 @@ module acf_out_track
     input stage_e                        cpl_stage,
     input logic    [     SLOT_WIDTH-1:0] cpl_slot,
     input logic    [    LIMIT_WIDTH-1:0] cpl_limit,
-    input logic                          cpl_stamp,
+    input logic                          cpl_stale,
     input logic    [BIT_COUNT_WIDTH-1:0] cpl_corrected,
     input logic    [BIT_COUNT_WIDTH-1:0] cpl_up,
 
@@ -29,7 +30,7 @@ module acf_out_track
 
     output offset_t      [SLOT_COUNT-1:0] offset,
     output accumulator_t [SLOT_COUNT-1:0] accumulator,
-    output logic         [SLOT_COUNT-1:0] stamp,
+    output logic         [SLOT_COUNT-1:0] mark,
     output logic                          at_bound
 );
 
@@ -44,19 +45,28 @@ module acf_out_track
   (* keep *)
   logic         [SLOT_COUNT-1:0][OFFSET_CODE_WIDTH-1:0] offset_code_q;
   accumulator_t [SLOT_COUNT-1:0]                        accumulator_q;
-  logic         [SLOT_COUNT-1:0]                        stamp_q;
+
+  // Offset writes per slot
+  logic         [SLOT_COUNT-1:0]                        slot_write;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
+      slot_write[slot] = offset_write && offset_write_slot == SLOT_WIDTH'(slot);
+    end
+  end
 
   // Completion event. Up minus down is 2 * up - corrected, and the two limit compares are taken
   // as signs of sums with the limit folded in before the event register, so the update cycle adds
-  // once and selects.
-  logic                                                 event_valid;
-  logic                                                 event_feed;
-  logic         [SLOT_WIDTH-1:0]                        event_slot;
-  logic                                                 event_stamp;
-  accumulator_t                                         event_delta;
-  accumulator_t                                         event_high;
-  accumulator_t                                         event_low;
-  accumulator_t                                         handshake_delta;
+  // once and selects. The job is still live in its handshake cycle, so a write of its slot in that
+  // cycle makes it stale too.
+  logic                          event_valid;
+  logic                          event_feed;
+  logic         [SLOT_WIDTH-1:0] event_slot;
+  logic                          event_stale;
+  accumulator_t                  event_delta;
+  accumulator_t                  event_high;
+  accumulator_t                  event_low;
+  accumulator_t                  handshake_delta;
 
   assign handshake_delta = accumulator_t'({cpl_up, 1'b0}) - accumulator_t'(cpl_corrected);
 
@@ -72,7 +82,7 @@ module acf_out_track
     if (cpl_handshake) begin
       event_feed  <= cpl_status == STATUS_OK && cpl_stage != STAGE_NONE && cpl_limit != '0;
       event_slot  <= cpl_slot;
-      event_stamp <= cpl_stamp;
+      event_stale <= cpl_stale || slot_write[cpl_slot];
       event_delta <= handshake_delta;
       event_high  <= handshake_delta - accumulator_t'(cpl_limit);
       event_low   <= handshake_delta + accumulator_t'(cpl_limit) - accumulator_t'(1);
@@ -89,7 +99,7 @@ module acf_out_track
   logic         step_up;
   logic         step_down;
 
-  assign update = event_valid && event_feed && event_stamp == stamp_q[event_slot];
+  assign update = event_valid && event_feed && !event_stale;
   assign accumulator_read = accumulator_q[event_slot];
   assign sum = accumulator_read + event_delta;
   assign high_margin = sum_t'(accumulator_read) + sum_t'(event_high);
@@ -179,7 +189,6 @@ module acf_out_track
   offset_t      [SLOT_COUNT-1:0] offset_next;
   offset_code_t [SLOT_COUNT-1:0] code_next;
   accumulator_t [SLOT_COUNT-1:0] accumulator_next;
-  logic         [SLOT_COUNT-1:0] slot_write;
   logic         [SLOT_COUNT-1:0] slot_update;
   logic         [SLOT_COUNT-1:0] slot_up;
   logic         [SLOT_COUNT-1:0] slot_down;
@@ -187,7 +196,6 @@ module acf_out_track
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
-      slot_write[slot] = offset_write && offset_write_slot == SLOT_WIDTH'(slot);
       slot_update[slot] = update && event_slot == SLOT_WIDTH'(slot) && !slot_write[slot];
       slot_up[slot] = slot_update[slot] && step_up;
       slot_down[slot] = slot_update[slot] && step_down;
@@ -226,17 +234,15 @@ module acf_out_track
       end
       offset <= '0;
       accumulator_q <= '0;
-      stamp_q <= '0;
     end else begin
       offset_code_q <= code_next;
       offset <= offset_next;
       accumulator_q <= accumulator_next;
-      stamp_q <= stamp_q ^ slot_write;
     end
   end
 
   assign accumulator = accumulator_q;
-  assign stamp = stamp_q;
+  assign mark = slot_write;
   assign at_bound = |slot_at_bound;
 
 endmodule

@@ -360,10 +360,18 @@ package acf_pkg;
     logic [SLOT_WIDTH-1:0]      slot;
     logic                       bank;
     logic [LIMIT_WIDTH-1:0]     limit;
-    logic                       stamp;
+    logic                       stale;
     source_e                    source;
     logic [BIT_COUNT_WIDTH-1:0] bit_count;
   } done_t;
+
+  // A record as it stands after an offset write of its slot
+  function automatic done_t stale_marked(done_t rec, logic [SLOT_COUNT-1:0] mark);
+    done_t result;
+    result = rec;
+    result.stale = rec.stale || mark[rec.slot];
+    return result;
+  endfunction
 
   // SRAM regions: one per in-flight job, 32 words of 32 bits
   localparam int unsigned SRAM_DEPTH = 256;

@@ -67,7 +67,7 @@ module acf_top
   acf_pass_if pass ();
   acf_stat_if stat ();
   acf_track_if track ();
-  acf_stamp_if offset_stamp ();
+  acf_stale_if stale_mark ();
   acf_word_if hard_words ();
   acf_word_if enc_words ();
   acf_word_if syn_words ();
@@ -158,7 +158,7 @@ module acf_top
       .acc_parity  (acc_parity.sink),
       .bit_parity  (bit_parity.sink),
       .state_error (state_error.jobq),
-      .stamp       (offset_stamp.jobq)
+      .stale       (stale_mark.jobq)
   );
 
   acf_soft u_soft (
@@ -293,7 +293,7 @@ module acf_top
       .stat          (stat.out),
       .state_error   (state_error.out),
       .track         (track.out),
-      .stamp         (offset_stamp.out)
+      .stale         (stale_mark.out)
   );
 
 endmodule
