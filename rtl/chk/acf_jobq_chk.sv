@@ -21,21 +21,24 @@ module acf_jobq_chk
     input logic [ SLOT_WIDTH-1:0] release_slot,
     input logic                   release_bank,
     input logic [  TAG_COUNT-1:0] tag_live,
-    input logic [ SLOT_COUNT-1:0] slot_stamp,
+    input logic [ SLOT_COUNT-1:0] slot_mark,
 
     // Queues
-    input logic                             push_valid,
-    input logic                             pop,
-    input logic                             head_valid,
+    input logic                              push_valid,
+    input logic                              pop,
+    input logic                              head_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input pending_t                         head_entry,
+    input pending_t                          head_entry,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                             pending_full,
-    input logic     [PENDING_INDEX_WIDTH:0] pending_count,
-    input logic     [    JOB_INDEX_WIDTH:0] flight_count,
-    input logic                             order_push,
-    input logic                             order_full,
-    input logic     [     FLIGHT_COUNT-1:0] job_busy,
+    input logic                              pending_full,
+    input logic      [PENDING_INDEX_WIDTH:0] pending_count,
+    input logic      [    JOB_INDEX_WIDTH:0] flight_count,
+    input logic                              order_push,
+    input logic                              order_full,
+    input logic      [     FLIGHT_COUNT-1:0] job_busy,
+    // verilator lint_off UNUSEDSIGNAL
+    input job_info_t [     FLIGHT_COUNT-1:0] job_info,
+    // verilator lint_on UNUSEDSIGNAL
 
     input logic                 abort_valid,
     input logic [TAG_WIDTH-1:0] abort_tag,
@@ -405,34 +408,46 @@ module acf_jobq_chk
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_due |-> ##[0:4] dispatch_valid)
   else failed("a_dispatch_offer");
 
-  // Tracking fields. A bound job carries the stamp bit of its admission cycle and the limit of
-  // the profile read that gave its stage decision. An INVALID command keeps its stamp bit, and
-  // its records leave in admission order.
+  // Tracking fields. A bound job carries the limit of the profile read that gave its stage
+  // decision, and INVALID records leave in admission order with a limit of zero. Every job is
+  // marked stale by an accepted offset write of its slot in any cycle from its command handshake
+  // on, the cycle of the handshake included, and the mark never clears while the job is live.
   localparam int unsigned INVALID_DEPTH = 32;
   localparam int unsigned INVALID_INDEX_WIDTH = $clog2(INVALID_DEPTH);
 
-  logic [          TAG_COUNT-1:0]                  stamp_of_tag;
+  logic [          TAG_COUNT-1:0]                  stale_of_tag;
+  logic [          TAG_COUNT-1:0][ SLOT_WIDTH-1:0] slot_of_tag;
   logic [        LIMIT_WIDTH-1:0]                  offer_limit;
   logic [       FLIGHT_COUNT-1:0][LIMIT_WIDTH-1:0] limit_of_job;
-  logic [      INVALID_DEPTH-1:0]                  invalid_stamp;
+  logic [      INVALID_DEPTH-1:0]                  invalid_stale;
+  logic [      INVALID_DEPTH-1:0][ SLOT_WIDTH-1:0] invalid_slot;
   logic [INVALID_INDEX_WIDTH-1:0]                  invalid_write;
   logic [INVALID_INDEX_WIDTH-1:0]                  invalid_read;
 
+  // Entries outside the INVALID queue are marked too, and a push overwrites them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       invalid_write <= '0;
       invalid_read  <= '0;
     end else begin
+      for (int unsigned index = 0; index < INVALID_DEPTH; index++) begin
+        if (slot_mark[invalid_slot[index]]) invalid_stale[index] <= 1'b1;
+      end
       if (push_valid && !admit_valid) begin
-        invalid_stamp[invalid_write] <= slot_stamp[cmd_slot];
+        invalid_stale[invalid_write] <= slot_mark[cmd_slot];
+        invalid_slot[invalid_write] <= cmd_slot;
         invalid_write <= invalid_write + 1'b1;
       end
       if (done_valid && done_ready && !done_rec.bound) begin
         invalid_read <= invalid_read + 1'b1;
       end
     end
+    for (int unsigned tag = 0; tag < TAG_COUNT; tag++) begin
+      if (owner[tag] && slot_mark[slot_of_tag[tag]]) stale_of_tag[tag] <= 1'b1;
+    end
     if (admit_valid) begin
-      stamp_of_tag[cmd_tag] <= slot_stamp[cmd_slot];
+      stale_of_tag[cmd_tag] <= slot_mark[cmd_slot];
+      slot_of_tag[cmd_tag]  <= cmd_slot;
     end
     if (dispatch_rsp_valid && !dispatch_valid) begin
       offer_limit <= profile_unpack(profile_rsp_words).limit;
@@ -442,17 +457,48 @@ module acf_jobq_chk
     end
   end
 
-  a_done_stamp :
+  a_done_tracking :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid |-> done_rec.bound ? done_rec.stamp == stamp_of_tag[done_rec.tag] &&
+    done_valid |-> done_rec.bound ? done_rec.stale == stale_of_tag[done_rec.tag] &&
         done_rec.limit == limit_of_job[done_rec.job] :
-        done_rec.stamp == invalid_stamp[invalid_read] && done_rec.limit == '0)
-  else failed("a_done_stamp");
-  a_soft_stamp :
+        done_rec.stale == invalid_stale[invalid_read] && done_rec.limit == '0)
+  else failed("a_done_tracking");
+  a_soft_tracking :
   assert property (@(posedge clk) disable iff (!rst_n)
-    soft_done_valid |-> soft_done_rec.stamp == stamp_of_tag[soft_done_rec.tag] &&
+    soft_done_valid |-> soft_done_rec.stale == stale_of_tag[soft_done_rec.tag] &&
         soft_done_rec.limit == limit_of_job[soft_done_rec.job])
-  else failed("a_soft_stamp");
+  else failed("a_soft_tracking");
+  a_head_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid && !head_entry.invalid |-> head_entry.stale == stale_of_tag[head_entry.tag])
+  else failed("a_head_stale");
+
+  a_done_stale_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && !done_ready && done_rec.stale |=> done_rec.stale)
+  else failed("a_done_stale_kept");
+  a_soft_stale_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_done_valid && !soft_done_ready && soft_done_rec.stale |=> soft_done_rec.stale)
+  else failed("a_soft_stale_kept");
+
+  for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_job_stale
+    logic freed;
+
+    assign freed = (hard_complete_valid && hard_complete_rec.bound &&
+                    hard_complete_rec.job == JOB_INDEX_WIDTH'(job)) ||
+        (soft_complete_valid && soft_complete_rec.bound &&
+         soft_complete_rec.job == JOB_INDEX_WIDTH'(job));
+
+    a_table_stale :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_busy[job] |-> job_info[job].stale == stale_of_tag[job_info[job].tag])
+    else failed($sformatf("a_table_stale job %0d", job));
+    a_table_stale_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_busy[job] && job_info[job].stale && !freed |=> job_info[job].stale)
+    else failed($sformatf("a_table_stale_kept job %0d", job));
+  end
 
   // Up counts are part of the corrected count, and only an OK decode has one
   a_done_up :

@@ -51,15 +51,16 @@ module acf_out_chk
     input logic                              error_bit_phase,
 
     // Register accesses and the tracker
-          acf_stat_if.out                                stat,
-          acf_track_if.out                               track,
-    input logic                                          cpl_handshake,
+          acf_stat_if.out                                     stat,
+          acf_track_if.out                                    track,
+    input logic                                               cpl_handshake,
     input logic            [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] read_offset,
-    input logic                                          offset_write,
-    input logic            [             SLOT_WIDTH-1:0] offset_write_slot,
-    input offset_t                                       offset_write_value,
-    input accumulator_t    [             SLOT_COUNT-1:0] track_accumulator,
-    input logic                                          track_at_bound
+    input logic                                               offset_write,
+    input logic            [                  SLOT_WIDTH-1:0] offset_write_slot,
+    input offset_t                                            offset_write_value,
+    input accumulator_t    [                  SLOT_COUNT-1:0] track_accumulator,
+    input logic                                               track_at_bound,
+    input logic            [                  SLOT_COUNT-1:0] track_mark
 );
 
   // Failures seen, read by unit testbenches
@@ -211,6 +212,37 @@ module acf_out_chk
   else begin
     failures++;
     $error("state parity error reported in context %0d", error_context);
+  end
+
+  // Stale marks of the held record: taken with the mark of the take cycle, set by a write of its
+  // slot while it streams or waits for its handshake, and never cleared before the handshake
+  logic taken_stale;
+
+  always_ff @(posedge clk) begin
+    taken_stale <= incoming.stale || track_mark[incoming.slot];
+  end
+
+  a_record_stale_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> record.stale == taken_stale)
+  else begin
+    failures++;
+    $error("record took stale mark %0d", record.stale);
+  end
+
+  a_record_stale_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (streaming || cpl_valid) && !take && track_mark[record.slot] |=> record.stale)
+  else begin
+    failures++;
+    $error("offset write of slot %0d left its held record unmarked", record.slot);
+  end
+
+  a_record_stale_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (streaming || cpl_valid) && !take && record.stale |=> record.stale)
+  else begin
+    failures++;
+    $error("stale mark of the held record cleared before its handshake");
   end
 
   // Record intake
@@ -442,8 +474,8 @@ module acf_out_chk
     if (up_access) begin
       read_expected <= up_shadow[up_access_slot];
     end else if (offset_access) begin
-      read_expected <=
-          sign_extend_offset(offset_t'(read_offset[access_slot*READ_OFFSET_WIDTH+:READ_OFFSET_WIDTH]));
+      read_expected <= sign_extend_offset(
+          offset_t'(read_offset[access_slot*READ_OFFSET_WIDTH+:READ_OFFSET_WIDTH]));
     end else if (accumulator_access) begin
       read_expected <= sign_extend_accumulator(track_accumulator[access_slot]);
     end else begin

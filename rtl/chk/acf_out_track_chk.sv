@@ -10,7 +10,7 @@ module acf_out_track_chk
     input stage_e                                                       cpl_stage,
     input logic            [     SLOT_WIDTH-1:0]                        cpl_slot,
     input logic            [    LIMIT_WIDTH-1:0]                        cpl_limit,
-    input logic                                                         cpl_stamp,
+    input logic                                                         cpl_stale,
     input logic            [BIT_COUNT_WIDTH-1:0]                        cpl_corrected,
     input logic            [BIT_COUNT_WIDTH-1:0]                        cpl_up,
     input logic                                                         offset_write,
@@ -19,7 +19,7 @@ module acf_out_track_chk
           acf_track_if.out                                              track,
     input offset_t         [     SLOT_COUNT-1:0]                        offset,
     input accumulator_t    [     SLOT_COUNT-1:0]                        accumulator,
-    input logic            [     SLOT_COUNT-1:0]                        stamp,
+    input logic            [     SLOT_COUNT-1:0]                        mark,
     input logic                                                         at_bound,
     input logic            [     SLOT_COUNT-1:0][OFFSET_CODE_WIDTH-1:0] offset_code_q
 );
@@ -61,7 +61,7 @@ module acf_out_track_chk
   logic                       seen_ok_decode;
   logic [    LIMIT_WIDTH-1:0] seen_limit;
   logic [     SLOT_WIDTH-1:0] seen_slot;
-  logic                       seen_stamp;
+  logic                       seen_stale;
   logic [BIT_COUNT_WIDTH-1:0] seen_up;
   logic [BIT_COUNT_WIDTH-1:0] seen_corrected;
 
@@ -75,7 +75,7 @@ module acf_out_track_chk
       seen_ok_decode <= cpl_status == STATUS_OK && cpl_stage != STAGE_NONE;
       seen_limit <= cpl_limit;
       seen_slot <= cpl_slot;
-      seen_stamp <= cpl_stamp;
+      seen_stale <= cpl_stale || (offset_write && offset_write_slot == cpl_slot);
       seen_up <= cpl_up;
       seen_corrected <= cpl_corrected;
     end
@@ -83,7 +83,6 @@ module acf_out_track_chk
 
   // Update of the cycle
   logic seen_feed;
-  logic seen_current;
   logic update;
   logic written;
   int   sum;
@@ -94,8 +93,7 @@ module acf_out_track_chk
   int   result;
 
   assign seen_feed = seen_valid && seen_ok_decode && seen_limit != '0;
-  assign seen_current = seen_stamp == stamp[seen_slot];
-  assign update = seen_feed && seen_current;
+  assign update = seen_feed && !seen_stale;
   assign written = offset_write && offset_write_slot == seen_slot;
   assign limit = int'(seen_limit);
   assign sum = int'(accumulator[seen_slot]) + 2 * int'(seen_up) - int'(seen_corrected);
@@ -111,12 +109,12 @@ module acf_out_track_chk
   int                            bound_q;
   offset_t      [SLOT_COUNT-1:0] offset_q;
   accumulator_t [SLOT_COUNT-1:0] accumulator_q;
-  logic         [SLOT_COUNT-1:0] stamp_q;
   logic         [SLOT_COUNT-1:0] write_q;
   offset_t                       write_value_q;
   logic         [SLOT_COUNT-1:0] update_q;
   logic         [SLOT_COUNT-1:0] step_up_q;
   logic         [SLOT_COUNT-1:0] step_down_q;
+  logic         [SLOT_COUNT-1:0] stale_q;
   int                            sum_q;
 
   always_ff @(posedge clk) begin
@@ -124,7 +122,6 @@ module acf_out_track_chk
     bound_q <= cycle_bound;
     offset_q <= offset;
     accumulator_q <= accumulator;
-    stamp_q <= stamp;
     write_value_q <= offset_write_value;
     sum_q <= sum;
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
@@ -132,6 +129,7 @@ module acf_out_track_chk
       update_q[slot] <= update && !written && seen_slot == SLOT_WIDTH'(slot);
       step_up_q[slot] <= step_up && seen_slot == SLOT_WIDTH'(slot);
       step_down_q[slot] <= step_down && seen_slot == SLOT_WIDTH'(slot);
+      stale_q[slot] <= seen_valid && seen_stale && seen_slot == SLOT_WIDTH'(slot);
     end
   end
 
@@ -166,6 +164,21 @@ module acf_out_track_chk
   else begin
     failures++;
     $error("at-bound pulse without a step");
+  end
+
+  a_stale_no_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) seen_valid && seen_stale |-> !at_bound)
+  else begin
+    failures++;
+    $error("at-bound pulse for a stale completion of slot %0d", seen_slot);
+  end
+
+  a_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark == (offset_write ? SLOT_COUNT'(1) << offset_write_slot : '0))
+  else begin
+    failures++;
+    $error("write marks %b for a write of slot %0d", mark, offset_write_slot);
   end
 
   a_at_bound_exact :
@@ -242,15 +255,29 @@ module acf_out_track_chk
              offset[slot]);
     end
 
-    a_step_result :
+    // Step direction and the accumulator after an update
+    a_step_up :
     assert property (@(posedge clk) disable iff (!rst_n)
-        running_q && (step_up_q[slot] || step_down_q[slot]) |->
+        running_q && !write_q[slot] && step_up_q[slot] |->
         int'(offset[slot]) == clamp(
-        int'(offset_q[slot]) + (step_up_q[slot] ? 1 : -1), bound_q
-    ))
+        int'(offset_q[slot]) + 1, bound_q
+    ) && accumulator[slot] == '0)
     else begin
       failures++;
-      $error("slot %0d: step from %0d gave %0d", slot, offset_q[slot], offset[slot]);
+      $error("slot %0d: step up from %0d gave %0d, accumulator %0d", slot, offset_q[slot],
+             offset[slot], accumulator[slot]);
+    end
+
+    a_step_down :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_q && !write_q[slot] && step_down_q[slot] |->
+        int'(offset[slot]) == clamp(
+        int'(offset_q[slot]) - 1, bound_q
+    ) && accumulator[slot] == '0)
+    else begin
+      failures++;
+      $error("slot %0d: step down from %0d gave %0d, accumulator %0d", slot, offset_q[slot],
+             offset[slot], accumulator[slot]);
     end
 
     a_write_result :
@@ -262,14 +289,35 @@ module acf_out_track_chk
              offset[slot], accumulator[slot]);
     end
 
-    a_accumulator_result :
+    a_accumulator_sum :
     assert property (@(posedge clk) disable iff (!rst_n)
-        running_q && !write_q[slot] |->
-        int'(accumulator[slot]) == (step_up_q[slot] || step_down_q[slot] ? 0 :
-                                    update_q[slot] ? sum_q : int'(accumulator_q[slot])))
+        running_q && !write_q[slot] && update_q[slot] && !step_up_q[slot] && !step_down_q[slot]
+        |-> int'(accumulator[slot]) == sum_q)
     else begin
       failures++;
-      $error("slot %0d: accumulator %0d after %0d", slot, accumulator[slot], accumulator_q[slot]);
+      $error("slot %0d: accumulator %0d after a sum of %0d", slot, accumulator[slot], sum_q);
+    end
+
+    a_accumulator_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_q && !write_q[slot] && !update_q[slot] |-> accumulator[slot] == accumulator_q[slot])
+    else begin
+      failures++;
+      $error("slot %0d: accumulator %0d after %0d without an update", slot, accumulator[slot],
+             accumulator_q[slot]);
+    end
+
+    // A stale completion changes neither the offset nor the accumulator of its slot
+    a_stale_no_change :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running_q && !write_q[slot] && stale_q[slot] |->
+        accumulator[slot] == accumulator_q[slot] && int'(offset[slot]) == clamp(
+        int'(offset_q[slot]), bound_q
+    ))
+    else begin
+      failures++;
+      $error("slot %0d: stale completion moved offset %0d to %0d, accumulator %0d to %0d", slot,
+             offset_q[slot], offset[slot], accumulator_q[slot], accumulator[slot]);
     end
 
     a_accumulator_range :
@@ -280,17 +328,9 @@ module acf_out_track_chk
       $error("slot %0d: accumulator %0d", slot, accumulator[slot]);
     end
 
-    a_stamp_on_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        running_q |-> stamp[slot] == (stamp_q[slot] ^ write_q[slot]))
-    else begin
-      failures++;
-      $error("slot %0d: stamp changed without a write, or a write kept it", slot);
-    end
-
     a_reset_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !running_q |-> offset[slot] == '0 && accumulator[slot] == '0 && !stamp[slot])
+        !running_q |-> offset[slot] == '0 && accumulator[slot] == '0)
     else begin
       failures++;
       $error("slot %0d: not zero after reset", slot);
@@ -317,7 +357,11 @@ module acf_out_track_chk
   ));
 
   c_stale_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) seen_feed && !seen_current);
+  cover property (@(posedge clk) disable iff (!rst_n) seen_feed && seen_stale);
+
+  c_stale_by_handshake_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_handshake && !cpl_stale && offset_write && offset_write_slot == cpl_slot);
 
   c_write_meets_update :
   cover property (@(posedge clk) disable iff (!rst_n) update && written);

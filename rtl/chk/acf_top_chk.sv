@@ -41,7 +41,8 @@ module acf_top_chk
     acf_done_if     soft_done,
 
     input logic [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] read_offset,
-    acf_track_if track
+    acf_track_if track,
+    acf_stale_if stale_mark
 );
 
   localparam int unsigned TAG_COUNT = 1 << TAG_WIDTH;
@@ -413,6 +414,79 @@ module acf_top_chk
     assert property (@(posedge clk) disable iff (!rst_n) offset <= bound && offset >= -bound)
     else fail($sformatf("a_offset_within_bound slot %0d", slot));
   end
+
+  // Stale completions. We count the accepted offset writes of its slot that each owner meets from
+  // its admission cycle on, up to two. The record's mark must be set exactly when that count is
+  // not zero, and a completion with a write in its own cycle is stale as well.
+  logic [TAG_COUNT-1:0][1:0] writes_met;
+  logic                      completed_live;
+  logic [          1:0]      writes_at_completion;
+  logic                      stale_completion;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned tag = 0; tag < TAG_COUNT; tag++) begin
+      if (outstanding[tag] && stale_mark.mark[bound_slot[tag]] && writes_met[tag] != 2'd2) begin
+        writes_met[tag] <= writes_met[tag] + 2'd1;
+      end
+    end
+    if (admitted) writes_met[cmd_tag] <= {1'b0, stale_mark.mark[admit.admit_slot]};
+  end
+
+  assign completed_live = completed_valid && completed.owner;
+  assign writes_at_completion = writes_met[completed.tag] == 2'd2 ? 2'd2 :
+      writes_met[completed.tag] + {1'b0, stale_mark.mark[completed.slot]};
+  assign stale_completion = completed_live && writes_at_completion != '0;
+
+  a_stale_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   completed_live |-> completed.stale == (writes_met[completed.tag] != '0))
+  else fail("a_stale_exact");
+
+  // Seen at the port, a stale completion leaves its slot's offset alone in its update cycle,
+  // apart from the clamp of a bound write. A write of the slot in that cycle takes the offset.
+  logic                              stale_update;
+  logic        [     SLOT_WIDTH-1:0] stale_slot;
+  logic                              stale_kept;
+  logic        [     SLOT_WIDTH-1:0] kept_slot;
+  logic signed [READ_OFFSET_WIDTH:0] kept_offset;
+  logic signed [READ_OFFSET_WIDTH:0] kept_bound;
+  logic signed [READ_OFFSET_WIDTH:0] offset_now;
+
+  function automatic logic signed [READ_OFFSET_WIDTH:0] slot_offset(
+      logic [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] offsets, logic [SLOT_WIDTH-1:0] slot);
+    return (READ_OFFSET_WIDTH + 1)'(offset_t'(offsets[slot*READ_OFFSET_WIDTH+:READ_OFFSET_WIDTH]));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    stale_update <= rst_n && stale_completion;
+    stale_slot <= completed.slot;
+    stale_kept <= rst_n && stale_update && !stale_mark.mark[stale_slot];
+    kept_slot <= stale_slot;
+    kept_offset <= slot_offset(read_offset, stale_slot);
+    kept_bound <= signed'((READ_OFFSET_WIDTH + 1)'(track.bound_write ? track.bound_value :
+                                                                      track.bound));
+  end
+
+  assign offset_now = slot_offset(read_offset, kept_slot);
+
+  a_stale_offset_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stale_kept |-> offset_now == (kept_offset > kept_bound ? kept_bound :
+                                                 kept_offset < -kept_bound ? -kept_bound :
+                                                 kept_offset))
+  else fail("a_stale_offset_kept");
+
+  // Writes meeting live jobs
+  c_stale_two_writes :
+  cover property (@(posedge clk) disable iff (!rst_n) completed_live && writes_at_completion == 2'd2);
+
+  c_stale_write_at_completion :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  completed_live && stale_mark.mark[completed.slot] && !completed.stale &&
+                  completed.status == STATUS_OK && completed.limit != '0);
+
+  c_stale_write_at_admission :
+  cover property (@(posedge clk) disable iff (!rst_n) admitted && stale_mark.mark[admit.admit_slot]);
 
 endmodule
 
