@@ -24,7 +24,7 @@ module track_tb;
   stage_e cpl_stage;
   logic [SLOT_WIDTH-1:0] cpl_slot;
   logic [LIMIT_WIDTH-1:0] cpl_limit;
-  logic cpl_stamp;
+  logic cpl_stale;
   logic [BIT_COUNT_WIDTH-1:0] cpl_corrected;
   logic [BIT_COUNT_WIDTH-1:0] cpl_up;
   logic offset_write;
@@ -32,7 +32,7 @@ module track_tb;
   offset_t offset_write_value;
   offset_t [SLOT_COUNT-1:0] offset;
   accumulator_t [SLOT_COUNT-1:0] accumulator;
-  logic [SLOT_COUNT-1:0] stamp;
+  logic [SLOT_COUNT-1:0] mark;
   logic at_bound;
 
   acf_track_if track ();
@@ -45,7 +45,7 @@ module track_tb;
       .cpl_stage         (cpl_stage),
       .cpl_slot          (cpl_slot),
       .cpl_limit         (cpl_limit),
-      .cpl_stamp         (cpl_stamp),
+      .cpl_stale         (cpl_stale),
       .cpl_corrected     (cpl_corrected),
       .cpl_up            (cpl_up),
       .offset_write      (offset_write),
@@ -54,7 +54,7 @@ module track_tb;
       .track             (track.out),
       .offset            (offset),
       .accumulator       (accumulator),
-      .stamp             (stamp),
+      .mark              (mark),
       .at_bound          (at_bound)
   );
 
@@ -76,15 +76,30 @@ module track_tb;
   // Reference tracker. The bound register is the bench's own, as acf_regs would hold it.
   int model_offset[SLOT_COUNT];
   int model_accumulator[SLOT_COUNT];
-  bit model_stamp[SLOT_COUNT];
   int model_bound;
+
+  // Jobs as job tracking would hold them. A job is live from its admission cycle up to and
+  // including its completion handshake, and every accepted offset write of its slot in that time
+  // makes it stale. The completion port carries the marks of the cycles before the handshake.
+  typedef struct {
+    int slot;
+    bit stale;
+    int writes;
+    bit marked_at_admission;
+  } job_t;
+
+  localparam int JOB_LIMIT = 24;
+
+  job_t live_jobs[$];
+  int completing;
+  int admitting_slot;
 
   // The completion of the cycle before, which the tracker acts on now
   bit event_valid;
   bit event_ok_decode;
   int event_slot;
   int event_limit;
-  bit event_stamp;
+  bit event_stale;
   int event_up;
   int event_corrected;
 
@@ -99,6 +114,9 @@ module track_tb;
   int cover_limit_zero;
   int cover_at_bound;
   int cover_upset_step;
+  int cover_two_writes;
+  int cover_write_at_handshake;
+  int cover_write_at_admission;
   int upsets;
   int upset_cycles;
 
@@ -116,10 +134,12 @@ module track_tb;
     foreach (model_offset[slot]) begin
       model_offset[slot] = 0;
       model_accumulator[slot] = 0;
-      model_stamp[slot] = 1'b0;
     end
     model_bound = int'(BOUND_RESET);
     event_valid = 1'b0;
+    live_jobs.delete();
+    completing = -1;
+    admitting_slot = -1;
   endfunction
 
   // One clock edge of the tracker with the inputs of the cycle. Returns whether the cycle's step
@@ -143,7 +163,7 @@ module track_tb;
     if (event_valid && event_ok_decode) begin
       if (event_limit == 0) begin
         cover_limit_zero++;
-      end else if (event_stamp != model_stamp[event_slot]) begin
+      end else if (event_stale) begin
         cover_stale_dropped++;
       end else if (offset_write && int'(offset_write_slot) == event_slot) begin
         cover_write_meets_update++;
@@ -170,20 +190,47 @@ module track_tb;
     if (offset_write) begin
       model_offset[offset_write_slot] = int'(offset_write_value);
       model_accumulator[offset_write_slot] = 0;
-      model_stamp[offset_write_slot] ^= 1'b1;
     end
     foreach (model_offset[slot]) model_offset[slot] = clamp(model_offset[slot], cycle_bound);
     if (track.bound_write) model_bound = int'(track.bound_value);
+
+    // Jobs: the write marks every live job of its slot, the completing one and one admitted now
+    // included, then the completing job leaves and the admitted one joins
+    if (admitting_slot >= 0) begin
+      live_jobs.push_back('{slot: admitting_slot, stale: 1'b0, writes: 0,
+                          marked_at_admission: 1'b0});
+      if (offset_write && int'(offset_write_slot) == admitting_slot) begin
+        live_jobs[live_jobs.size()-1].marked_at_admission = 1'b1;
+      end
+    end
+    if (offset_write) begin
+      foreach (live_jobs[index]) begin
+        if (live_jobs[index].slot == int'(offset_write_slot)) begin
+          live_jobs[index].stale = 1'b1;
+          live_jobs[index].writes++;
+        end
+      end
+    end
 
     event_valid = cpl_handshake;
     if (cpl_handshake) begin
       event_ok_decode = cpl_status == STATUS_OK && cpl_stage != STAGE_NONE;
       event_slot = int'(cpl_slot);
       event_limit = int'(cpl_limit);
-      event_stamp = cpl_stamp;
+      event_stale = live_jobs[completing].stale;
       event_up = int'(cpl_up);
       event_corrected = int'(cpl_corrected);
+      if (event_ok_decode && event_limit != 0) begin
+        if (live_jobs[completing].writes >= 2) cover_two_writes++;
+        if (offset_write && int'(offset_write_slot) == event_slot && !cpl_stale) begin
+          cover_write_at_handshake++;
+        end
+        if (live_jobs[completing].marked_at_admission) cover_write_at_admission++;
+      end
+      live_jobs.delete(completing);
     end
+    completing = -1;
+    admitting_slot = -1;
     return pulse;
   endfunction
 
@@ -193,7 +240,6 @@ module track_tb;
       expect_equal($sformatf("offset %0d", slot), int'(offset[slot]), model_offset[slot]);
       expect_equal($sformatf("accumulator %0d", slot), int'(accumulator[slot]),
                    model_accumulator[slot]);
-      expect_equal($sformatf("stamp %0d", slot), int'(stamp[slot]), int'(model_stamp[slot]));
     end
   endfunction
 
@@ -204,7 +250,7 @@ module track_tb;
     cpl_stage = STAGE_NONE;
     cpl_slot = '0;
     cpl_limit = '0;
-    cpl_stamp = 1'b0;
+    cpl_stale = 1'b0;
     cpl_corrected = '0;
     cpl_up = '0;
     offset_write = 1'b0;
@@ -219,23 +265,24 @@ module track_tb;
   int handshake_percent;
   int write_percent;
   int bound_write_percent;
-  int stale_percent;
+  int admit_percent;
   int bound_low_max;
   int slot_bias[SLOT_COUNT];
 
-  // A random completion. The slot's bias sets how many of its corrected bits are up errors, so
-  // that offsets drift towards a bound.
+  // A random completion of a live job. The slot's bias sets how many of its corrected bits are up
+  // errors, so that offsets drift towards a bound.
   function automatic void drive_completion();
     int slot;
     int corrected;
     int up;
     int kind;
     int limit_kind;
-    slot = $urandom_range(SLOT_COUNT - 1);
+    completing = $urandom_range(live_jobs.size() - 1);
+    slot = live_jobs[completing].slot;
     kind = $urandom_range(99);
     cpl_handshake = 1'b1;
     cpl_slot = SLOT_WIDTH'(slot);
-    cpl_stamp = model_stamp[slot] ^ ($urandom_range(99) < stale_percent);
+    cpl_stale = live_jobs[completing].stale;
     limit_kind = $urandom_range(9);
     case (limit_kind)
       0: cpl_limit = '0;
@@ -268,7 +315,10 @@ module track_tb;
   // write never meet, and an offset write is within the bound register.
   function automatic void drive_random();
     drive_idle();
-    if ($urandom_range(99) < handshake_percent) drive_completion();
+    if (live_jobs.size() < JOB_LIMIT && $urandom_range(99) < admit_percent) begin
+      admitting_slot = $urandom_range(SLOT_COUNT - 1);
+    end
+    if (live_jobs.size() != 0 && $urandom_range(99) < handshake_percent) drive_completion();
     if ($urandom_range(99) < write_percent) begin
       offset_write = 1'b1;
       offset_write_slot = SLOT_WIDTH'($urandom_range(SLOT_COUNT - 1));
@@ -360,33 +410,124 @@ module track_tb;
     run_random(2);
   endtask
 
+  // Directed inputs of one cycle
+  function automatic void admit_job(int slot);
+    admitting_slot = slot;
+  endfunction
+
+  function automatic void write_offset(int slot, int value);
+    offset_write = 1'b1;
+    offset_write_slot = SLOT_WIDTH'(slot);
+    offset_write_value = offset_t'(value);
+  endfunction
+
+  // An OK hard decode of the oldest live job
+  function automatic void complete_oldest(int limit, int corrected, int up);
+    completing = 0;
+    cpl_handshake = 1'b1;
+    cpl_status = STATUS_OK;
+    cpl_stage = STAGE_HARD;
+    cpl_slot = SLOT_WIDTH'(live_jobs[0].slot);
+    cpl_stale = live_jobs[0].stale;
+    cpl_limit = LIMIT_WIDTH'(limit);
+    cpl_corrected = BIT_COUNT_WIDTH'(corrected);
+    cpl_up = BIT_COUNT_WIDTH'(up);
+  endfunction
+
+  task automatic directed_cycles(int cycles);
+    repeat (cycles) begin
+      clock_cycle();
+      drive_idle();
+    end
+  endtask
+
+  task automatic expect_slot(string what, int slot, int expected_offset, int expected_accumulator);
+    expect_equal($sformatf("%s: offset %0d", what, slot), int'(offset[slot]), expected_offset);
+    expect_equal($sformatf("%s: accumulator %0d", what, slot), int'(accumulator[slot]),
+                 expected_accumulator);
+  endtask
+
+  // Slots 6 and 7 start at offset 0 and accumulator 0 under the reset bound of 127. Every
+  // completion has limit 4, and ten corrected bits all up (+10) or all down (-10) would step.
+  task automatic stale_cases();
+    drive_idle();
+
+    // Two writes while job A of slot 6 is live, then job B admitted after them
+    admit_job(6);
+    directed_cycles(1);
+    write_offset(6, 3);
+    directed_cycles(1);
+    write_offset(6, 1);
+    directed_cycles(1);
+    complete_oldest(4, 10, 10);
+    directed_cycles(3);
+    expect_slot("two writes, job A", 6, 1, 0);
+    admit_job(6);
+    directed_cycles(1);
+    complete_oldest(4, 10, 10);
+    directed_cycles(3);
+    expect_slot("two writes, job B", 6, 2, 0);
+
+    // A write of slot 6 in the admission cycle of job C, and job D admitted in the cycle after
+    admit_job(6);
+    write_offset(6, -2);
+    directed_cycles(1);
+    admit_job(6);
+    directed_cycles(1);
+    complete_oldest(4, 10, 0);
+    directed_cycles(3);
+    expect_slot("write at admission, job C", 6, -2, 0);
+    complete_oldest(4, 10, 0);
+    directed_cycles(3);
+    expect_slot("admitted after the write, job D", 6, -3, 0);
+
+    // Job E of slot 6 completes in the cycle of a write of its slot, and job F of slot 7 in the
+    // cycle of another write of slot 6
+    admit_job(6);
+    directed_cycles(1);
+    admit_job(7);
+    directed_cycles(1);
+    complete_oldest(4, 10, 10);
+    write_offset(6, 5);
+    directed_cycles(3);
+    expect_slot("write at the handshake, job E", 6, 5, 0);
+    complete_oldest(4, 4, 3);
+    write_offset(6, 4);
+    directed_cycles(3);
+    expect_slot("write of another slot, job F", 7, 0, 2);
+    expect_slot("write of another slot, job F", 6, 4, 0);
+  endtask
+
   initial begin
+    completing = -1;
+    admitting_slot = -1;
     model_reset();
     drive_idle();
     foreach (slot_bias[slot]) slot_bias[slot] = slot < 4 ? 80 : 20;
     handshake_percent = 60;
+    admit_percent = 60;
     write_percent = 1;
     bound_write_percent = 1;
-    stale_percent = 5;
     bound_low_max = 6;
     apply_reset(3);
+
+    // Writes that meet live jobs, worked by hand from the stale rule
+    stale_cases();
 
     // Drift at the reset bound, then under small bounds with writes and bound writes
     run_random(2000);
     run_random(RANDOM_CYCLES / 2);
 
-    // Balanced slots, many writes, stale stamps and bound changes
+    // Balanced slots, many writes, stale jobs and bound changes
     foreach (slot_bias[slot]) slot_bias[slot] = 50;
     write_percent = 10;
     bound_write_percent = 5;
-    stale_percent = 20;
     run_random(RANDOM_CYCLES / 4);
 
     // Every stored bit of one slot held wrong under traffic that steps it
     foreach (slot_bias[slot]) slot_bias[slot] = slot % 2 == 0 ? 90 : 10;
     write_percent = 0;
     bound_write_percent = 0;
-    stale_percent = 0;
     track.bound = BOUND_WIDTH'(model_bound);
     for (int bit_index = 0; bit_index < OFFSET_CODE_WIDTH; bit_index++) begin
       hold_upset(bit_index, 200);
@@ -395,7 +536,6 @@ module track_tb;
     // Reset with offsets away from zero, then traffic again
     write_percent = 2;
     bound_write_percent = 1;
-    stale_percent = 5;
     apply_reset(2);
     run_random(RANDOM_CYCLES / 4);
 
@@ -414,6 +554,9 @@ module track_tb;
     if (cover_limit_zero == 0) missing = {missing, " limit_zero"};
     if (cover_at_bound == 0) missing = {missing, " at_bound"};
     if (cover_upset_step == 0) missing = {missing, " upset_step"};
+    if (cover_two_writes == 0) missing = {missing, " two_writes"};
+    if (cover_write_at_handshake == 0) missing = {missing, " write_at_handshake"};
+    if (cover_write_at_admission == 0) missing = {missing, " write_at_admission"};
     if (missing != "") fail({"cases not reached:", missing});
     if (u_dut.u_chk.failures != 0) fail($sformatf("%0d assertion failures", u_dut.u_chk.failures));
     $display("track_tb: %0d checks, %0d errors, %0d upsets", checks, errors, upsets);
@@ -424,6 +567,10 @@ module track_tb;
              cover_stale_dropped, cover_write_meets_update, cover_limit_zero);
     $display("track_tb: %0d pulses at the bound, %0d steps under an upset", cover_at_bound,
              cover_upset_step);
+    $display(
+        "track_tb: stale OK decodes after two writes %0d, a write at the handshake %0d, %s %0d",
+        cover_two_writes, cover_write_at_handshake, "a write at admission",
+        cover_write_at_admission);
     if (errors == 0 && checks > 0) $display("TEST PASSED track");
     else $display("TEST FAILED track");
     $finish;
