@@ -101,7 +101,7 @@ acf_load_if.sv
 acf_phase_if.sv
 acf_parity_if.sv
 acf_state_error_if.sv
-acf_stamp_if.sv
+acf_stale_if.sv
 acf_jobq_pkg.sv
 acf_jobq_admit.sv
 acf_jobq_pending.sv
@@ -137,7 +137,7 @@ acf_jobq_formal.sv
 ../rtl/if/acf_phase_if.sv
 ../rtl/if/acf_parity_if.sv
 ../rtl/if/acf_state_error_if.sv
-../rtl/if/acf_stamp_if.sv
+../rtl/if/acf_stale_if.sv
 ../rtl/jobq/acf_jobq_pkg.sv
 ../rtl/jobq/acf_jobq_admit.sv
 ../rtl/jobq/acf_jobq_pending.sv

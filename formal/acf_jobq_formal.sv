@@ -90,8 +90,8 @@ module acf_jobq_formal
     input logic [  ATTEMPT_WIDTH-1:0] bit_flag_attempt,
     input logic                       bit_flag_total,
 
-    // Offset-write bits of the output unit's tracker
-    input logic [SLOT_COUNT-1:0] slot_stamp,
+    // Accepted offset writes of the output unit
+    input logic [SLOT_COUNT-1:0] slot_mark,
 
     // Watched tags, held constant
     input logic [TAG_SPAN-1:0] watch_tag_low,
@@ -144,7 +144,7 @@ module acf_jobq_formal
   acf_parity_if acc_parity ();
   acf_parity_if bit_parity ();
   acf_state_error_if state_error ();
-  acf_stamp_if stamp ();
+  acf_stale_if stale ();
 
   logic                 cmd_ready;
   logic [TAG_WIDTH-1:0] cmd_tag;
@@ -182,7 +182,7 @@ module acf_jobq_formal
       .acc_parity  (acc_parity),
       .bit_parity  (bit_parity),
       .state_error (state_error),
-      .stamp       (stamp)
+      .stale       (stale)
   );
 
   // Register file: free admission banks and holds, profile answer one cycle after the request
@@ -192,7 +192,7 @@ module acf_jobq_formal
   assign admit.slot_hold = slot_hold;
   assign admit.restart_limit = restart_limit;
   assign admit.contexts = contexts_value;
-  assign stamp.stamp = slot_stamp;
+  assign stale.mark = slot_mark;
 
   always_comb begin
     profile_word = profile_cfg;

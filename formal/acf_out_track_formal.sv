@@ -11,7 +11,7 @@ module acf_out_track_formal
     input stage_e                        cpl_stage,
     input logic    [     SLOT_WIDTH-1:0] cpl_slot,
     input logic    [    LIMIT_WIDTH-1:0] cpl_limit,
-    input logic                          cpl_stamp,
+    input logic                          cpl_stale,
     input logic    [BIT_COUNT_WIDTH-1:0] cpl_corrected,
     input logic    [BIT_COUNT_WIDTH-1:0] cpl_up,
 
@@ -71,7 +71,7 @@ module acf_out_track_formal
 
   offset_t      [SLOT_COUNT-1:0] offset;
   accumulator_t [SLOT_COUNT-1:0] accumulator;
-  logic         [SLOT_COUNT-1:0] stamp;
+  logic         [SLOT_COUNT-1:0] mark;
   logic                          at_bound;
 
   acf_out_track u_track (
@@ -82,7 +82,7 @@ module acf_out_track_formal
       .cpl_stage         (cpl_stage),
       .cpl_slot          (cpl_slot),
       .cpl_limit         (cpl_limit),
-      .cpl_stamp         (cpl_stamp),
+      .cpl_stale         (cpl_stale),
       .cpl_corrected     (cpl_corrected),
       .cpl_up            (cpl_up),
       .offset_write      (offset_write),
@@ -91,7 +91,7 @@ module acf_out_track_formal
       .track             (track.out),
       .offset            (offset),
       .accumulator       (accumulator),
-      .stamp             (stamp),
+      .mark              (mark),
       .at_bound          (at_bound)
   );
 
@@ -110,15 +110,14 @@ module acf_out_track_formal
     assume (32'(any_bit) < OFFSET_CODE_WIDTH);
   end
 
-  // Our copy of the registered completion and of the stamps, tied to the unit's by assertions
+  // Our copy of the registered completion, tied to the unit's by an assertion
   logic                       seen_valid;
   logic                       seen_feed;
   logic [     SLOT_WIDTH-1:0] seen_slot;
   logic [    LIMIT_WIDTH-1:0] seen_limit;
-  logic                       seen_stamp;
+  logic                       seen_stale;
   logic [BIT_COUNT_WIDTH-1:0] seen_up;
   logic [BIT_COUNT_WIDTH-1:0] seen_corrected;
-  logic [     SLOT_COUNT-1:0] stamp_shadow;
   logic [     SLOT_COUNT-1:0] slot_write;
 
   always_comb begin
@@ -129,50 +128,72 @@ module acf_out_track_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seen_valid   <= 1'b0;
-      stamp_shadow <= '0;
+      seen_valid <= 1'b0;
     end else begin
-      seen_valid   <= cpl_handshake;
-      stamp_shadow <= stamp_shadow ^ slot_write;
+      seen_valid <= cpl_handshake;
     end
     if (cpl_handshake) begin
       seen_feed <= cpl_status == STATUS_OK && cpl_stage != STAGE_NONE && cpl_limit != '0;
       seen_slot <= cpl_slot;
       seen_limit <= cpl_limit;
-      seen_stamp <= cpl_stamp;
+      seen_stale <= cpl_stale || slot_write[cpl_slot];
       seen_up <= cpl_up;
       seen_corrected <= cpl_corrected;
     end
   end
 
   // Update of the cycle
-  logic      update;
-  wide_sum_t sum;
-  logic      step;
-  logic      updated_slot_write;
+  logic         update;
+  wide_sum_t    sum;
+  logic         step;
+  logic         step_up;
+  logic         step_down;
+  logic         updated_slot_write;
+  logic         taken;
+  wide_offset_t step_result;
+  logic         step_at_bound;
 
-  assign update = seen_valid && seen_feed && seen_stamp == stamp_shadow[seen_slot];
+  assign update = seen_valid && seen_feed && !seen_stale;
   assign sum = wide_sum_t'(accumulator[seen_slot]) + wide_sum_t'({seen_up, 1'b0}) -
       wide_sum_t'(seen_corrected);
   assign step = sum >= wide_sum_t'(seen_limit) || sum <= -wide_sum_t'(seen_limit);
+  assign step_up = sum >= wide_sum_t'(seen_limit);
+  assign step_down = sum <= -wide_sum_t'(seen_limit);
   assign updated_slot_write = slot_write[seen_slot];
+  assign taken = update && !updated_slot_write;
+  assign step_result = clamp(
+      wide_offset_t'(offset[seen_slot]) + (step_up ? wide_offset_t'(1) : -wide_offset_t'(1)),
+      cycle_bound
+  );
+  assign step_at_bound = step_result == wide_offset_t'({2'b00, cycle_bound}) ||
+      step_result == -wide_offset_t'({2'b00, cycle_bound});
 
   // The cycle before
-  logic                      running_previous;
-  logic    [BOUND_WIDTH-1:0] bound_previous;
-  offset_t [ SLOT_COUNT-1:0] offset_previous;
-  logic    [ SLOT_COUNT-1:0] write_previous;
-  offset_t                   write_value_previous;
-  logic    [ SLOT_COUNT-1:0] update_previous;
+  logic                           running_previous;
+  logic         [BOUND_WIDTH-1:0] bound_previous;
+  offset_t      [ SLOT_COUNT-1:0] offset_previous;
+  accumulator_t [ SLOT_COUNT-1:0] accumulator_previous;
+  logic         [ SLOT_COUNT-1:0] write_previous;
+  offset_t                        write_value_previous;
+  logic         [ SLOT_COUNT-1:0] update_previous;
+  logic         [ SLOT_COUNT-1:0] up_previous;
+  logic         [ SLOT_COUNT-1:0] down_previous;
+  logic         [ SLOT_COUNT-1:0] stale_previous;
+  wide_sum_t                      sum_previous;
 
   always_ff @(posedge clk) begin
     running_previous <= rst_n;
     bound_previous <= cycle_bound;
     offset_previous <= offset;
+    accumulator_previous <= accumulator;
     write_previous <= slot_write;
     write_value_previous <= offset_write_value;
+    sum_previous <= sum;
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
-      update_previous[slot] <= update && seen_slot == SLOT_WIDTH'(slot) && !slot_write[slot];
+      update_previous[slot] <= taken && seen_slot == SLOT_WIDTH'(slot);
+      up_previous[slot] <= taken && step_up && seen_slot == SLOT_WIDTH'(slot);
+      down_previous[slot] <= taken && step_down && seen_slot == SLOT_WIDTH'(slot);
+      stale_previous[slot] <= seen_valid && seen_stale && seen_slot == SLOT_WIDTH'(slot);
     end
   end
 
@@ -186,14 +207,14 @@ module acf_out_track_formal
   a_event_shadow :
   assert property (@(posedge clk) !rst_n || (u_track.event_valid == seen_valid && (!seen_valid ||
       (u_track.event_feed == seen_feed && u_track.event_slot == seen_slot &&
-       u_track.event_stamp == seen_stamp &&
+       u_track.event_stale == seen_stale &&
        u_track.event_delta == accumulator_t'({seen_up, 1'b0}) - accumulator_t'(seen_corrected) &&
        u_track.event_high == u_track.event_delta - accumulator_t'(seen_limit) &&
        u_track.event_low == u_track.event_delta + accumulator_t'(seen_limit) - accumulator_t'(1) &&
        seen_up <= seen_corrected && 32'(seen_corrected) <= MAX_N))));
 
-  a_stamp_shadow :
-  assert property (@(posedge clk) !rst_n || stamp == stamp_shadow);
+  a_mark :
+  assert property (@(posedge clk) mark == slot_write);
 
   a_sum_range :
   assert property (@(posedge clk) !rst_n || !update ||
@@ -201,6 +222,13 @@ module acf_out_track_formal
 
   a_at_bound_step :
   assert property (@(posedge clk) !rst_n || !at_bound || (update && step && !updated_slot_write));
+
+  // The TRACK pulse comes in the update cycle exactly when a step ends at the cycle's bound
+  a_at_bound_exact :
+  assert property (@(posedge clk) !rst_n || at_bound == (taken && step && step_at_bound));
+
+  a_stale_no_pulse :
+  assert property (@(posedge clk) !rst_n || !seen_valid || !seen_stale || !at_bound);
 
   for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_slot
     a_offset_bound :
@@ -235,6 +263,36 @@ module acf_out_track_formal
     a_accumulator_range :
     assert property (@(posedge clk) !rst_n ||
         (32'(accumulator[slot]) <= ACCUMULATOR_MAX && 32'(accumulator[slot]) >= -ACCUMULATOR_MAX));
+
+    // Step direction and the accumulator after an update
+    a_step_up :
+    assert property (@(posedge clk) !rst_n || !running_previous || write_previous[slot] ||
+        !up_previous[slot] || (wide_offset_t'(offset[slot]) == clamp(
+        wide_offset_t'(offset_previous[slot]) + wide_offset_t'(1), bound_previous
+    ) && accumulator[slot] == '0));
+
+    a_step_down :
+    assert property (@(posedge clk) !rst_n || !running_previous || write_previous[slot] ||
+        !down_previous[slot] || (wide_offset_t'(offset[slot]) == clamp(
+        wide_offset_t'(offset_previous[slot]) - wide_offset_t'(1), bound_previous
+    ) && accumulator[slot] == '0));
+
+    a_accumulator_sum :
+    assert property (@(posedge clk) !rst_n || !running_previous || write_previous[slot] ||
+        !update_previous[slot] || up_previous[slot] || down_previous[slot] ||
+        wide_sum_t'(accumulator[slot]) == sum_previous);
+
+    a_accumulator_kept :
+    assert property (@(posedge clk) !rst_n || !running_previous || write_previous[slot] ||
+        update_previous[slot] || accumulator[slot] == accumulator_previous[slot]);
+
+    // A stale completion changes neither the offset nor the accumulator of its slot
+    a_stale_no_change :
+    assert property (@(posedge clk) !rst_n || !running_previous || write_previous[slot] ||
+        !stale_previous[slot] || (accumulator[slot] == accumulator_previous[slot] &&
+        wide_offset_t'(offset[slot]) == clamp(
+        wide_offset_t'(offset_previous[slot]), bound_previous
+    )));
   end
 
   // Steps and clamps
@@ -251,6 +309,12 @@ module acf_out_track_formal
   c_clamp_low :
   cover property (@(posedge clk) rst_n && update && !updated_slot_write && step && sum < 0 &&
       wide_offset_t'(offset[seen_slot]) <= -wide_offset_t'({2'b00, cycle_bound}));
+
+  c_stale_dropped :
+  cover property (@(posedge clk) rst_n && seen_valid && seen_feed && seen_stale);
+
+  c_stale_by_handshake_write :
+  cover property (@(posedge clk) rst_n && cpl_handshake && !cpl_stale && slot_write[cpl_slot]);
 
   c_bound_lowered_clamp :
   cover property (@(posedge clk) rst_n && bound_write &&
