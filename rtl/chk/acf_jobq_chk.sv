@@ -184,7 +184,7 @@ module acf_jobq_chk
       done_hold <= done_valid && !done_ready;
     end
     done_hit <= abort_valid && done_rec.owner && done_rec.tag == abort_tag;
-    done_previous <= done_rec;
+    done_previous <= stale_marked(done_rec, slot_mark);
   end
 
   // Command port
@@ -285,7 +285,7 @@ module acf_jobq_chk
         !verdict_seen[enc_verdict_job])
   else failed("a_enc_verdict");
 
-  // Records
+  // Records. A waiting record changes only by an offset write of its slot and an abort.
   a_done_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     done_hold |-> done_valid &&

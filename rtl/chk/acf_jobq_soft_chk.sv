@@ -85,18 +85,19 @@ module acf_jobq_soft_chk
     input logic        [JOB_INDEX_WIDTH-1:0]                      ring_job,
 
     // Records and completions
-    input logic                  abort_valid,
-    input logic  [TAG_WIDTH-1:0] abort_tag,
-    input logic                  done_valid,
-    input logic                  done_ready,
-    input done_t                 done_rec,
-    input logic                  soft_done_valid,
-    input logic                  soft_done_ready,
-    input done_t                 soft_done_rec,
-    input logic                  hard_complete_valid,
-    input done_t                 hard_complete_rec,
-    input logic                  soft_complete_valid,
-    input done_t                 soft_complete_rec
+    input logic                   abort_valid,
+    input logic  [ TAG_WIDTH-1:0] abort_tag,
+    input logic  [SLOT_COUNT-1:0] slot_mark,
+    input logic                   done_valid,
+    input logic                   done_ready,
+    input done_t                  done_rec,
+    input logic                   soft_done_valid,
+    input logic                   soft_done_ready,
+    input done_t                  soft_done_rec,
+    input logic                   hard_complete_valid,
+    input done_t                  hard_complete_rec,
+    input logic                   soft_complete_valid,
+    input done_t                  soft_complete_rec
 );
 
   // Failures, counted for the testbench summary
@@ -239,7 +240,7 @@ module acf_jobq_soft_chk
       soft_hold <= soft_done_valid && !soft_done_ready;
     end
     soft_hit <= abort_valid && soft_done_rec.owner && soft_done_rec.tag == abort_tag;
-    soft_previous <= soft_done_rec;
+    soft_previous <= stale_marked(soft_done_rec, slot_mark);
   end
 
   always_ff @(posedge clk) begin
@@ -511,6 +512,7 @@ module acf_jobq_soft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_done_valid && soft_done_ready |-> soft_rank[soft_done_rec.job] > soft_handed_rank)
   else failed("a_soft_order");
+  // A waiting record changes only by an offset write of its slot and an abort
   a_soft_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     soft_hold |-> soft_done_valid &&
