@@ -10,7 +10,7 @@
 ../../../rtl/if/acf_phase_if.sv
 ../../../rtl/if/acf_parity_if.sv
 ../../../rtl/if/acf_state_error_if.sv
-../../../rtl/if/acf_stamp_if.sv
+../../../rtl/if/acf_stale_if.sv
 -F ../../../rtl/jobq/acf_jobq.f
 ../../../rtl/chk/acf_jobq_chk_jobs.sv
 ../../../rtl/chk/acf_jobq_chk_phases.sv

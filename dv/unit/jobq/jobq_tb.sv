@@ -27,7 +27,7 @@ module jobq_tb;
     bit [OP_WIDTH-1:0]    op;
     bit                   invalid;
     bit                   bank;
-    bit                   stamp;
+    bit                   stale;
     int                   admit_cycle;
     script_t              script;
     bit [WORD_WIDTH-1:0]  cfg;
@@ -109,7 +109,7 @@ module jobq_tb;
   acf_parity_if acc_parity ();
   acf_parity_if bit_parity ();
   acf_state_error_if state_error ();
-  acf_stamp_if stamp ();
+  acf_stale_if stale ();
 
   acf_jobq dut (
       .clk         (clk),
@@ -138,7 +138,7 @@ module jobq_tb;
       .acc_parity  (acc_parity.sink),
       .bit_parity  (bit_parity.sink),
       .state_error (state_error.jobq),
-      .stamp       (stamp.jobq)
+      .stale       (stale.jobq)
   );
 
   // Parity flags, from the directed cases or from the stand-ins in random traffic
@@ -205,8 +205,8 @@ module jobq_tb;
   int                       random_bank_pct;
   int                       random_hold_pct;
   int                       tag_pool;
-  int                       random_stamp_pct;
-  bit                       stamp_flip_on_admit;
+  int                       random_mark_pct;
+  bit                       mark_with_command;
   script_t                  next_script;
 
   // Sequencer drives
@@ -214,12 +214,13 @@ module jobq_tb;
   logic    [ TAG_WIDTH-1:0] seq_abort_tag;
   logic    [SLOT_COUNT-1:0] seq_bank;
   logic    [SLOT_COUNT-1:0] seq_hold;
+  logic    [SLOT_COUNT-1:0] seq_mark;
   logic                     manual_complete_valid;
   logic                     manual_complete_soft;
   done_t                    manual_complete_rec;
 
   // Stand-in drives
-  logic    [SLOT_COUNT-1:0] env_stamp;
+  logic    [SLOT_COUNT-1:0] env_mark;
   logic                     env_abort_valid;
   logic    [ TAG_WIDTH-1:0] env_abort_tag;
   logic    [SLOT_COUNT-1:0] env_bank;
@@ -245,7 +246,8 @@ module jobq_tb;
   assign hard_done.complete_rec = complete_manual ? manual_complete_rec : env_complete_rec;
   assign soft_done.complete_rec = complete_manual ? manual_complete_rec : env_complete_rec;
   assign pass.drop = 1'b0;
-  assign stamp.stamp = env_stamp;
+  assign stale.mark = env_mark | seq_mark |
+      (mark_with_command && cmd_valid && cmd_ready ? SLOT_COUNT'(1) << cmd_slot : '0);
 
   // Profiles of the register file stand-in
   logic     [WORD_WIDTH-1:0] profile_cfg         [  SLOT_COUNT] [BANK_COUNT];
@@ -394,7 +396,7 @@ module jobq_tb;
     rec = '0;
     rec.tag = commands[id].tag;
     rec.slot = commands[id].slot;
-    rec.stamp = commands[id].stamp;
+    rec.stale = commands[id].stale;
     rec.status = STATUS_INVALID;
     rec.stage = STAGE_NONE;
     rec.source = SOURCE_NONE;
@@ -496,14 +498,14 @@ module jobq_tb;
         rec.stage
     );
     tail = $sformatf(
-        "iter %0d corr %0d up %0d slot %0d bank %0b limit %0d stamp %0b source %0d bits %0d",
+        "iter %0d corr %0d up %0d slot %0d bank %0b limit %0d stale %0b source %0d bits %0d",
         rec.iterations,
         rec.corrected,
         rec.up,
         rec.slot,
         rec.bank,
         rec.limit,
-        rec.stamp,
+        rec.stale,
         rec.source,
         rec.bit_count
     );
@@ -607,6 +609,21 @@ module jobq_tb;
     commands[id].accepted = actual;
     out_queue.push_back(id);
     out_due.push_back(cycle + $urandom_range(complete_delay_max));
+  endfunction
+
+  // An offset write marks every command of its slot that job tracking still holds, from the
+  // admission cycle on. A record handed over in this cycle has left, and the output unit marks it.
+  int unhanded[$];
+
+  function automatic void on_mark();
+    int kept[$];
+    foreach (unhanded[index]) begin
+      automatic int id = unhanded[index];
+      if (commands[id].handed) continue;
+      if (stale.mark[commands[id].slot]) commands[id].stale = 1'b1;
+      kept.push_back(id);
+    end
+    unhanded = kept;
   endfunction
 
   function automatic void on_abort();
@@ -962,13 +979,14 @@ module jobq_tb;
     commands[id].op = cmd_op;
     commands[id].invalid = invalid;
     commands[id].bank = invalid ? 1'b0 : admit.admission_bank[cmd_slot];
-    commands[id].stamp = stamp.stamp[cmd_slot];
+    commands[id].stale = stale.mark[cmd_slot];
     commands[id].admit_cycle = cycle;
     commands[id].script = next_script;
     commands[id].job = -1;
     commands[id].passes = is_encode(id) ? 1 : int'(cmd_reads);
     check(admit.admit_valid == !invalid && admit.admit_slot == cmd_slot, $sformatf(
           "admit_valid %0b for command %0d, expected %0b", admit.admit_valid, id, !invalid));
+    unhanded.push_back(id);
     if (!invalid) begin
       tag_live[cmd_tag]  = 1'b1;
       tag_owner[cmd_tag] = id;
@@ -1149,11 +1167,12 @@ module jobq_tb;
       bit_phase.issue_next_last <= 1'b0;
       bit_phase.issue_last <= 1'b0;
       env_flag_valid <= 1'b0;
-      env_stamp <= '0;
+      env_mark <= '0;
     end else begin
       check_state();
       on_done(1'b0);
       on_done(1'b1);
+      on_mark();
       on_abort();
       on_command();
       on_complete();
@@ -1226,12 +1245,8 @@ module jobq_tb;
         end
       end
 
-      // Tracker: an offset write toggles its slot's stamp bit from the next cycle on
-      if (stamp_flip_on_admit && cmd_valid && cmd_ready) begin
-        env_stamp[cmd_slot] <= !env_stamp[cmd_slot];
-      end else if (percent(random_stamp_pct)) begin
-        env_stamp <= env_stamp ^ (SLOT_COUNT'(1) << $urandom_range(7));
-      end
+      // Output unit: an accepted offset write marks its slot for one cycle
+      env_mark <= percent(random_mark_pct) ? SLOT_COUNT'(1) << $urandom_range(7) : '0;
 
       // Register file: profile read, admission banks and holds
       profile.rsp_valid <= profile.req_valid;
@@ -1486,10 +1501,11 @@ module jobq_tb;
     random_abort_pct = 0;
     random_bank_pct = 0;
     random_hold_pct = 0;
-    random_stamp_pct = 5;
-    stamp_flip_on_admit = 1'b0;
+    random_mark_pct = 5;
+    mark_with_command = 1'b0;
     seq_bank = '0;
     seq_hold = '0;
+    seq_mark = '0;
     next_script = '{
         pass_gap: 2,
         framing: 3'b000,
@@ -2044,15 +2060,15 @@ module jobq_tb;
     expect_outcome(ids[0], STATUS_OK, STAGE_HARD, 1'b0);
   endtask
 
-  // Tracking fields: the stamp bit as it stands in the handshake cycle, the limit of the bound
-  // bank and the up count of the verdict that gives the corrected count
+  // Tracking fields: the stale mark of the offset writes that a job meets from its admission
+  // cycle on, the limit of the bound bank and the up count of the verdict that gives the
+  // corrected count. Each group ends idle, so no other job of its slots is live.
   task automatic test_tracking();
-    int ids[8];
-    bit old_stamp;
-    $display("[%0d] stamp, limit and up count", cycle);
+    int ids[11];
+    $display("[%0d] stale mark, limit and up count", cycle);
     default_knobs();
     default_profiles();
-    random_stamp_pct = 0;
+    random_mark_pct = 0;
     set_profile(1, 0, CODE_255_191, 0, 3'b001, 1'b1);
     set_profile(1, 1, CODE_255_191, 0, 3'b010, 1'b1);
     set_profile(2, 0, CODE_63_45, 0, 3'b011, 1'b1);
@@ -2060,33 +2076,37 @@ module jobq_tb;
     profile_limit[1][1] = 0;
     profile_limit[2][0] = 517;
 
-    // Toggled at the edge that ends the handshake cycle: the job keeps the old bit
+    // A write of slot 1 in the admission cycle marks the job
     script(2, 3'b000, 1'b1, 12, 4);
-    old_stamp = env_stamp[1];
-    stamp_flip_on_admit = 1'b1;
+    mark_with_command = 1'b1;
     decode(8'h60, 1, 2'd1, ids[0]);
-    stamp_flip_on_admit = 1'b0;
-    check(env_stamp[1] == !old_stamp, "stamp bit of slot 1 not toggled at the admission");
+    mark_with_command = 1'b0;
+    wait_idle();
 
-    // Toggled at the edge that starts the handshake cycle: the job takes the new bit
+    // A write of slot 1 in the cycle before the admission does not
     seq_hold = 8'h02;
     present(8'h61, 1, 2'd1, 2'd0);
-    @(posedge clk);
-    env_stamp[1] <= old_stamp;
+    seq_mark = 8'h02;
     @(negedge clk);
+    seq_mark = '0;
     seq_hold = '0;
     @(negedge clk);
     cmd_valid = 1'b0;
     ids[1] = admitted_total - 1;
     check(commands[ids[1]].tag == 8'h61, "held command not admitted after the hold");
+    wait_idle();
 
-    // Bank 1 has tracking off, and an INVALID command keeps its stamp bit
+    // Bank 1 has tracking off. An INVALID command admitted with a write of its slot is marked,
+    // and so is the soft job of that slot that is live then.
     seq_bank = 8'h02;
     script(2, 3'b000, 1'b1, 0, 4);
     soft_script(1'b0, 3, 21);
     decode(8'h62, 1, 2'd1, ids[2]);
+    mark_with_command = 1'b1;
     send(8'h63, 1, 2'd3, 2'd1, ids[3]);
+    mark_with_command = 1'b0;
     seq_bank = '0;
+    wait_idle();
 
     // Up counts of a failed HARD verdict are dropped, those of the soft verdict kept
     script(2, 3'b000, 1'b0, 30, 4);
@@ -2096,26 +2116,86 @@ module jobq_tb;
     decode(8'h65, 1, 2'd1, ids[5]);
     wait_idle();
 
-    check(
-        commands[ids[0]].accepted.stamp == old_stamp && commands[ids[0]].accepted.limit == 1023 &&
-              commands[ids[0]].accepted.corrected == 12 && commands[ids[0]].accepted.up == 8,
-        $sformatf("stamp toggled with the admission: %s", show(commands[ids[0]].accepted)));
-    check(commands[ids[1]].accepted.stamp == old_stamp && commands[ids[1]].accepted.limit == 1023,
-          $sformatf("stamp toggled before the admission: %s", show(commands[ids[1]].accepted)));
-    check(
-        commands[ids[2]].accepted.limit == 0 && commands[ids[2]].accepted.stage == STAGE_SOFT1 &&
-              commands[ids[2]].accepted.corrected == 21 && commands[ids[2]].accepted.up == 10,
-        $sformatf("limit 0 and soft up count: %s", show(commands[ids[2]].accepted)));
+    // Two writes of slot 3 while its record waits in the completion register, with a job of
+    // slot 4 waiting behind it
+    done_ready_manual_mode = 1'b1;
+    done_ready_manual = 1'b0;
+    script(1, 3'b000, 1'b1, 6, 0);
+    decode(8'h66, 3, 2'd1, ids[6]);
+    decode(8'h67, 4, 2'd1, ids[7]);
+    wait_presented(8'h66);
+    seq_mark = 8'h08;
+    @(negedge clk);
+    seq_mark = '0;
+    idle(2);
+    seq_mark = 8'h08;
+    @(negedge clk);
+    seq_mark = '0;
+    check(!commands[ids[6]].handed, "record of slot 3 handed over before the writes");
+    done_ready_manual_mode = 1'b0;
+    wait_idle();
+
+    // A write of slot 5 while its job waits at the head of the pending queue, and a job of slot 5
+    // admitted after the write
+    dispatch_ready_manual_mode = 1'b1;
+    dispatch_ready_manual = 1'b0;
+    decode(8'h68, 5, 2'd1, ids[8]);
+    idle(3);
+    seq_mark = 8'h20;
+    @(negedge clk);
+    seq_mark = '0;
+    decode(8'h69, 5, 2'd1, ids[9]);
+    check(!commands[ids[8]].dispatched, "job of slot 5 dispatched before the write");
+    dispatch_ready_manual_mode = 1'b0;
+    wait_idle();
+
+    // A write of slot 1 while a soft record waits in the soft path's completion register
+    done_ready_manual_mode = 1'b1;
+    done_ready_manual = 1'b0;
+    seq_bank = 8'h02;
+    script(2, 3'b000, 1'b1, 0, 4);
+    soft_script(1'b0, 3, 21);
+    decode(8'h6A, 1, 2'd1, ids[10]);
+    seq_bank = '0;
+    wait_presented(8'h6A);
+    seq_mark = 8'h02;
+    @(negedge clk);
+    seq_mark = '0;
+    check(!commands[ids[10]].handed, "soft record of slot 1 handed over before the write");
+    done_ready_manual_mode = 1'b0;
+    wait_idle();
+
+    check(commands[ids[0]].accepted.stale && commands[ids[0]].accepted.limit == 1023 &&
+          commands[ids[0]].accepted.corrected == 12 && commands[ids[0]].accepted.up == 8,
+          $sformatf("write in the admission cycle: %s", show(commands[ids[0]].accepted)));
+    check(!commands[ids[1]].accepted.stale && commands[ids[1]].accepted.limit == 1023,
+          $sformatf("write before the admission: %s", show(commands[ids[1]].accepted)));
+    check(commands[ids[2]].accepted.stale && commands[ids[2]].accepted.limit == 0 &&
+          commands[ids[2]].accepted.stage == STAGE_SOFT1 &&
+          commands[ids[2]].accepted.corrected == 21 && commands[ids[2]].accepted.up == 10,
+          $sformatf("limit 0, soft up count and a write while live: %s",
+                    show(commands[ids[2]].accepted)));
     expect_outcome(ids[3], STATUS_INVALID, STAGE_NONE, 1'b0);
-    check(commands[ids[3]].accepted.stamp == old_stamp && commands[ids[3]].accepted.limit == 0,
+    check(commands[ids[3]].accepted.stale && commands[ids[3]].accepted.limit == 0,
           $sformatf("INVALID record: %s", show(commands[ids[3]].accepted)));
-    check(
-        commands[ids[4]].accepted.limit == 517 && commands[ids[4]].accepted.corrected == 18 &&
-              commands[ids[4]].accepted.up == 9,
-        $sformatf("escalated job: %s", show(commands[ids[4]].accepted)));
+    check(!commands[ids[4]].accepted.stale && commands[ids[4]].accepted.limit == 517 &&
+          commands[ids[4]].accepted.corrected == 18 && commands[ids[4]].accepted.up == 9,
+          $sformatf("escalated job: %s", show(commands[ids[4]].accepted)));
     expect_outcome(ids[5], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
-    check(commands[ids[5]].accepted.up == 0 && commands[ids[5]].accepted.limit == 1023, $sformatf(
-          "UNCORRECTABLE record: %s", show(commands[ids[5]].accepted)));
+    check(!commands[ids[5]].accepted.stale && commands[ids[5]].accepted.up == 0 &&
+          commands[ids[5]].accepted.limit == 1023,
+          $sformatf("UNCORRECTABLE record: %s", show(commands[ids[5]].accepted)));
+    check(commands[ids[6]].accepted.stale, $sformatf(
+          "two writes while in the completion register: %s", show(commands[ids[6]].accepted)));
+    check(!commands[ids[7]].accepted.stale,
+          $sformatf("job of another slot: %s", show(commands[ids[7]].accepted)));
+    check(commands[ids[8]].accepted.stale,
+          $sformatf("write while pending: %s", show(commands[ids[8]].accepted)));
+    check(!commands[ids[9]].accepted.stale,
+          $sformatf("admitted after the write: %s", show(commands[ids[9]].accepted)));
+    check(commands[ids[10]].accepted.stale && commands[ids[10]].accepted.stage == STAGE_SOFT1,
+          $sformatf("write while in the soft completion register: %s",
+                    show(commands[ids[10]].accepted)));
   endtask
 
   // Soft path
@@ -2920,7 +3000,7 @@ module jobq_tb;
     random_bank_pct = 3;
     random_hold_pct = 3;
     tag_pool = 63;
-    random_stamp_pct = 20;
+    random_mark_pct = 20;
     for (int index = 0; index < count; index++) begin
       op = percent(95) ? (percent(85) ? 2'd0 : 2'd1) : 2'($urandom_range(2, 3));
       reads = percent(90) ? (percent(50) ? 2'd1 : 2'd3) : (percent(50) ? 2'd0 : 2'd2);
@@ -2976,7 +3056,7 @@ module jobq_tb;
     env_hold = '0;
     env_abort_tag = '0;
     env_complete_rec = '0;
-    env_stamp = '0;
+    env_mark = '0;
     tag_pool = 255;
     seq_restart_limit = RESTART_LIMIT_RESET;
     seq_flag_valid = 1'b0;
