@@ -52,7 +52,7 @@ module acf_out_tb;
   acf_stat_if stat ();
   acf_state_error_if state_error ();
   acf_track_if track ();
-  acf_stamp_if stamp ();
+  acf_stale_if stale ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) read0_rd ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) hard_rd ();
   acf_sram_rd_if #(.ADDR_WIDTH(REGION_ADDR_WIDTH)) enc_rd ();
@@ -114,7 +114,7 @@ module acf_out_tb;
       .stat          (stat.out),
       .state_error   (state_error.out),
       .track         (track.out),
-      .stamp         (stamp.out)
+      .stale         (stale.out)
   );
 
   // Bookkeeping
@@ -223,7 +223,6 @@ module acf_out_tb;
   // Model of the read-threshold tracker, kept in integers
   int model_offset[SLOT_COUNT];
   int model_accumulator[SLOT_COUNT];
-  bit model_stamp[SLOT_COUNT];
   int model_bound = 127;
 
   function automatic int clamp(int value, int range);
@@ -270,7 +269,6 @@ module acf_out_tb;
       model_up[slot] = '0;
       model_offset[slot] = 0;
       model_accumulator[slot] = 0;
-      model_stamp[slot] = 1'b0;
     end
     model_bound = 127;
     model_error_last = '0;
@@ -315,6 +313,8 @@ module acf_out_tb;
   int unsigned cover_step_down = 0;
   int unsigned cover_at_bound = 0;
   int unsigned cover_stale = 0;
+  int unsigned cover_stale_while_held = 0;
+  int unsigned cover_stale_at_handshake = 0;
   int unsigned cover_limit_zero = 0;
   int unsigned cover_write_meets_update = 0;
   int unsigned cover_bound_clamp = 0;
@@ -558,13 +558,11 @@ module acf_out_tb;
       last_taken_path = -1;
       model_reset();
     end else begin
-      // Offset port and write stamps, against the tracker model before this cycle's update
+      // Offset port, against the tracker model before this cycle's update
       for (int unsigned port_slot = 0; port_slot < SLOT_COUNT; port_slot++) begin
         expect_equal($sformatf("offset port of slot %0d", port_slot),
                      offset_t'(read_offset[port_slot*READ_OFFSET_WIDTH+:READ_OFFSET_WIDTH]),
                      offset_t'(model_offset[port_slot]));
-        expect_equal($sformatf("write stamp of slot %0d", port_slot), stamp.stamp[port_slot],
-                     model_stamp[port_slot]);
       end
 
       // Register answer for the access of the previous cycle
@@ -597,6 +595,8 @@ module acf_out_tb;
       stat_addr_q = stat.addr;
       offset_write_now = stat.req && stat.write && offset_register(stat.addr) && !answer_error;
       write_slot = (int'(stat.addr) - 'h440) / 4;
+      expect_equal("stale marks to job tracking", stale.mark,
+                   offset_write_now ? SLOT_COUNT'(1) << write_slot : '0);
 
       // Output beats
       if (m_axis_tvalid && m_axis_tready) begin
@@ -678,9 +678,14 @@ module acf_out_tb;
                        held_rec);
           if (held_rec.owner) tag_live[held_rec.tag] = 1'b0;
 
-          // Counters follow in the next cycle, interrupt events at once
+          // Counters follow in the next cycle, interrupt events at once. The job is live in its
+          // handshake cycle, so a write of its slot now makes it stale for the tracker.
           counter_next_valid = 1'b1;
-          counter_next_rec = held_rec;
+          counter_next_rec   = held_rec;
+          if (offset_write_now && write_slot == int'(held_rec.slot)) begin
+            counter_next_rec.stale = 1'b1;
+            if (!held_rec.stale) cover_stale_at_handshake++;
+          end
           irq_event[IRQ_DONE] = 1'b1;
           irq_event[IRQ_UNCORRECTABLE] = held_rec.status == STATUS_UNCORRECTABLE;
           irq_event[IRQ_ERROR] = held_rec.status inside {STATUS_PROFILE_ERROR,
@@ -729,6 +734,12 @@ module acf_out_tb;
         take_cycle = cycle;
         full_rate_job = tready_mode == READY_ALWAYS;
         if (full_rate_job && held_beats > 1) cover_full_rate_jobs++;
+      end
+
+      // An offset write marks the held record, one taken in this cycle included
+      if (held && offset_write_now && write_slot == int'(held_rec.slot)) begin
+        if (!held_rec.stale) cover_stale_while_held++;
+        held_rec.stale = 1'b1;
       end
 
       // Job tracking applies an abort to the records it still holds
@@ -788,7 +799,7 @@ module acf_out_tb;
       if (counter_due_valid && due.status == STATUS_OK && due.stage != STAGE_NONE) begin
         if (due.limit == '0) begin
           cover_limit_zero++;
-        end else if (due.stamp != model_stamp[due.slot]) begin
+        end else if (due.stale) begin
           cover_stale++;
         end else if (offset_write_now && write_slot == int'(due.slot)) begin
           cover_write_meets_update++;
@@ -811,7 +822,6 @@ module acf_out_tb;
         cover_offset_write++;
         model_offset[write_slot] = int'(signed'(stat.wdata));
         model_accumulator[write_slot] = 0;
-        model_stamp[write_slot] = !model_stamp[write_slot];
       end
       for (int unsigned clamp_slot = 0; clamp_slot < SLOT_COUNT; clamp_slot++) begin
         if (clamp(model_offset[clamp_slot], bound_now) != model_offset[clamp_slot]) begin
@@ -980,7 +990,7 @@ module acf_out_tb;
     rec.source = source;
     rec.bit_count = BIT_COUNT_WIDTH'(bit_count);
     rec.restarts = RESTART_WIDTH'($urandom());
-    rec.stamp = model_stamp[rec.slot] ^ ($urandom_range(9, 0) == 0);
+    rec.stale = $urandom_range(9, 0) == 0;
     // Job tracking sends no decoding figures with a status that carries no data
     if (status inside {STATUS_PROFILE_ERROR, STATUS_FRAMING_ERROR, STATUS_INVALID, STATUS_ABORTED,
                        STATUS_STATE_ERROR}) begin
@@ -1123,6 +1133,82 @@ module acf_out_tb;
     step();
     stat_req_drive = 1'b0;
     directed_owns_stat = 1'b0;
+    cpl_ready_mode = READY_ALWAYS;
+    wait_drained();
+  endtask
+
+  // Offset writes while the record waits for its completion handshake, each followed by an idle
+  // cycle, and then the handshake
+  task automatic write_while_held(done_t rec, logic [APB_ADDR_WIDTH-1:0] addr,
+                                  logic [WORD_WIDTH-1:0] wdata, int writes);
+    cpl_ready_mode   = READY_MANUAL;
+    manual_cpl_ready = 1'b0;
+    pending[PATH_HARD].push_back(rec);
+    step();
+    while (!cpl_valid) step();
+    repeat (writes) begin
+      directed_owns_stat = 1'b1;
+      stat_req_drive = 1'b1;
+      stat_write_drive = 1'b1;
+      stat_addr_drive = addr;
+      stat_wdata_drive = wdata;
+      stat_strb_drive = '1;
+      event_drop_drive = 1'b0;
+      step();
+      stat_req_drive = 1'b0;
+      directed_owns_stat = 1'b0;
+      step();
+    end
+    manual_cpl_ready = 1'b1;
+    cpl_ready = 1'b1;
+    step();
+    manual_cpl_ready = 1'b0;
+    cpl_ready = 1'b0;
+    cpl_ready_mode = READY_ALWAYS;
+    wait_drained();
+  endtask
+
+  // Offset write in the cycle in which the unit takes the record from job tracking
+  task automatic write_at_take(done_t rec, logic [APB_ADDR_WIDTH-1:0] addr,
+                               logic [WORD_WIDTH-1:0] wdata);
+    pending[PATH_HARD].push_back(rec);
+    while (!hard_done.valid) step();
+    expect_equal("record taken at once", hard_done.ready, 1'b1);
+    directed_owns_stat = 1'b1;
+    stat_req_drive = 1'b1;
+    stat_write_drive = 1'b1;
+    stat_addr_drive = addr;
+    stat_wdata_drive = wdata;
+    stat_strb_drive = '1;
+    event_drop_drive = 1'b0;
+    step();
+    stat_req_drive = 1'b0;
+    directed_owns_stat = 1'b0;
+    wait_drained();
+  endtask
+
+  // Offset write in the cycle of the completion handshake
+  task automatic write_in_handshake(done_t rec, logic [APB_ADDR_WIDTH-1:0] addr,
+                                    logic [WORD_WIDTH-1:0] wdata);
+    cpl_ready_mode   = READY_MANUAL;
+    manual_cpl_ready = 1'b0;
+    pending[PATH_HARD].push_back(rec);
+    step();
+    while (!cpl_valid) step();
+    manual_cpl_ready = 1'b1;
+    cpl_ready = 1'b1;
+    directed_owns_stat = 1'b1;
+    stat_req_drive = 1'b1;
+    stat_write_drive = 1'b1;
+    stat_addr_drive = addr;
+    stat_wdata_drive = wdata;
+    stat_strb_drive = '1;
+    event_drop_drive = 1'b0;
+    step();
+    stat_req_drive = 1'b0;
+    directed_owns_stat = 1'b0;
+    manual_cpl_ready = 1'b0;
+    cpl_ready = 1'b0;
     cpl_ready_mode = READY_ALWAYS;
     wait_drained();
   endtask
@@ -1335,7 +1421,7 @@ module acf_out_tb;
     directed_owns_stat  = 1'b0;
   endtask
 
-  // An OK decode of the slot with the given figures, under the slot's current write stamp
+  // An OK decode of the slot with the given figures, not stale when it arrives
   function automatic done_t tracked_record(int unsigned slot, int unsigned limit,
                                            int unsigned corrected, int unsigned up);
     done_t rec;
@@ -1345,7 +1431,7 @@ module acf_out_tb;
     rec.limit = LIMIT_WIDTH'(limit);
     rec.corrected = BIT_COUNT_WIDTH'(corrected);
     rec.up = BIT_COUNT_WIDTH'(up);
-    rec.stamp = model_stamp[slot];
+    rec.stale = 1'b0;
     return rec;
   endfunction
 
@@ -1389,7 +1475,6 @@ module acf_out_tb;
     done_t rec;
     logic [APB_ADDR_WIDTH-1:0] addr;
     logic [WORD_WIDTH-1:0] up_before;
-    bit stamp_before;
     addr = offset_address(2);
     stat_access(1'b1, 12'h404, 32'h0000_0040);
     set_bound(4);
@@ -1444,11 +1529,11 @@ module acf_out_tb;
     expect_track(2, -4, 0, "after steps down to the bound");
     stat_access(1'b1, 12'h400, 32'h0000_0040);
 
-    // Completions that change nothing: a stale stamp, limit zero, UNCORRECTABLE, ABORTED and an
+    // Completions that change nothing: a stale one, limit zero, UNCORRECTABLE, ABORTED and an
     // encode, which has no stage. The stale one still counts its up errors.
     up_before = model_up[2];
     rec = tracked_record(2, 1, 6, 6);
-    rec.stamp = !rec.stamp;
+    rec.stale = 1'b1;
     run_record(rec);
     expect_equal("UP[2] after a stale completion", model_up[2], up_before + 6);
     run_record(tracked_record(2, 0, 6, 6));
@@ -1467,11 +1552,25 @@ module acf_out_tb;
     expect_equal("TRACK after completions that feed nothing", model_irq_status[IRQ_TRACK], 1'b0);
 
     // An offset write in the update cycle of its slot wins, and the step's interrupt is lost
-    stamp_before = model_stamp[2];
     write_at_handshake(tracked_record(2, 1, 6, 0), addr, 32'd2);
     expect_track(2, 2, 0, "after a write in its update cycle");
     expect_equal("TRACK after a write in its update cycle", model_irq_status[IRQ_TRACK], 1'b0);
-    expect_equal("stamp after a write", model_stamp[2], !stamp_before);
+
+    // A write while the record is held, two writes while it is held, and a write in the cycle
+    // of its completion handshake each make the job stale, so only the writes count
+    write_while_held(tracked_record(2, 1, 6, 6), addr, 32'd1, 1);
+    expect_track(2, 1, 0, "after a write while its record was held");
+    write_while_held(tracked_record(2, 1, 6, 6), addr, 32'hFFFF_FFFF, 2);
+    expect_track(2, -1, 0, "after two writes while its record was held");
+    write_at_take(tracked_record(2, 1, 6, 6), addr, 32'd0);
+    expect_track(2, 0, 0, "after a write in the cycle its record was taken");
+    write_in_handshake(tracked_record(2, 1, 6, 6), addr, 32'd1);
+    expect_track(2, 1, 0, "after a write in its handshake cycle");
+    expect_equal("TRACK after stale completions", model_irq_status[IRQ_TRACK], 1'b0);
+    run_record(tracked_record(2, 2, 1, 1));
+    expect_track(2, 1, 1, "after a completion admitted after the writes");
+    write_at_handshake(tracked_record(2, 2, 2, 1), addr, 32'd2);
+    expect_track(2, 2, 0, "after a write in its update cycle");
 
     // A write of another slot in an update cycle leaves the update alone
     write_at_handshake(tracked_record(2, 1, 6, 6), offset_address(5), 32'hFFFF_FFFE);
@@ -1722,6 +1821,8 @@ module acf_out_tb;
     if (cover_step_down < 20) missing = {missing, " step_down"};
     if (cover_at_bound < 10) missing = {missing, " at_bound"};
     if (cover_stale < 5) missing = {missing, " stale"};
+    if (cover_stale_while_held == 0) missing = {missing, " stale_while_held"};
+    if (cover_stale_at_handshake == 0) missing = {missing, " stale_at_handshake"};
     if (cover_limit_zero < 5) missing = {missing, " limit_zero"};
     if (cover_write_meets_update == 0) missing = {missing, " write_meets_update"};
     if (cover_bound_clamp < 2) missing = {missing, " bound_clamp"};

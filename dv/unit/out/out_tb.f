@@ -5,7 +5,7 @@
 ../../../rtl/if/acf_stat_if.sv
 ../../../rtl/if/acf_state_error_if.sv
 ../../../rtl/if/acf_track_if.sv
-../../../rtl/if/acf_stamp_if.sv
+../../../rtl/if/acf_stale_if.sv
 -F ../../../rtl/out/acf_out.f
 ../../../rtl/chk/acf_out_track_chk.sv
 ../../../rtl/chk/acf_out_chk.sv
