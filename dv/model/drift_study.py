@@ -68,7 +68,7 @@ def run(code_id, channel, words, noise, limit, bound, lag, tracked):
         best_read = (voltage < channel.best(index)).astype(np.uint8)
 
         job = Job(index, 0, index & 0xFF, SLOT, 1, k.OP_DECODE, None)
-        stamp = tracker.admit(SLOT)
+        admitted = tracker.admit(SLOT)
         result = job_result(job, profile, False, Image(index, word, [word ^ read0]))
         name = k.STATUS_NAMES[result.status] if result.status != k.OK else ("HARD", "SOFT1")[result.stage - 1]
         result_run.stages[name] = result_run.stages.get(name, 0) + 1
@@ -76,7 +76,9 @@ def run(code_id, channel, words, noise, limit, bound, lag, tracked):
             result_run.wrong_data += 1
         feed = tracking_counts(job, result)
         if feed is not None and tracked:
-            result_run.steps += abs(tracker.complete(SLOT, stamp, limit, *feed))
+            result_run.steps += abs(tracker.complete(admitted, limit, *feed))
+        else:
+            tracker.drop(admitted)
         after.append(tracker.offsets[SLOT])
 
         result_run.offsets.append(offset)

@@ -122,7 +122,7 @@ def loop_counts(predicted, limit, reach, lag, checkpoints):
             total = tracker.accumulators[0] + 2 * result.up - result.corrected
             up += total >= limit
             down += total <= -limit
-            tracker.complete(0, 0, limit, result.corrected, result.up)
+            tracker.complete(tracker.admit(0), limit, result.corrected, result.up)
         after.append(tracker.offsets[0])
         history.append((up, down, tracker.offsets[0]))
     return history

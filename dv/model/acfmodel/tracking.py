@@ -64,6 +64,13 @@ def llr_error_counts(n, shortening, llr_by_degree, read0):
 class Tracker:
     """Offsets and accumulators of every slot, updated one completion at a time.
 
+    Events are given in cycle order. A job is live from admit() to its completion, and an
+    accepted offset write marks every live job of its slot stale. In one cycle, admissions come
+    before the write, so a command accepted in the write's first access cycle is marked.
+    complete() stands for the update, one cycle after the handshake: a write in the handshake
+    cycle comes before it and marks the job, and a write in the update cycle comes after it and
+    overwrites the update.
+
     Arithmetic follows the hardware: the sum is formed in a signed register of `width` bits and
     an out-of-range sum raises OverflowError instead of wrapping.
     """
@@ -77,18 +84,30 @@ class Tracker:
         self.width = width
         self.limit_max = limit_max
         self.count_max = count_max
+        self.next_job = 0
         self.reset()
 
     def reset(self):
+        """Reset drops every live job without a completion."""
         self.bound = self.bound_reset
         self.offsets = [0] * self.slots
         self.accumulators = [0] * self.slots
-        self.write_bits = [0] * self.slots
+        self.live = {}
+        self.stale = set()
         self.largest_sum = 0
 
     def admit(self, slot):
-        """The slot's write bit, which a job latches at admission."""
-        return self.write_bits[slot]
+        """A command handshake of the slot. Returns the job, live until its completion."""
+        job = self.next_job
+        self.next_job += 1
+        self.live[job] = slot
+        return job
+
+    def is_stale(self, job):
+        return job in self.stale
+
+    def live_jobs(self, slot):
+        return [job for job, owner in self.live.items() if owner == slot]
 
     def write_offset(self, slot, value):
         """Software write of one offset. False (PSLVERR, no change) beyond the bound."""
@@ -96,7 +115,7 @@ class Tracker:
             return False
         self.offsets[slot] = value
         self.accumulators[slot] = 0
-        self.write_bits[slot] ^= 1
+        self.stale.update(self.live_jobs(slot))
         return True
 
     def set_bound(self, bound):
@@ -107,13 +126,25 @@ class Tracker:
         self.offsets = [min(max(offset, -bound), bound) for offset in self.offsets]
         return True
 
-    def complete(self, slot, stamp, limit, corrected, up):
-        """One OK DECODE completion of the slot with its bank's limit. Returns the offset's change."""
+    def _leave(self, job):
+        if job not in self.live:
+            raise ValueError(f"job {job} is not live")
+        stale = job in self.stale
+        self.stale.discard(job)
+        return self.live.pop(job), stale
+
+    def drop(self, job):
+        """A completion that feeds nothing (a failure, an encode, an INVALID command)."""
+        self._leave(job)
+
+    def complete(self, job, limit, corrected, up):
+        """One OK DECODE completion with its bank's limit. Returns the offset's change."""
         if not 0 <= limit <= self.limit_max:
             raise ValueError(f"limit {limit} outside 0..{self.limit_max}")
         if not 0 <= up <= corrected <= self.count_max:
             raise ValueError(f"counts corrected {corrected}, up {up} are not 0 <= up <= corrected <= {self.count_max}")
-        if limit == 0 or stamp != self.write_bits[slot]:
+        slot, stale = self._leave(job)
+        if limit == 0 or stale:
             return 0
 
         down = corrected - up

@@ -254,5 +254,5 @@ def test_only_ok_decodes_feed_the_tracker():
     tracker = tracking.Tracker()
     for source, result in ignored:
         assert tracking_counts(source, result) is None
-    tracker.complete(0, 0, 3, *tracking_counts(decode, light_result))
+    tracker.complete(tracker.admit(0), 3, *tracking_counts(decode, light_result))
     assert tracker.offsets[0] == 1

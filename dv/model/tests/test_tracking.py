@@ -16,22 +16,25 @@ def counts(balance, corrected=None):
 
 
 def feed(tracker, slot, limit, balance, corrected=None):
-    return tracker.complete(slot, tracker.admit(slot), limit, *counts(balance, corrected))
+    return tracker.complete(tracker.admit(slot), limit, *counts(balance, corrected))
 
 
 def test_reset_state():
     tracker = Tracker()
     assert tracker.offsets == [0] * 8
     assert tracker.accumulators == [0] * 8
-    assert tracker.write_bits == [0] * 8
+    live = tracker.admit(3)
     tracker.write_offset(3, 5)
     feed(tracker, 1, 10, 7)
     tracker.set_bound(20)
     tracker.reset()
     assert tracker.offsets == [0] * 8
     assert tracker.accumulators == [0] * 8
-    assert tracker.write_bits == [0] * 8
     assert tracker.bound == BOUND_MAX
+    # Reset drops live jobs without a completion, marks included
+    assert tracker.live == {} and not tracker.is_stale(live)
+    with pytest.raises(ValueError):
+        tracker.complete(live, 3, 5, 5)
 
 
 def test_accumulates_up_minus_down():
@@ -107,46 +110,147 @@ def test_offset_write():
     tracker = Tracker(bound=40)
     feed(tracker, 6, 50, 20)
     assert tracker.write_offset(6, -40)
-    assert (tracker.offsets[6], tracker.accumulators[6], tracker.write_bits[6]) == (-40, 0, 1)
-    assert tracker.write_offset(6, -40)
-    assert tracker.write_bits[6] == 0
-    assert tracker.write_bits[:6] == [0] * 6 and tracker.write_bits[7] == 0
+    assert (tracker.offsets[6], tracker.accumulators[6]) == (-40, 0)
 
     # Beyond the bound: refused, nothing changes
     feed(tracker, 6, 50, 11)
     for value in (41, -41, 127, -128):
         assert not tracker.write_offset(6, value)
-    assert (tracker.offsets[6], tracker.accumulators[6], tracker.write_bits[6]) == (-40, 11, 0)
+    assert (tracker.offsets[6], tracker.accumulators[6]) == (-40, 11)
 
 
-def test_stale_write_bit():
+def test_jobs_live_at_a_write_are_stale():
     tracker = Tracker()
-    before = tracker.admit(3)
+    before = [tracker.admit(3) for _ in range(5)]
     tracker.write_offset(3, 10)
     after = tracker.admit(3)
-    assert before != after
-    for _ in range(5):
-        assert tracker.complete(3, before, 4, *counts(-30, 40)) == 0
+    assert all(tracker.is_stale(job) for job in before) and not tracker.is_stale(after)
+    for job in before:
+        assert tracker.complete(job, 4, *counts(-30, 40)) == 0
     assert (tracker.offsets[3], tracker.accumulators[3]) == (10, 0)
-    assert tracker.complete(3, after, 4, *counts(-2)) == 0
+    assert tracker.complete(after, 4, *counts(-2)) == 0
     assert tracker.accumulators[3] == -2
-    assert tracker.complete(3, after, 4, *counts(-2)) == -1
+    assert feed(tracker, 3, 4, -2) == -1
     assert tracker.offsets[3] == 9
 
     # Another slot's write leaves this slot's jobs alone
     other = tracker.admit(3)
     tracker.write_offset(2, 1)
-    assert tracker.complete(3, other, 4, *counts(5)) == 1
+    assert not tracker.is_stale(other)
+    assert tracker.complete(other, 4, *counts(5)) == 1
 
 
-def test_write_bit_wraps_after_two_writes():
-    # One bit per slot, so a job admitted before two writes of its slot counts again
+def test_two_writes_leave_live_jobs_stale():
     tracker = Tracker()
-    stamp = tracker.admit(1)
+    first = [tracker.admit(1) for _ in range(3)]
     tracker.write_offset(1, 4)
+    between = tracker.admit(1)
     tracker.write_offset(1, 5)
-    assert tracker.complete(1, stamp, 3, *counts(3)) == 1
+    later = tracker.admit(1)
+    for job in first + [between]:
+        assert tracker.is_stale(job)
+        assert tracker.complete(job, 3, *counts(3)) == 0
+        assert (tracker.offsets[1], tracker.accumulators[1]) == (5, 0)
+    assert tracker.complete(later, 3, *counts(3)) == 1
     assert tracker.offsets[1] == 6
+
+
+def test_any_number_of_writes():
+    tracker = Tracker()
+    job = tracker.admit(0)
+    for value in (1, 2, 3, -3):
+        tracker.write_offset(0, value)
+        assert tracker.is_stale(job)
+    assert tracker.complete(job, 1, *counts(1)) == 0
+    assert tracker.offsets[0] == -3
+
+
+def test_refused_write_marks_nothing():
+    tracker = Tracker(bound=4)
+    job = tracker.admit(2)
+    assert not tracker.write_offset(2, 5)
+    assert not tracker.is_stale(job)
+    assert tracker.complete(job, 1, *counts(1)) == 1
+
+
+def test_write_in_the_cycle_of_an_admission():
+    # Admissions of a cycle come before its write, so the job is marked
+    tracker = Tracker()
+    same = tracker.admit(4)
+    tracker.write_offset(4, 2)
+    assert tracker.complete(same, 1, *counts(1)) == 0
+    # One cycle later the job feeds
+    tracker.write_offset(4, 2)
+    following = tracker.admit(4)
+    assert tracker.complete(following, 1, *counts(1)) == 1
+    assert tracker.offsets[4] == 3
+
+
+def test_write_in_the_cycle_of_a_completion_handshake():
+    # The update follows the handshake, so a write in the handshake cycle marks the job
+    tracker = Tracker()
+    job = tracker.admit(5)
+    tracker.write_offset(5, -1)
+    assert tracker.complete(job, 1, *counts(-1)) == 0
+    assert (tracker.offsets[5], tracker.accumulators[5]) == (-1, 0)
+
+    # A write in the update cycle wins over the update, step or accumulator
+    job = tracker.admit(5)
+    assert tracker.complete(job, 1, *counts(-1)) == -1
+    tracker.write_offset(5, 3)
+    job = tracker.admit(5)
+    assert tracker.complete(job, 4, *counts(2)) == 0
+    tracker.write_offset(5, 3)
+    assert (tracker.offsets[5], tracker.accumulators[5]) == (3, 0)
+
+
+def test_jobs_that_feed_nothing_are_marked_too():
+    tracker = Tracker()
+    invalid = tracker.admit(6)
+    tracker.write_offset(6, 1)
+    assert tracker.is_stale(invalid)
+    tracker.drop(invalid)
+    assert tracker.live == {} and tracker.stale == set()
+    with pytest.raises(ValueError):
+        tracker.drop(invalid)
+
+
+def test_random_events_against_write_times():
+    """Random admissions, writes and completions, where a job is stale exactly when an accepted
+    write of its slot falls between its admission and its completion."""
+    rng = np.random.default_rng(13)
+    tracker = Tracker(slots=3, bound=3)
+    writes = [[] for _ in range(3)]
+    admitted = {}
+    feeds = stale = twice = 0
+    for time in range(20000):
+        action = rng.random()
+        slot = int(rng.integers(3))
+        if action < 0.3:
+            admitted[tracker.admit(slot)] = (slot, time)
+        elif action < 0.33:
+            value = int(rng.integers(-4, 5))
+            if tracker.write_offset(slot, value):
+                writes[slot].append(time)
+            else:
+                assert abs(value) == 4
+        elif len(admitted) > 6:
+            job = list(admitted)[int(rng.integers(len(admitted)))]
+            owner, start = admitted.pop(job)
+            marks = sum(start <= when for when in writes[owner])
+            marked = marks > 0
+            twice += marks > 1
+            offset, accumulator = tracker.offsets[owner], tracker.accumulators[owner]
+            balance = int(rng.choice([-1, 1]))
+            change = tracker.complete(job, 2, *counts(balance))
+            if marked:
+                stale += 1
+                assert change == 0
+                assert (tracker.offsets[owner], tracker.accumulators[owner]) == (offset, accumulator)
+            else:
+                feeds += 1
+                assert tracker.accumulators[owner] != accumulator or change != 0
+    assert stale > 500 and twice > 50 and feeds > 2000
 
 
 def test_lowering_the_bound_clamps_every_offset():
@@ -167,12 +271,15 @@ def test_lowering_the_bound_clamps_every_offset():
 
 def test_checks_its_inputs():
     tracker = Tracker()
+    job = tracker.admit(0)
     with pytest.raises(ValueError):
-        tracker.complete(0, 0, LIMIT_MAX + 1, 0, 0)
+        tracker.complete(job, LIMIT_MAX + 1, 0, 0)
     with pytest.raises(ValueError):
-        tracker.complete(0, 0, 5, 3, 4)
+        tracker.complete(job, 5, 3, 4)
     with pytest.raises(ValueError):
-        tracker.complete(0, 0, 5, COUNT_MAX + 1, 0)
+        tracker.complete(job, 5, COUNT_MAX + 1, 0)
+    with pytest.raises(ValueError):
+        tracker.complete(job + 1, 5, 1, 1)
 
 
 def test_random_run_keeps_its_ranges():
@@ -188,7 +295,7 @@ def test_random_run_keeps_its_ranges():
         else:
             corrected = int(rng.integers(0, COUNT_MAX + 1))
             up = int(rng.integers(0, corrected + 1))
-            tracker.complete(slot, tracker.admit(slot), int(rng.integers(0, 40)), corrected, up)
+            tracker.complete(tracker.admit(slot), int(rng.integers(0, 40)), corrected, up)
         assert all(-tracker.bound <= offset <= tracker.bound for offset in tracker.offsets)
         assert all(-128 <= offset <= 127 for offset in tracker.offsets)
 
@@ -236,7 +343,7 @@ def test_random_limits_never_overflow():
         limit = int(rng.choice([int(rng.integers(1, LIMIT_MAX + 1)), LIMIT_MAX, 1]))
         corrected = int(rng.choice([COUNT_MAX, int(rng.integers(0, COUNT_MAX + 1))]))
         up = int(rng.choice([0, corrected, int(rng.integers(0, corrected + 1))]))
-        tracker.complete(0, 0, limit, corrected, up)
+        tracker.complete(tracker.admit(0), limit, corrected, up)
         assert abs(tracker.accumulators[0]) < LIMIT_MAX
     assert tracker.largest_sum <= LIMIT_MAX - 1 + COUNT_MAX
 
