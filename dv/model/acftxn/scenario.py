@@ -1052,6 +1052,8 @@ class Scenario(Tracking):
 
     def _resolve_read(self, check):
         """Give a tracked register read a fixed expectation where the scenario pins it down."""
+        if self._track_resolve(check):
+            return
         if not check.quiescent:
             return
         history = self.events[: check.event_position]
@@ -1098,8 +1100,6 @@ class Scenario(Tracking):
                         count += entry.beats - entry.stray_from
             if known:
                 self._fixed(check.step, min(count, k.DROP_COUNT_MAX))
-            return
-        if self._track_resolve(check):
             return
         if kind in (op.TRACK_CORRECTED, op.TRACK_UNCORRECTABLE, op.TRACK_UP):
             name = {op.TRACK_CORRECTED: "corrected", op.TRACK_UNCORRECTABLE: "uncorrectable", op.TRACK_UP: "up"}[kind]

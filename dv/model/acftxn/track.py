@@ -28,6 +28,7 @@ class OffsetCheck:
     slot: int
     value: int
     event_position: int
+    quiescent: bool
 
 
 class Tracking:
@@ -159,25 +160,16 @@ class Tracking:
         raise AssertionError(name)
 
     def _offset_written(self, slot, value, admitted_before=()):
-        """An accepted offset write. Jobs of the slot that may be admitted after it carry the new
-        stamp, the others the old one. A second write while a job admitted before the first is
-        live would give that job its old stamp back, which the one-bit stamp cannot tell."""
-        writes = self.offset_writes[slot]
-        if writes:
-            previous = writes[-1][0]
-            for job in self._epoch_jobs():
-                if (job.slot == slot and job.invalid == INVALID_NONE and not job.done_known
-                        and job.event_position < previous):
-                    raise ScenarioError(f"slot {slot}: second offset write while job {job.index} from before the "
-                                        "first may be live")
+        """An accepted offset write. Every job of the slot that is live at the write is stale, and
+        one that completed before it was overwritten, so only jobs that may be admitted after it
+        can move the slot again."""
         after = frozenset(
             job.index
             for job in self._epoch_jobs()
             if job.slot == slot and job.invalid == INVALID_NONE and not job.admitted_known
             and job not in admitted_before
         )
-        position = len(self.events)
-        writes.append((position, value))
+        self.offset_writes[slot].append((len(self.events), value))
         self.events.append(("offset_write", slot, value, after))
         if value == 0:
             live = [job for job in self._epoch_jobs() if job.slot == slot and not job.done_known]
@@ -210,11 +202,9 @@ class Tracking:
         from the script alone."""
         mode = op.OFFSET_TRACKER if value is None else op.OFFSET_FIXED
         if value is not None:
-            if not self.quiescent:
-                raise ScenarioError("a fixed offset check needs a quiet point")
             slots = range(k.NUM_SLOTS) if slot == op.ALL_SLOTS else [slot]
             for each in slots:
-                self.offset_checks.append(OffsetCheck(each, value, len(self.events)))
+                self.offset_checks.append(OffsetCheck(each, value, len(self.events), self.quiescent))
         self.steps.append([op.CHECK_OFFSET, slot, mode, (value or 0) & 0xFF, 0, 0])
 
     def check_steps(self, slot, min_up, min_down, low, high):
@@ -246,7 +236,8 @@ class Tracking:
 
     def offset_write_at_admission(self, slot, value, tag, images, reads=1, offset=0):
         """A new command naming the slot whose handshake falls offset cycles before the first access
-        cycle of an offset write of the slot. With offset 0 the job latches the old stamp."""
+        cycle of an offset write of the slot. With offset 0 or more the job is live at the write
+        and stale."""
         if not -self.bound <= value <= self.bound:
             raise ScenarioError("a timed offset write must be accepted")
         if self.pending[slot] is not None:
@@ -257,19 +248,18 @@ class Tracking:
         self.steps.append([op.TIMED_WRITE, k.track_offset_addr(slot), value & 0xFFFF_FFFF, job.index,
                            op.EVENT_COMMAND, offset + 8])
         self.quiescent = False
-        # Whether the job carries the old stamp is left to the testbench's tracker, which sees the
-        # cycles; for the model it may carry either
-        self._offset_written(slot, value)
+        # The testbench checks that the handshake lands where offset puts it
+        self._offset_written(slot, value, admitted_before=(job,) if offset >= 0 else ())
         self.passes(job)
         self.send()
         return job
 
     # Results at the end
-    def _offset_view(self, slot, position):
+    def _offset_view(self, slot, position, quiet=True):
         """(offset, accumulator) of the slot at an event position, each None where the script
-        does not fix it. Quiet points only, where every job commanded before is done. A job counts
-        from its command, or from the write before it when it may have been admitted after that
-        write; a job admitted before the slot's last write carries the old stamp."""
+        does not fix it. Only jobs that may be admitted after the slot's last write can move it:
+        those commanded after the write and those it left in doubt. At a quiet point they have
+        all completed, and elsewhere any of them may have."""
         history = self.events[:position]
         start = max(i for i, event in enumerate(history) if event[0] == "reset")
         offset = 0
@@ -285,25 +275,26 @@ class Tracking:
                     offset = max(-event[1], min(event[1], offset))
                 elif event[1] == 0:
                     offset = 0
-            elif event[0] == "done":
+            elif event[0] == ("done" if quiet else "command"):
                 job = self.jobs[event[1]]
                 if job.slot == slot and (job.event_position > origin or job.index in maybe_after) and self.feeds(job):
                     offset = accumulator = None
+        if not quiet and any(self.feeds(self.jobs[index]) for index in maybe_after):
+            offset = accumulator = None
         return offset, accumulator
 
     def _track_resolve(self, check):
         if check.kind in (op.TRACK_OFFSET, op.TRACK_ACCUMULATOR):
-            if check.quiescent:
-                offset, accumulator = self._offset_view(check.slot, check.event_position)
-                value = offset if check.kind == op.TRACK_OFFSET else accumulator
-                if value is not None:
-                    self._fixed(check.step, value & 0xFFFF_FFFF)
+            offset, accumulator = self._offset_view(check.slot, check.event_position, check.quiescent)
+            value = offset if check.kind == op.TRACK_OFFSET else accumulator
+            if value is not None:
+                self._fixed(check.step, value & 0xFFFF_FFFF)
             return True
         return False
 
     def _track_finish(self):
         for check in self.offset_checks:
-            offset, _ = self._offset_view(check.slot, check.event_position)
+            offset, _ = self._offset_view(check.slot, check.event_position, check.quiescent)
             if offset is None:
                 raise ScenarioError(f"slot {check.slot}: the offset may have moved, so it has no fixed value")
             if offset != check.value:

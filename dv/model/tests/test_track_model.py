@@ -230,13 +230,62 @@ def test_bound_zero_fixes_a_moved_offset():
     assert not accumulator[4] & 4
 
 
-def test_second_write_with_an_older_job_live_is_refused():
+def test_second_write_with_older_jobs_live():
+    sc = setup(limit=1)
+    first = [sc.command(n, 0, image=images(sc, dict.fromkeys(range(-2, 3), 1)), send=False) for n in range(3)]
+    sc.wait_cmd(first[-1])
+    sc.write(k.track_offset_addr(0), 1)
+    between = sc.command(3, 0, image=images(sc, dict.fromkeys(range(-2, 3), 1)), send=False)
+    sc.wait_cmd(between)
+    assert sc.write(k.track_offset_addr(0), (-2) & 0xFFFF_FFFF) == op.ERR_NO
+    sc.send()
+    reads = []
+    for job in first + [between]:
+        sc.wait_cpl(job)
+        sc.check_offset(0, -2)
+        reads.append((read_value(sc, k.track_offset_addr(0)), read_value(sc, k.track_accumulator_addr(0))))
+    later = sc.command(4, 0, image=images(sc, dict.fromkeys(range(-2, 3), 1)))
+    moving = read_value(sc, k.track_offset_addr(0))
+    sc.wait_cpl(later)
+    sc.wait_idle()
+    moved = read_value(sc, k.track_offset_addr(0))
+    sc.finish()
+    for offset, accumulator in reads:
+        assert offset[4] & 4 and offset[2] == 0xFFFF_FFFE
+        assert accumulator[4] & 4 and accumulator[2] == 0
+    assert not moving[4] & 4 and not moved[4] & 4
+
+
+def test_fixed_check_refused_while_a_later_job_may_feed():
+    sc = setup(limit=1)
+    sc.write(k.track_offset_addr(0), 1)
+    sc.command(1, 0, image=images(sc, dict.fromkeys(range(-2, 3), 1)))
+    sc.check_offset(0, 1)
+    with pytest.raises(ScenarioError):
+        sc.finish()
+
+
+def test_a_job_in_doubt_at_a_write_keeps_the_offset_open():
+    # The command may be admitted before or after the write, so the read is left to the testbench
     sc = setup(limit=1)
     sc.command(1, 0, image=images(sc, dict.fromkeys(range(-2, 3), 1)), send=False)
-    sc.wait_input()
-    sc.write(k.track_offset_addr(0), 1)
-    with pytest.raises(ScenarioError):
-        sc.write(k.track_offset_addr(0), 2)
+    sc.write(k.track_offset_addr(0), 2)
+    open_read = read_value(sc, k.track_offset_addr(0))
+    sc.finish()
+    assert not open_read[4] & 4
+
+
+@pytest.mark.parametrize("lag, fixed", [(0, True), (1, True), (2, True), (-1, False)])
+def test_write_at_admission_fixes_a_stale_job(lag, fixed):
+    sc = setup(limit=1)
+    sc.offset_write_at_admission(0, 1, 5, images(sc, dict.fromkeys(range(-2, 3), 1)), offset=lag)
+    sc.wait_idle()
+    offset = read_value(sc, k.track_offset_addr(0))
+    accumulator = read_value(sc, k.track_accumulator_addr(0))
+    sc.finish()
+    assert bool(offset[4] & 4) == fixed and bool(accumulator[4] & 4) == fixed
+    if fixed:
+        assert offset[2] == 1 and accumulator[2] == 0
 
 
 def test_irq_track_left_to_the_testbench_after_a_feeder():
