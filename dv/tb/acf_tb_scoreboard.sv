@@ -138,6 +138,9 @@ module acf_tb_scoreboard #(
   localparam int COVER_IRQ_CLEAR_EVENT = 5;
   localparam int COVER_ABORT_ADMISSION = 6;
   localparam int COVER_DROP_CLEAR = 7;
+  localparam int COVER_MARK_ADMISSION = 10;
+  localparam int COVER_MARK_HANDSHAKE = 11;
+  localparam int COVER_MARK_AGAIN = 12;
 
   // Jobs from the case
   int j_tag[MAX_JOBS];
@@ -206,7 +209,6 @@ module acf_tb_scoreboard #(
   logic s_offset_taken[MAX_JOBS];
   int s_offset[MAX_JOBS];
   int s_record[MAX_JOBS];
-  logic s_stamp[MAX_JOBS];
   logic j_state_possible[MAX_JOBS];
 
   // Testbench view of the block state
@@ -1141,6 +1143,13 @@ module acf_tb_scoreboard #(
         end
       end
       u_tracker.end_cycle();
+      if (u_tracker.marked_now != 0) begin
+        $display("[%0d] offset write of slot %0d marks %0d live jobs stale", cycle,
+                 u_tracker.write_slot, u_tracker.marked_now);
+      end
+      if (u_tracker.marked_admitted) cover_hits |= 1 << COVER_MARK_ADMISSION;
+      if (u_tracker.marked_completing) cover_hits |= 1 << COVER_MARK_HANDSHAKE;
+      if (u_tracker.marked_again) cover_hits |= 1 << COVER_MARK_AGAIN;
       if (u_tracker.stepped) begin
         $display("[%0d] slot %0d steps %s to offset %0d", cycle, u_tracker.step_slot,
                  u_tracker.step_direction > 0 ? "up" : "down",
@@ -1298,7 +1307,7 @@ module acf_tb_scoreboard #(
     end
     tag  = j_tag[job];
     slot = j_slot[job];
-    s_stamp[job] = u_tracker.stamp_of(slot) != 0;
+    u_tracker.admit(job, slot);
     if (marking && first_cmd_after_mark < 0) first_cmd_after_mark = longint'(cycle);
     check(
         int'(cmd_tag) == tag && int'(cmd_slot) == slot && int'(cmd_reads) == j_reads[job]
@@ -1500,8 +1509,8 @@ module acf_tb_scoreboard #(
     s_complete_cycle[job] = longint'(cycle);
 
     // The tracker takes the model's counts of the offset the job was read at
-    u_tracker.complete(slot, e.status == OK && e.stage != STAGE_NONE, e.limit, s_stamp[job],
-                       e.corrected, e.up);
+    u_tracker.complete(job, slot, e.status == OK && e.stage != STAGE_NONE, e.limit, e.corrected,
+                       e.up);
     s_iterations[job] = int'(cpl_iterations);
     if (int'(cpl_status) < 8) tally_status[cpl_status]++;
     tally_restarts += int'(cpl_restarts);

@@ -1,9 +1,11 @@
 // Read-threshold tracker of the scoreboard, one call per event of a cycle
 //
-// The caller reports a cycle's events (the command handshake's stamp, an accepted offset or
-// bound write, a completion handshake) and then calls end_cycle, which applies them at the edge
-// that ends the cycle. A completion is held for one cycle and acts in the cycle after its
-// handshake, so its offset change shows from the cycle after that.
+// The caller reports a cycle's events (command handshakes, an accepted offset or bound write, a
+// completion handshake) and then calls end_cycle, which applies them at the edge that ends the
+// cycle. A job is live from its command handshake to its completion handshake, both cycles
+// included, and an offset write marks every live job of its slot stale at that edge. A completion
+// is held for one cycle and acts in the cycle after its handshake, so its offset change shows from
+// the cycle after that.
 module acf_tb_tracker #(
     parameter int SLOTS = 8,
     parameter int BOUND_RESET = 127
@@ -16,24 +18,29 @@ module acf_tb_tracker #(
   // State as the block holds it between edges
   int offset[SLOTS];
   int accumulator[SLOTS];
-  bit stamp[SLOTS];
   int bound;
+
+  // Live jobs in admission order, and whether each was admitted in this cycle
+  int live_job[$];
+  int live_slot[$];
+  bit live_stale[$];
+  bit live_new[$];
 
   // Completion handshaken in the last cycle, which acts in this one
   bit held_valid;
   bit held_decode_ok;
   int held_slot;
   int held_limit;
-  bit held_stamp;
+  bit held_stale;
   int held_corrected;
   int held_up;
 
   // Events of the current cycle
   bit next_valid;
   bit next_decode_ok;
+  int next_job;
   int next_slot;
   int next_limit;
-  bit next_stamp;
   int next_corrected;
   int next_up;
   bit write_valid;
@@ -47,6 +54,10 @@ module acf_tb_tracker #(
   bit stepped;
   int step_slot;
   int step_direction;
+  int marked_now;
+  bit marked_admitted;
+  bit marked_completing;
+  bit marked_again;
 
   // Tallies since the last reset, per slot, and over the whole run
   int steps_up[SLOTS];
@@ -56,6 +67,7 @@ module acf_tb_tracker #(
   int total_steps_down;
   int total_clamped;
   int total_stale;
+  int total_marked;
   int total_lost;
   int total_limit_zero;
   int total_bound_clamps;
@@ -72,18 +84,29 @@ module acf_tb_tracker #(
     for (int slot = 0; slot < SLOTS; slot++) begin
       offset[slot] = 0;
       accumulator[slot] = 0;
-      stamp[slot] = 1'b0;
       steps_up[slot] = 0;
       steps_down[slot] = 0;
       clamped[slot] = 0;
     end
     bound = BOUND_RESET;
+    live_job.delete();
+    live_slot.delete();
+    live_stale.delete();
+    live_new.delete();
     held_valid = 1'b0;
     next_valid = 1'b0;
     write_valid = 1'b0;
     bound_valid = 1'b0;
     at_bound = 1'b0;
     stepped = 1'b0;
+    clear_marks();
+  endfunction
+
+  function automatic void clear_marks();
+    marked_now = 0;
+    marked_admitted = 1'b0;
+    marked_completing = 1'b0;
+    marked_again = 1'b0;
   endfunction
 
   initial begin
@@ -91,6 +114,7 @@ module acf_tb_tracker #(
     total_steps_down = 0;
     total_clamped = 0;
     total_stale = 0;
+    total_marked = 0;
     total_lost = 0;
     total_limit_zero = 0;
     total_bound_clamps = 0;
@@ -100,8 +124,26 @@ module acf_tb_tracker #(
   end
 
   // Queries of the state that shows in the current cycle
-  function automatic int stamp_of(input int slot);
-    return int'(stamp[slot]);
+  function automatic int live_index(input int job);
+    foreach (live_job[index]) begin
+      if (live_job[index] == job) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit is_live(input int job);
+    return live_index(job) >= 0;
+  endfunction
+
+  function automatic bit is_stale(input int job);
+    int index = live_index(job);
+    return index >= 0 && live_stale[index];
+  endfunction
+
+  function automatic int live_count(input int slot);
+    int count = 0;
+    foreach (live_slot[index]) count += int'(live_slot[index] == slot);
+    return count;
   endfunction
 
   function automatic logic [31:0] offset_word(input int slot);
@@ -148,18 +190,41 @@ module acf_tb_tracker #(
     bound_value = value;
   endfunction
 
+  // A command handshake, whatever the command
+  function automatic void admit(input int job, input int slot);
+    if (is_live(job)) begin
+      errors++;
+      $error("tracker: job %0d admitted while it is live", job);
+      return;
+    end
+    live_job.push_back(job);
+    live_slot.push_back(slot);
+    live_stale.push_back(1'b0);
+    live_new.push_back(1'b1);
+  endfunction
+
   // A completion handshake: decode_ok marks an OK completion of a decode stage
-  function automatic void complete(input int slot, input logic decode_ok, input int limit,
-                                   input logic job_stamp, input int corrected, input int up);
+  function automatic void complete(input int job, input int slot, input logic decode_ok,
+                                   input int limit, input int corrected, input int up);
+    int index = live_index(job);
     if (up < 0 || up > corrected) begin
       errors++;
       $error("tracker: slot %0d completion with up %0d of %0d corrected", slot, up, corrected);
     end
+    if (index < 0 || live_slot[index] != slot) begin
+      errors++;
+      $error("tracker: completion of job %0d of slot %0d, which is not live on that slot", job,
+             slot);
+    end
+    if (next_valid) begin
+      errors++;
+      $error("tracker: two completions in one cycle");
+    end
     next_valid = 1'b1;
     next_decode_ok = decode_ok;
+    next_job = job;
     next_slot = slot;
     next_limit = limit;
-    next_stamp = job_stamp;
     next_corrected = corrected;
     next_up = up;
   endfunction
@@ -174,7 +239,7 @@ module acf_tb_tracker #(
       total_limit_zero++;
       return;
     end
-    if (held_stamp != stamp[slot]) begin
+    if (held_stale) begin
       total_stale++;
       return;
     end
@@ -217,17 +282,33 @@ module acf_tb_tracker #(
     at_bound = moved == edge_bound || moved == -edge_bound;
   endfunction
 
+  // Every job of the slot live in this cycle, the ones admitted and the one completing in it
+  // included
+  function automatic void mark(input int slot);
+    foreach (live_job[index]) begin
+      if (live_slot[index] != slot) continue;
+      marked_now++;
+      if (live_new[index]) marked_admitted = 1'b1;
+      if (next_valid && live_job[index] == next_job) marked_completing = 1'b1;
+      if (live_stale[index]) marked_again = 1'b1;
+      live_stale[index] = 1'b1;
+    end
+    total_marked += marked_now;
+  endfunction
+
   // The edge that ends the cycle
   function automatic void end_cycle();
     int edge_bound = bound_valid ? bound_value : bound;
+    int index;
     at_bound = 1'b0;
     stepped  = 1'b0;
+    clear_marks();
     if (held_valid) apply_held(edge_bound);
 
     if (write_valid) begin
       offset[write_slot] = write_value;
       accumulator[write_slot] = 0;
-      stamp[write_slot] = !stamp[write_slot];
+      mark(write_slot);
     end
 
     bound = edge_bound;
@@ -240,11 +321,24 @@ module acf_tb_tracker #(
       end
     end
 
+    // The completing job leaves with its mark
+    held_stale = 1'b0;
+    if (next_valid) begin
+      index = live_index(next_job);
+      if (index >= 0) begin
+        held_stale = live_stale[index];
+        live_job.delete(index);
+        live_slot.delete(index);
+        live_stale.delete(index);
+        live_new.delete(index);
+      end
+    end
+    foreach (live_new[each]) live_new[each] = 1'b0;
+
     held_valid = next_valid;
     held_decode_ok = next_decode_ok;
     held_slot = next_slot;
     held_limit = next_limit;
-    held_stamp = next_stamp;
     held_corrected = next_corrected;
     held_up = next_up;
     next_valid = 1'b0;
@@ -253,9 +347,10 @@ module acf_tb_tracker #(
   endfunction
 
   function automatic void report();
-    $display("TRACKING steps_up=%0d steps_down=%0d clamped=%0d stale=%0d lost=%0d limit_zero=%0d",
-             total_steps_up, total_steps_down, total_clamped, total_stale, total_lost,
-             total_limit_zero);
+    $display(
+        "TRACKING steps_up=%0d steps_down=%0d clamped=%0d marked=%0d stale=%0d lost=%0d limit_zero=%0d",
+        total_steps_up, total_steps_down, total_clamped, total_marked, total_stale, total_lost,
+        total_limit_zero);
   endfunction
 
 endmodule
