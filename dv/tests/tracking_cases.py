@@ -411,6 +411,92 @@ def track_seed_in_flight(sc):
     track_registers(sc, 5)
 
 
+def track_rewrite_live(sc):
+    """Two offset writes while jobs of the slot are pending and in flight, a write in the cycle of
+    an admission of the slot and one in the cycle of a completion handshake of the slot, each
+    with more jobs of the slot live. Every job live at a write leaves the seed alone."""
+    sc.knobs(**STALLS)
+    tags = Tags(0x20)
+    slot = 2
+    other = 5
+    reach = 4
+    bound(sc, reach)
+    sc.profile(slot, MEDIUM, 0, HARD, limit=2)
+    sc.profile(other, MEDIUM, 0, HARD, limit=2)
+    sc.write(k.REG_IRQ_ENABLE, k.IRQ_TRACK)
+    sc.wait_idle()
+    live_field = 8 * sc.admission[slot]
+
+    def rising():
+        return crafted(sc, MEDIUM, 3, 0, reach)
+
+    def seeded(jobs, value):
+        """After each completion's update, the seed and a zero accumulator."""
+        for job in jobs:
+            sc.wait_cpl(job)
+            sc.delay(2)
+            sc.check_offset(slot, value)
+            sc.read(k.track_offset_addr(slot))
+            sc.read(k.track_accumulator_addr(slot))
+
+    def resume(steps_down, value):
+        for _ in range(2):
+            sc.command(tags(), slot, image=crafted(sc, MEDIUM, 0, 3, reach))
+        sc.wait_idle()
+        sc.check_steps(slot, 0, steps_down, value, value)
+        sc.check_offset(slot)
+        track_registers(sc, slot)
+
+    # Eight jobs of the slot and two of another slot are admitted with completions held. Four can
+    # be in flight and the rest wait in the queue, and only the first four have their passes. A
+    # ninth job of the slot is admitted between the two writes.
+    sc.hold_completions(True)
+    held = [sc.command(tags(), slot, image=rising(), send=False) for _ in range(8)]
+    others = [sc.command(tags(), other, image=crafted(sc, MEDIUM, 0, 3, reach), send=False) for _ in range(2)]
+    sc.send(through=held[3].items[-1])
+    sc.wait_cmd(others[-1])
+    sc.poll(k.live_addr(slot), 8 << live_field, 0x1F << live_field, timeout=50)
+    sc.write(k.track_offset_addr(slot), -2 & 0xFFFF_FFFF, expect=0)
+    sc.check_offset(slot, -2)
+    between = sc.command(tags(), slot, image=rising(), send=False)
+    sc.wait_cmd(between)
+    sc.write(k.track_offset_addr(slot), 1, expect=0)
+    sc.poll(k.live_addr(slot), 9 << live_field, 0x1F << live_field, timeout=50)
+    sc.check_offset(slot, 1)
+    sc.read(k.track_accumulator_addr(slot))
+    sc.send()
+    sc.hold_completions(False)
+    seeded(held + [between], 1)
+    sc.wait_idle()
+    sc.read(k.up_addr(slot))
+    resume(2, -1)
+
+    # A write in the cycle of an admission of the slot, with three older jobs of the slot held
+    sc.hold_completions(True)
+    older = [sc.command(tags(), slot, image=rising(), send=False) for _ in range(3)]
+    sc.wait_cmd(older[-1])
+    admitted = sc.offset_write_at_admission(slot, 3, tags(), rising(), offset=0)
+    sc.check_offset(slot, 3)
+    sc.hold_completions(False)
+    seeded(older + [admitted], 3)
+    sc.wait_idle()
+    resume(4, 1)
+
+    # A write in the cycle of the completion handshake of one job, with two more of the slot behind it
+    sc.hold_completions(True)
+    target = sc.command(tags(), slot, image=rising())
+    behind = [sc.command(tags(), slot, image=rising()) for _ in range(2)]
+    sc.wait_cmd(behind[-1])
+    sc.timed_offset_write(slot, -1, target, offset=0)
+    sc.hold_completions(False)
+    seeded([target] + behind, -1)
+    sc.wait_idle()
+    resume(6, -3)
+    track_registers(sc, other)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.check_irq()
+
+
 def track_write_meets_step(sc):
     """Offset writes in the update cycle of a step of their slot and around it, lost updates that
     would have set TRACK or left an accumulator, one write meeting another slot's step, and writes
@@ -722,11 +808,16 @@ CASES = {
     "track_bounds": track_bounds,
     "track_seed_in_flight": track_seed_in_flight,
     "track_write_meets_step": track_write_meets_step,
+    "track_rewrite_live": track_rewrite_live,
     "track_limit_commit": track_limit_commit,
     "track_no_feed": track_no_feed,
     "track_reset": track_reset,
     "track_short": track_short,
 }
+
+# Marks that the scoreboard's tracker must make: bit 10 a job admitted in the write's first access
+# cycle, bit 11 a job whose completion handshake is in that cycle, bit 12 a job already stale
+COVER = {"track_rewrite_live": 0x1C00}
 
 # Cover points of the tracker's checker that a test must reach, handed to its run as +CHECKER_COVER
 CHECKER_COVER = {
@@ -735,6 +826,7 @@ CHECKER_COVER = {
     "track_bounds": "c_step_up,c_step_down,c_clamp_high,c_clamp_low,c_bound_lowered_clamp",
     "track_seed_in_flight": "c_stale_dropped",
     "track_write_meets_step": "c_write_meets_update,c_stale_dropped",
+    "track_rewrite_live": "c_stale_dropped",
     "track_limit_commit": "c_limit_zero",
     "track_short": "c_step_up,c_step_down",
 }
