@@ -496,12 +496,10 @@ Carrying the counts
   with the verdict (``acf_verdict_if``), where the encoder drives 0. Job tracking takes the up count of the verdict
   that gives the job's corrected count and writes it into the completion record (``done_t.up``) in the same way, so
   it is zero for anything but an OK DECODE. The record also carries the limit that dispatch latched from the bound
-  bank with the job's other profile fields (``profile_t.limit``) and the write bit that the job took at admission
-  (``done_t.stamp``). Admission reads the write bits from acf_out through ``acf_stamp_if``. acf_out presents the
-  up count as ``cpl_up`` and adds it to ``UP[s]`` beside ``CORRECTED[s]``.
+  bank with the job's other profile fields (``profile_t.limit``) and the job's stale mark (``done_t.stale``).
+  acf_out presents the up count as ``cpl_up`` and adds it to ``UP[s]`` beside ``CORRECTED[s]``.
 The tracker
-  ``acf_out_track`` (instance ``u_track`` of acf_out) keeps, per slot, the coded offset, a 12-bit accumulator and the
-  write bit. It registers every completion handshake with the fields it needs. Before that register it forms
+  ``acf_out_track`` (instance ``u_track`` of acf_out) keeps, per slot, the coded offset and a 12-bit accumulator. It registers every completion handshake with the fields it needs. Before that register it forms
   delta = up - down = 2 up - corrected, and also delta - L and delta + L - 1, so that in the update cycle the two
   limit compares are the signs of the accumulator plus each of these (sum >= L when A + delta - L is not negative,
   and sum <= -L when A + delta + L - 1 is negative). The update cycle therefore has the slot's accumulator mux and
@@ -514,11 +512,18 @@ The tracker
   inside the new bound.
 Writes and stale completions
   An offset write reaches the tracker from the register decode of acf_out, which has already checked it against the
-  bound. It replaces the slot's next offset, clears the accumulator and toggles the write bit, and it masks the
-  update of its own slot, so that update's accumulator change and ``at_bound`` pulse are lost. The update compares
-  the completion's write bit with the slot's registered bit in the update cycle. A write in the handshake cycle has
-  toggled that bit by then, and a write in the update cycle wins, so either one drops the completion. ``at_bound``
-  pulses for a step whose clamped result sits at either bound, and sets ``IRQ_STATUS.TRACK``.
+  bound. It replaces the slot's next offset and clears the accumulator, and it masks the update of its own slot, so
+  that update's accumulator change and ``at_bound`` pulse are lost. The accepted write also raises its slot's bit of
+  a one-cycle mark (``acf_stale_if``) from acf_out to acf_jobq in its first access cycle. Every place that holds a
+  live job's record ORs its slot's mark into the record's stale bit: the 16 pending entries, the four job table
+  entries (busy until the completion handshake), the eight entries of the hard completion order, which also hold
+  INVALID records, both completion registers and the record that acf_out holds for the completion port. Each
+  hand-over takes along the mark of its own cycle, admission takes the mark of the command's slot in the handshake
+  cycle, and the tracker ORs a write of the completion's slot in the handshake cycle into its registered flag, so a
+  job is marked over exactly its live span, 31 marked bits in all. The bit never clears while the job is live, so
+  any number of writes leaves it stale, and software need not drain a slot between two writes. The first release
+  kept one write bit per slot instead, which two writes made match again. ``at_bound`` pulses for a step whose
+  clamped result sits at either bound, and sets ``IRQ_STATUS.TRACK``.
 Protection
   A wrong offset would steer every later read of its slot, and with the slot's jobs turning uncorrectable nothing
   would bring it back, so the offsets are corrected rather than only checked. Each offset is stored as 12 bits in
@@ -536,14 +541,13 @@ Protection
   therefore carries a keep attribute, and the routed acf_out is checked for all 96 stored bits beside the 64 port
   flops, as well as being proved equal to its RTL.
 
-  Accumulators and write bits are not protected. An upset accumulator can cause at most one wrong step before it
-  restarts from zero, and an upset write bit drops the completions of the jobs of its slot that were live at the
-  time. Later completions make good either loss, whereas an upset of bit 6 of an offset would move the threshold 64
+  Accumulators and stale marks are not protected. An upset accumulator can cause at most one wrong step before it
+  restarts from zero, and an upset mark either drops one job's counts or lets one stale job feed the tracker. Later completions make good either loss, whereas an upset of bit 6 of an offset would move the threshold 64
   steps, where every job is uncorrectable and feeds nothing back.
 Cost and timing
   The tracker holds 305 flops in synthesis of the unit alone: the coded offsets, their port copy, the
-  accumulators, the write bits and the completion register. ``UP[s]`` adds eight 32-bit counters, and every job
-  record gains its up count, limit and write bit. The decoders only gain an up count beside each difference count.
+  accumulators and the completion register. ``UP[s]`` adds eight 32-bit counters, and every job record gains its
+  up count, limit and stale mark. The decoders only gain an up count beside each difference count.
   In the first version of the tracker the update ran from the completion register through the slot mux, the add,
   the compares, the step, the clamp and the encoder into the stored offsets, 52 cells and -3.36 ns before repair in
   synthesis of the whole block, the worst path of the block. With the limit folded in before the register and the
