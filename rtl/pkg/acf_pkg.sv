@@ -171,13 +171,15 @@ package acf_pkg;
   } svar_t;
 
   // S of a line in the table-mode fields of a message and of a super value
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [PHI_SUM_WIDTH-1:0] msg_phi_sum(line_msg_t msg);
-    return PHI_SUM_WIDTH'({msg.min2, msg.min_index});
+    return {msg.min2, msg.min_index};
   endfunction
 
   function automatic logic [PHI_SUM_WIDTH-1:0] svar_phi_sum(svar_t line);
-    return PHI_SUM_WIDTH'({line.min1, line.min2});
+    return {line.min1[PHI_SUM_WIDTH-MSG_MAG_WIDTH-1:0], line.min2};
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Stores of the iterative path's working state, each word with an even parity bit
   localparam int unsigned STORE_WIDTH = 2;
