@@ -1,6 +1,7 @@
 // Assertions for acf_line
 module acf_line_chk
   import acf_pkg::*;
+  import acf_phi_tables_pkg::*;
 #(
     parameter int unsigned LATENCY = 4,
     parameter int unsigned CHECK_LATENCY = 3
@@ -32,15 +33,20 @@ module acf_line_chk
   assign tap_code  = tap_group.code;
   assign tap_first = tap_group.from_channel;
 
-  logic   [LANE_COUNT-1:0] tap_known;
-  logic   [LANE_COUNT-1:0] tap_in_range;
-  logic   [LANE_COUNT-1:0] tap_spare_zero;
-  logic   [LANE_COUNT-1:0] msg_ordered;
-  logic   [LANE_COUNT-1:0] msg_index_in_range;
-  code_e                   msg_code;
-  logic   [   LATENCY-1:0] valid_seen;
-  group_t                  group_seen         [LATENCY];
-  code_e                   code_seen          [LATENCY];
+  logic   [LANE_COUNT-1:0]                tap_known;
+  logic   [LANE_COUNT-1:0]                tap_in_range;
+  logic   [LANE_COUNT-1:0]                tap_spare_zero;
+  logic   [LANE_COUNT-1:0]                msg_ordered;
+  logic   [LANE_COUNT-1:0]                msg_index_in_range;
+  logic   [LANE_COUNT-1:0]                msg_masked_zero;
+  logic   [LANE_COUNT-1:0]                msg_table_value;
+  logic   [LANE_COUNT-1:0]                msg_own_good;
+  code_e                                  msg_code;
+  logic                                   msg_table;
+  logic   [   LATENCY-1:0]                valid_seen;
+  group_t                                 group_seen         [LATENCY];
+  code_e                                  code_seen          [LATENCY];
+  logic   [LANE_COUNT-1:0][LLR_WIDTH-1:0] own_tap_seen       [LATENCY];
 
   // Taps of every valid lane: known and within -63..63 up to q, zero above
   always_comb begin
@@ -71,18 +77,38 @@ module acf_line_chk
   always_ff @(posedge clk) begin
     group_seen[0] <= tap_group;
     code_seen[0]  <= tap_code;
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      own_tap_seen[0][lane] <= tap_values[lane][0];
+    end
     for (int unsigned stage = 1; stage < LATENCY; stage++) begin
-      group_seen[stage] <= group_seen[stage-1];
-      code_seen[stage]  <= code_seen[stage-1];
+      group_seen[stage]   <= group_seen[stage-1];
+      code_seen[stage]    <= code_seen[stage-1];
+      own_tap_seen[stage] <= own_tap_seen[stage-1];
     end
   end
 
-  assign msg_code = code_seen[LATENCY-1];
+  assign msg_code  = code_seen[LATENCY-1];
+  assign msg_table = group_seen[LATENCY-1].algorithm == ALGORITHM_TABLE;
+
+  // F of a tap and G(min(S, 63)) of a message, written apart from the unit's own arithmetic
+  function automatic logic [PHI_WIDTH-1:0] tap_phi(logic signed [LLR_WIDTH-1:0] value);
+    return phi_forward(MSG_MAG_WIDTH'(value < 0 ? -value : value));
+  endfunction
+
+  function automatic logic [MSG_MAG_WIDTH-1:0] sum_magnitude(line_msg_t value);
+    int sum;
+    sum = int'(msg_phi_sum(value));
+    return phi_inverse(sum > int'(PHI_MAX) ? PHI_MAX : PHI_WIDTH'(sum));
+  endfunction
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       msg_ordered[lane] = msg_values[lane].min1 <= msg_values[lane].min2;
       msg_index_in_range[lane] = 32'(msg_values[lane].min_index) < code_q(msg_code);
+      msg_masked_zero[lane] = msg_values[lane] == '0 && !msg_parity[lane];
+      msg_table_value[lane] = msg_values[lane].min1 == sum_magnitude(msg_values[lane]);
+      msg_own_good[lane] = msg_values[lane].own_sign == own_tap_seen[LATENCY-1][lane][LLR_WIDTH-1] &&
+          msg_values[lane].own_phi == (msg_table ? tap_phi(own_tap_seen[LATENCY-1][lane]) : '0);
     end
   end
 
@@ -190,7 +216,8 @@ module acf_line_chk
     return group.context_id == other.context_id && group.job == other.job &&
         group.attempt == other.attempt && group.code == other.code &&
         group.from_channel == other.from_channel && group.shortening == other.shortening &&
-        group.tau8 == other.tau8 && group.lambda8 == other.lambda8;
+        group.algorithm == other.algorithm && group.tau8 == other.tau8 &&
+        group.lambda8 == other.lambda8;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -248,6 +275,17 @@ module acf_line_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       tap_valid && tap_group.first && tap_last_q && tap_group.code != tap_group_q.code &&
       tap_group.tau8 != tap_group_q.tau8);
+
+  // A phase of one algorithm right behind the last group of a phase of the other
+  c_line_table_after_minsum :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tap_valid && tap_group.first && tap_last_q && tap_group.algorithm == ALGORITHM_TABLE &&
+      tap_group_q.algorithm == ALGORITHM_MINSUM);
+
+  c_line_minsum_after_table :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tap_valid && tap_group.first && tap_last_q && tap_group.algorithm == ALGORITHM_MINSUM &&
+      tap_group_q.algorithm == ALGORITHM_TABLE);
 
   // Group in
   a_tap_group_known :
@@ -310,17 +348,47 @@ module acf_line_chk
   end
 
   a_msg_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_ordered == '1)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid && !msg_table |-> msg_ordered == '1)
   else begin
     failures++;
     $error("line message with min1 above min2, lanes %b", msg_ordered);
   end
 
   a_msg_index :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_index_in_range == '1)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid && !msg_table |-> msg_index_in_range == '1)
   else begin
     failures++;
     $error("line message index beyond q, lanes %b", msg_index_in_range);
+  end
+
+  a_msg_masked_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid |-> (msg_masked_zero | msg_group.lane_valid) == '1)
+  else begin
+    failures++;
+    $error("masked line lane with a message, lanes %b", ~msg_masked_zero & ~msg_group.lane_valid);
+  end
+
+  // In table mode min1 is G of the message's own S. The own fields come from tap 0 in both
+  // algorithms, own_phi being 0 in min-sum.
+  a_msg_table_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid && msg_table |-> (msg_table_value | ~msg_group.lane_valid) == '1)
+  else begin
+    failures++;
+    $error("table-mode line value is not G(min(S, 63)), lanes %b",
+           ~msg_table_value & msg_group.lane_valid);
+  end
+
+  a_msg_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid |-> (msg_own_good | ~msg_group.lane_valid) == '1)
+  else begin
+    failures++;
+    $error("line message own sign or own phi differs from tap 0, lanes %b",
+           ~msg_own_good & msg_group.lane_valid);
   end
 
 endmodule

@@ -1,11 +1,12 @@
 // Line unit of the iterative decoder. Every cycle with valid taps carries one group of 16 lines,
-// and each lane turns the q working LLRs of its line into a line message. The taps come straight
-// from the ring muxes over long wires, so we register them before any logic. Messages leave
-// LINE_LATENCY cycles after their taps with the group they came with, and nothing stalls. Phases of
-// different contexts and codes follow each other with no gap, so every stage takes the code, tau
-// and tap source from its own group. Beside the datapath we check the stored parity of every tap
-// out of the tap register and report a group with any bad tap three cycles after its taps, well
-// before the message leaves.
+// and each lane turns the q working LLRs of its line into a line message, by min-sum or by the phi
+// tables as the group's algorithm bit says. The taps come straight from the ring muxes over long
+// wires, so we register them before any logic. Messages leave LINE_LATENCY cycles after their taps
+// with the group they came with, and nothing stalls. Phases of different contexts, codes and
+// algorithms follow each other with no gap, so every stage takes the code, algorithm, tau and tap
+// source from its own group. Beside the datapath we check the stored parity of every tap out of the
+// tap register and report a group with any bad tap three cycles after its taps, well before the
+// message leaves.
 module acf_line
   import acf_pkg::*;
   import acf_line_pkg::*;
@@ -33,17 +34,20 @@ module acf_line
   localparam int unsigned LINE_STAGE = LINE_LATENCY - 2;
 
   // Valid and group, delayed with the data
-  logic   [LINE_LATENCY-1:0]                           valid_delay;
-  group_t                                              group_delay [LINE_LATENCY];
+  logic       [LINE_LATENCY-1:0]                           valid_delay;
+  group_t                                                  group_delay    [LINE_LATENCY];
 
   // Tap register
-  logic   [  LANE_COUNT-1:0][MAX_Q-1:0][LLR_WIDTH-1:0] held_taps;
-  logic   [  LANE_COUNT-1:0][MAX_Q-1:0]                held_parity;
+  logic       [  LANE_COUNT-1:0][MAX_Q-1:0][LLR_WIDTH-1:0] held_taps;
+  logic       [  LANE_COUNT-1:0][MAX_Q-1:0]                held_parity;
 
   // Group fields of the tap, quad and line stages
-  code_e                                               held_code;
-  code_e                                               quad_code;
-  logic   [ SCALE_WIDTH-1:0]                           line_tau8;
+  code_e                                                   held_code;
+  algorithm_e                                              held_algorithm;
+  code_e                                                   quad_code;
+  algorithm_e                                              quad_algorithm;
+  logic       [ SCALE_WIDTH-1:0]                           line_tau8;
+  algorithm_e                                              line_algorithm;
 
   assign tap_valid  = taps.valid;
   assign tap_group  = taps.group;
@@ -79,9 +83,12 @@ module acf_line
     held_parity <= tap_parity;
   end
 
-  assign held_code = group_delay[0].code;
-  assign quad_code = group_delay[1].code;
-  assign line_tau8 = group_delay[LINE_STAGE].tau8;
+  assign held_code      = group_delay[0].code;
+  assign held_algorithm = group_delay[0].algorithm;
+  assign quad_code      = group_delay[1].code;
+  assign quad_algorithm = group_delay[1].algorithm;
+  assign line_tau8      = group_delay[LINE_STAGE].tau8;
+  assign line_algorithm = group_delay[LINE_STAGE].algorithm;
 
   // Lanes
   for (genvar lane = 0; lane < LANE_COUNT; lane++) begin : g_lane
@@ -89,8 +96,11 @@ module acf_line
         .clk            (clk),
         .taps           (held_taps[lane]),
         .tap_code       (held_code),
+        .tap_algorithm  (held_algorithm),
         .quad_code      (quad_code),
+        .quad_algorithm (quad_algorithm),
         .line_tau8      (line_tau8),
+        .line_algorithm (line_algorithm),
         .line_lane_valid(group_delay[LINE_STAGE].lane_valid[lane]),
         .msg            (msg_values[lane]),
         .msg_parity     (msg_parity[lane])
