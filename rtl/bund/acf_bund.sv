@@ -3,10 +3,12 @@
 // totals of each bit through fixed taps and subtracts each line's own value to give its super
 // values. A bundle ring moves once per group like the position rings, so lane l of a line group
 // always adds into slot l mod (q + 1) and the bit taps sit at (l - b_k) mod (q + 1). Groups of
-// different contexts and codes may follow each other in either stream, so the context and code
-// come from each group. Every total carries an even parity bit, written by the accumulator and
-// checked wherever a total or message tap is read, with the flags ORed in two registered stages
-// beside the datapath.
+// different contexts, codes and algorithms may follow each other in either stream, so the context,
+// code and algorithm come from each group. Both algorithms keep the line value's magnitude in min1,
+// so the totals and super values are formed alike, and in table mode a bit group hands on each
+// line's S where min-sum hands on the minima. Every total carries an even parity bit, written by
+// the accumulator and checked wherever a total or message tap is read, with the flags ORed in two
+// registered stages beside the datapath.
 module acf_bund
   import acf_pkg::*;
   import acf_bund_pkg::*;
@@ -52,15 +54,15 @@ module acf_bund
     end
   end
 
-  // Tap register. at_minimum is formed ahead of it, a compare of five bits against a constant,
-  // so each tap keeps one flop instead of the five-bit index. For the same reason we fold own_sign
-  // and min_index into the stored parity bit on the way in, and the check after the register
-  // covers the whole message with the fields the register keeps.
-  logic                                  tap_valid_q;
-  group_t                                tap_group_q;
-  logic      [LANE_COUNT-1:0]            tap_own_sign_q;
-  line_tap_t [LANE_COUNT-1:0][MAX_Q-1:0] tap_q;
-  logic      [LANE_COUNT-1:0][MAX_Q-1:0] tap_parity_q;
+  // Tap register. Every tap keeps its message but for own_sign and own_phi, which only tap 0 needs,
+  // once per lane. We fold both into the stored parity bit on the way in, so the check after the
+  // register still covers the whole message with the fields the register keeps.
+  logic                                      tap_valid_q;
+  group_t                                    tap_group_q;
+  logic      [LANE_COUNT-1:0]                tap_own_sign_q;
+  logic      [LANE_COUNT-1:0][PHI_WIDTH-1:0] tap_own_phi_q;
+  line_tap_t [LANE_COUNT-1:0][    MAX_Q-1:0] tap_q;
+  logic      [LANE_COUNT-1:0][    MAX_Q-1:0] tap_parity_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -75,13 +77,14 @@ module acf_bund
       tap_group_q <= taps.group;
       for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
         tap_own_sign_q[lane] <= taps.taps[lane][0].own_sign;
+        tap_own_phi_q[lane]  <= taps.taps[lane][0].own_phi;
         for (int unsigned k = 0; k < MAX_Q; k++) begin
           tap_q[lane][k].sign <= taps.taps[lane][k].sign;
           tap_q[lane][k].min1 <= taps.taps[lane][k].min1;
           tap_q[lane][k].min2 <= taps.taps[lane][k].min2;
-          tap_q[lane][k].at_minimum <= taps.taps[lane][k].min_index == BIT_INDEX_WIDTH'(k);
+          tap_q[lane][k].min_index <= taps.taps[lane][k].min_index;
           tap_parity_q[lane][k] <= ^{
-              taps.parity[lane][k], taps.taps[lane][k].own_sign, taps.taps[lane][k].min_index
+              taps.parity[lane][k], taps.taps[lane][k].own_sign, taps.taps[lane][k].own_phi
           };
         end
       end
@@ -260,8 +263,7 @@ module acf_bund
     for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
       tap_error[lane] = 1'b0;
       for (int unsigned k = 0; k < MAX_Q; k++) begin
-        tap_error[lane] |= k < code_q(bit_code) &&
-            ^{tap_q[lane][k].sign, tap_q[lane][k].min1, tap_q[lane][k].min2, tap_parity_q[lane][k]};
+        tap_error[lane] |= k < code_q(bit_code) && ^{tap_q[lane][k], tap_parity_q[lane][k]};
       end
     end
   end
@@ -312,10 +314,11 @@ module acf_bund
     acf_bund_lane #(
         .LANE(lane)
     ) u_lane (
-        .code  (bit_code),
-        .totals(bit_totals),
-        .taps  (tap_q[lane]),
-        .svar  (lane_svar[lane])
+        .code     (bit_code),
+        .algorithm(tap_group_q.algorithm),
+        .totals   (bit_totals),
+        .taps     (tap_q[lane]),
+        .svar     (lane_svar[lane])
     );
   end
 
@@ -332,6 +335,7 @@ module acf_bund
     if (tap_valid_q) begin
       svar.group    <= tap_group_q;
       svar.own_sign <= tap_own_sign_q;
+      svar.own_phi  <= tap_own_phi_q;
       svar.svar     <= lane_svar;
     end
   end

@@ -1,18 +1,21 @@
-// Super values of one bit lane: for each of its q lines, the line's bundle total minus its own value
+// Super values of one bit lane: for each of its q lines, the line's bundle total minus its own value,
+// with the line's minima in min-sum or its S in table mode
 module acf_bund_lane
   import acf_pkg::*;
   import acf_bund_pkg::*;
 #(
     parameter int unsigned LANE = 0
 ) (
-    input  code_e                       code,
-    input  total_t    [MAX_BUNDLES-1:0] totals,
-    input  line_tap_t [      MAX_Q-1:0] taps,
-    output svar_t     [      MAX_Q-1:0] svar
+    input  code_e                        code,
+    input  algorithm_e                   algorithm,
+    input  total_t     [MAX_BUNDLES-1:0] totals,
+    input  line_tap_t  [      MAX_Q-1:0] taps,
+    output svar_t      [      MAX_Q-1:0] svar
 );
 
   localparam int unsigned SMALL_Q = code_q(CODE_63_45);
   localparam int unsigned MEDIUM_Q = code_q(CODE_255_191);
+  localparam int unsigned SVAR_SUM_WIDTH = 2 * MSG_MAG_WIDTH;
 
   for (genvar k = 0; k < MAX_Q; k++) begin : g_tap
     localparam int unsigned LARGE_SLOT = tap_slot(CODE_1023_813, LANE, k);
@@ -43,14 +46,18 @@ module acf_bund_lane
       assign used  = code == CODE_1023_813;
     end
 
-    // Taps k >= q leave as zero
+    // Taps k >= q leave as zero. S takes the low bits of min1 and min2 (svar_phi_sum).
     always_comb begin
       svar[k] = '0;
       if (used) begin
-        svar[k].sign        = taps[k].sign;
-        svar[k].min1        = taps[k].min1;
-        svar[k].min2        = taps[k].min2;
-        svar[k].at_minimum  = taps[k].at_minimum;
+        svar[k].sign = taps[k].sign;
+        if (algorithm == ALGORITHM_TABLE) begin
+          {svar[k].min1, svar[k].min2} = SVAR_SUM_WIDTH'({taps[k].min2, taps[k].min_index});
+        end else begin
+          svar[k].min1       = taps[k].min1;
+          svar[k].min2       = taps[k].min2;
+          svar[k].at_minimum = taps[k].min_index == BIT_INDEX_WIDTH'(k);
+        end
         svar[k].super_value = super_value(total, line_value(taps[k].sign, taps[k].min1));
       end
     end

@@ -15,12 +15,13 @@ package acf_bund_pkg;
   localparam int unsigned BUNDLE_SUM_INDEX_WIDTH = BUNDLE_INDEX_WIDTH + 1;
   typedef logic signed [LINE_VALUE_WIDTH-1:0] line_value_t;
 
-  // One line tap of a bit group as kept in the tap register
+  // One line tap of a bit group as kept in the tap register: the message without its own sign
+  // and own phi
   typedef struct packed {
-    logic                     sign;
-    logic [MSG_MAG_WIDTH-1:0] min1;
-    logic [MSG_MAG_WIDTH-1:0] min2;
-    logic                     at_minimum;
+    logic                       sign;
+    logic [MSG_MAG_WIDTH-1:0]   min1;
+    logic [MSG_MAG_WIDTH-1:0]   min2;
+    logic [BIT_INDEX_WIDTH-1:0] min_index;
   } line_tap_t;
 
   function automatic int unsigned base_point(code_e code, int unsigned k);

@@ -2,6 +2,7 @@
 module acf_bund_chk
   import acf_pkg::*;
   import acf_bund_pkg::*;
+  import acf_phi_tables_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -309,7 +310,8 @@ module acf_bund_chk
     return group.context_id == other.context_id && group.job == other.job &&
         group.attempt == other.attempt && group.code == other.code &&
         group.from_channel == other.from_channel && group.shortening == other.shortening &&
-        group.tau8 == other.tau8 && group.lambda8 == other.lambda8;
+        group.algorithm == other.algorithm && group.tau8 == other.tau8 &&
+        group.lambda8 == other.lambda8;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -379,6 +381,27 @@ module acf_bund_chk
       taps.valid && taps.group.last
   ) && taps.group.context_id != tap_group_q.context_id);
 
+  // A phase of one algorithm right behind the last group of a phase of the other, in each stream
+  c_bund_line_table_after_minsum :
+  cover property (@(posedge clk) disable iff (!rst_n) msg.valid && msg.group.first && $past(
+      msg.valid && msg.group.last
+  ) && msg.group.algorithm == ALGORITHM_TABLE && msg_group_q.algorithm == ALGORITHM_MINSUM);
+
+  c_bund_line_minsum_after_table :
+  cover property (@(posedge clk) disable iff (!rst_n) msg.valid && msg.group.first && $past(
+      msg.valid && msg.group.last
+  ) && msg.group.algorithm == ALGORITHM_MINSUM && msg_group_q.algorithm == ALGORITHM_TABLE);
+
+  c_bund_bit_table_after_minsum :
+  cover property (@(posedge clk) disable iff (!rst_n) taps.valid && taps.group.first && $past(
+      taps.valid && taps.group.last
+  ) && taps.group.algorithm == ALGORITHM_TABLE && tap_group_q.algorithm == ALGORITHM_MINSUM);
+
+  c_bund_bit_minsum_after_table :
+  cover property (@(posedge clk) disable iff (!rst_n) taps.valid && taps.group.first && $past(
+      taps.valid && taps.group.last
+  ) && taps.group.algorithm == ALGORITHM_MINSUM && tap_group_q.algorithm == ALGORITHM_TABLE);
+
   // A line group and a bit group of different contexts in one cycle
   c_line_beside_bit :
   cover property (@(posedge clk) disable iff (!rst_n) msg.valid && taps.valid);
@@ -388,6 +411,42 @@ module acf_bund_chk
   assert property (@(posedge clk) disable iff (!rst_n) msg.valid |-> !$isunknown(
       msg.group
   ) && lanes_known(
+      msg.msg, msg.group.lane_valid
+  ));
+
+  // A masked lane brings an all-zero message, and in table mode a valid lane's line value is
+  // G(min(S, 63)) of its own S
+  function automatic logic masked_lanes_zero(line_msg_t [LANE_COUNT-1:0] lines,
+                                             logic [LANE_COUNT-1:0] bits,
+                                             logic [LANE_COUNT-1:0] lane_valid);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      if (!lane_valid[lane] && (lines[lane] != '0 || bits[lane])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic table_values_good(line_msg_t [LANE_COUNT-1:0] lines,
+                                             logic [LANE_COUNT-1:0] lane_valid);
+    int sum;
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      sum = int'(msg_phi_sum(lines[lane]));
+      if (lane_valid[lane] && lines[lane].min1 != phi_inverse(
+              sum > int'(PHI_MAX) ? PHI_MAX : PHI_WIDTH'(sum)
+          )) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_msg_masked_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) msg.valid |-> masked_lanes_zero(
+      msg.msg, msg.parity, msg.group.lane_valid
+  ));
+
+  a_msg_table_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg.valid && msg.group.algorithm == ALGORITHM_TABLE |-> table_values_good(
       msg.msg, msg.group.lane_valid
   ));
 
@@ -422,7 +481,56 @@ module acf_bund_chk
 
   a_svar_known :
   assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> !$isunknown(
-      {svar.group, svar.own_sign, svar.svar}
+      {svar.group, svar.own_sign, svar.own_phi, svar.svar}
+  ));
+
+  // Line fields of the super values against the message taps they came from: the minima and
+  // whether the bit is at the minimum in min-sum, S in table mode, and tap 0's own fields
+  line_msg_t [LANE_COUNT-1:0][MAX_Q-1:0] taps_seen[BUND_LATENCY];
+
+  always_ff @(posedge clk) begin
+    taps_seen[0] <= taps.taps;
+    for (int unsigned stage = 1; stage < BUND_LATENCY; stage++)
+    taps_seen[stage] <= taps_seen[stage-1];
+  end
+
+  function automatic logic line_fields_good(
+      svar_t [LANE_COUNT-1:0][MAX_Q-1:0] values, logic [LANE_COUNT-1:0] own_sign,
+      logic [LANE_COUNT-1:0][PHI_WIDTH-1:0] own_phi, line_msg_t [LANE_COUNT-1:0][MAX_Q-1:0] lines,
+      code_e code, algorithm_e algorithm);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      if (own_sign[lane] != lines[lane][0].own_sign || own_phi[lane] != lines[lane][0].own_phi) begin
+        return 1'b0;
+      end
+      for (int unsigned k = 0; k < code_q(code); k++) begin
+        if (values[lane][k].sign != lines[lane][k].sign) return 1'b0;
+        if (algorithm == ALGORITHM_TABLE) begin
+          if (values[lane][k].at_minimum || values[lane][k].min1 >= MSG_MAG_WIDTH'(1 << (
+              PHI_SUM_WIDTH - MSG_MAG_WIDTH)) || svar_phi_sum(
+                  values[lane][k]
+              ) != msg_phi_sum(
+                  lines[lane][k]
+              )) begin
+            return 1'b0;
+          end
+        end else if (values[lane][k].min1 != lines[lane][k].min1 ||
+                     values[lane][k].min2 != lines[lane][k].min2 ||
+                     values[lane][k].at_minimum != (32'(lines[lane][k].min_index) == k)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_svar_line_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> line_fields_good(
+      svar.svar,
+      svar.own_sign,
+      svar.own_phi,
+      taps_seen[BUND_LATENCY-1],
+      svar.group.code,
+      svar.group.algorithm
   ));
 
   a_unused_taps_zero :
