@@ -176,7 +176,8 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
          extra=["+CHECKER_COVER=c_vnu_pack_next_job"]),
     unit("unit_rings", "rings", "rings_tb", "rings"),
     unit("unit_line", "line", "line_tb", "line", vectors={"vectors": "vectors.txt"},
-         extra=["+CHECKER_COVER=acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,c_back_to_back_code"]),
+         extra=["+CHECKER_COVER=acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,c_back_to_back_code,"
+                "c_line_table_after_minsum,c_line_minsum_after_table"]),
     unit("unit_vnu", "vnu", "vnu_tb", "vnu", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt",
          extra=["+CHECKER_COVER=c_back_to_back_job,c_back_to_back_scale"]),
     unit("unit_core", "core", "core_tb", "core", vectors={"vectors": "core_vectors.txt"},

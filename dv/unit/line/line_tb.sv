@@ -5,7 +5,7 @@ module line_tb;
   import acf_pkg::*;
   import acf_code_tables_pkg::*;
 
-  localparam int unsigned MAX_CASES = 64;
+  localparam int unsigned MAX_CASES = 128;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned RUN_TIMEOUT = 100_000;
   localparam int unsigned LOAD_GAP_ODDS = 4;
@@ -31,6 +31,7 @@ module line_tb;
   acf_phase_if bit_phase ();
   acf_chan_if load_chan ();
   acf_tap_if line_taps ();
+  acf_tap_if unit_taps ();
   acf_msg_if line_msg ();
   acf_msg_tap_if bit_taps ();
   acf_llr_if vnu_llr ();
@@ -57,10 +58,22 @@ module line_tb;
       .chan_rd_group(chan_rd_group)
   );
 
+  // The ring controller leaves the algorithm bit of its groups at min-sum, so the testbench sets
+  // it on the way to the line unit from the phase that it started on the group's context
+  algorithm_e context_algorithm[CONTEXT_COUNT];
+
+  always_comb begin
+    unit_taps.valid = line_taps.valid;
+    unit_taps.group = line_taps.group;
+    unit_taps.group.algorithm = context_algorithm[line_taps.group.context_id];
+    unit_taps.taps = line_taps.taps;
+    unit_taps.parity = line_taps.parity;
+  end
+
   acf_line dut (
       .clk   (clk),
       .rst_n (rst_n),
-      .taps  (line_taps.lanes),
+      .taps  (unit_taps.lanes),
       .msg   (line_msg.source),
       .parity(line_parity.source)
   );
@@ -72,6 +85,7 @@ module line_tb;
   logic            [SCALE_WIDTH-1:0] case_tau8      [MAX_CASES];
   logic                              case_first     [MAX_CASES];
   logic            [  POS_WIDTH-1:0] case_shortening[MAX_CASES];
+  algorithm_e                        case_algorithm [MAX_CASES];
   int                                case_value     [MAX_CASES]        [    MAX_N];
   line_msg_t                         case_expect    [MAX_CASES]        [    MAX_N];
 
@@ -126,6 +140,7 @@ module line_tb;
     int first;
     int shortening;
     int tau8;
+    int algorithm;
     int n;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -135,9 +150,12 @@ module line_tb;
       $fatal(1, "bad case count in %s", path);
     end
     for (int unsigned c = 0; c < case_count; c++) begin
-      if ($fscanf(fd, "%s %d %d %d %d", case_kind[c], code, tau8, first, shortening) != 5) begin
+      if ($fscanf(
+              fd, "%s %d %d %d %d %d", case_kind[c], code, tau8, first, shortening, algorithm
+          ) != 6) begin
         $fatal(1, "bad header of case %0d in %s", c, path);
       end
+      case_algorithm[c] = algorithm_e'(algorithm);
       case_code[c] = code_e'(code);
       case_tau8[c] = SCALE_WIDTH'(tau8);
       case_first[c] = first != 0;
@@ -209,6 +227,7 @@ module line_tb;
     if (!load) begin
       group.context_id = context_of(index);
       group.from_channel = case_first[index];
+      group.algorithm = case_algorithm[index];
       group.tau8 = case_tau8[index];
       group.lambda8 = SCALE_WIDTH'(SCALE_ONE);
     end
@@ -218,6 +237,14 @@ module line_tb;
     group.group_base = step_base(code, STEP_INDEX_WIDTH'(step));
     group.lane_valid = step_lanes(STEP_INDEX_WIDTH'(step));
     return group;
+  endfunction
+
+  // A group as the ring controller issues it, with the algorithm bit at min-sum
+  function automatic group_t ring_group(group_t group);
+    group_t issued;
+    issued = group;
+    issued.algorithm = ALGORITHM_MINSUM;
+    return issued;
   endfunction
 
   // Channel ring load, as the loader sends it
@@ -266,18 +293,20 @@ module line_tb;
   // group with the word's LLRs as acf_vnu would, and then read by a line phase. A channel word is
   // loaded into the shared channel ring once the ring is free, in case order, and read by a line
   // phase from the channel ring, after which the ring is free again.
-  int  context_next   [CONTEXT_COUNT];
-  bit  context_busy   [CONTEXT_COUNT];
-  bit  context_written[CONTEXT_COUNT];
-  int  loaded_case;
+  int              context_next    [CONTEXT_COUNT];
+  bit              context_busy    [CONTEXT_COUNT];
+  bit              context_written [CONTEXT_COUNT];
+  int              loaded_case;
   longint unsigned loaded_from;
-  bit  chan_ring_busy;
-  int  cases_read;
-  int  early_starts   [2];
-  int  back_to_back   [2];
-  int  last_context   [2];
-  logic line_valid_seen;
-  logic bit_valid_seen;
+  bit              chan_ring_busy;
+  int              cases_read;
+  int              early_starts    [            2];
+  int              back_to_back    [            2];
+  int              last_context    [            2];
+  int              switches        [            2];
+  algorithm_e      last_algorithm;
+  logic            line_valid_seen;
+  logic            bit_valid_seen;
 
   function automatic int case_of(int ctx);
     return context_next[ctx] < int'(case_count) ? context_next[ctx] : -1;
@@ -319,6 +348,7 @@ module line_tb;
     line_phase.from_channel <= 1'($urandom);
     line_phase.code <= code_e'($urandom_range(2));
     line_phase.shortening <= POS_WIDTH'($urandom);
+    line_phase.algorithm <= algorithm_e'($urandom_range(1));
     line_phase.tau8 <= SCALE_WIDTH'($urandom);
     line_phase.lambda8 <= SCALE_WIDTH'($urandom);
     bit_phase.start <= 1'b0;
@@ -328,6 +358,7 @@ module line_tb;
     bit_phase.from_channel <= 1'($urandom);
     bit_phase.code <= code_e'($urandom_range(2));
     bit_phase.shortening <= POS_WIDTH'($urandom);
+    bit_phase.algorithm <= algorithm_e'($urandom_range(1));
     bit_phase.tau8 <= SCALE_WIDTH'($urandom);
     bit_phase.lambda8 <= SCALE_WIDTH'($urandom);
   endfunction
@@ -366,7 +397,9 @@ module line_tb;
         line_phase.from_channel <= case_first[line_index];
         line_phase.code <= case_code[line_index];
         line_phase.shortening <= case_shortening[line_index];
+        line_phase.algorithm <= case_algorithm[line_index];
         line_phase.tau8 <= case_tau8[line_index];
+        context_algorithm[context_of(line_index)] <= case_algorithm[line_index];
         line_phase.lambda8 <= SCALE_WIDTH'(SCALE_ONE);
       end
       if (bit_can && bit_index >= 0) begin
@@ -380,6 +413,7 @@ module line_tb;
         bit_phase.from_channel <= 1'b0;
         bit_phase.code <= case_code[bit_index];
         bit_phase.shortening <= case_shortening[bit_index];
+        bit_phase.algorithm <= case_algorithm[bit_index];
         bit_phase.tau8 <= case_tau8[bit_index];
         bit_phase.lambda8 <= SCALE_WIDTH'(SCALE_ONE);
       end
@@ -434,7 +468,9 @@ module line_tb;
       end else begin
         int index;
         index = bit_tap_queue[0];
-        if (bit_taps.group != expected_group(case_code[index], index, bit_groups, 1'b0)) begin
+        if (bit_taps.group != ring_group(
+                expected_group(case_code[index], index, bit_groups, 1'b0)
+            )) begin
           fail($sformatf("bit group %0d of case %0d is %p", bit_groups, index, bit_taps.group));
         end
         if (bit_queue.size() == 0 && $urandom_range(3) == 0) begin
@@ -496,7 +532,11 @@ module line_tb;
         fail("line tap group outside a line phase");
       end else begin
         index = line_tap_queue[0];
-        if (line_taps.group != expected_group(case_code[index], index, line_tap_step, 1'b0)) begin
+        if (unit_taps.group != expected_group(
+                case_code[index], index, line_tap_step, 1'b0
+            ) || line_taps.group != ring_group(
+                unit_taps.group
+            )) begin
           fail($sformatf("case %0d: line tap group %0d is %p", index, line_tap_step, line_taps.group
                ));
         end
@@ -524,8 +564,13 @@ module line_tb;
     if (rst_n && bit_taps.valid && bit_taps.group.first && bit_valid_seen) begin
       back_to_back[UNIT_BIT] += int'(bit_taps.group.context_id) != last_context[UNIT_BIT];
     end
+    if (rst_n && unit_taps.valid && unit_taps.group.first && line_valid_seen &&
+        unit_taps.group.algorithm != last_algorithm) begin
+      switches[unit_taps.group.algorithm]++;
+    end
     line_valid_seen <= rst_n && line_taps.valid;
     bit_valid_seen  <= rst_n && bit_taps.valid;
+    if (unit_taps.valid) last_algorithm = unit_taps.group.algorithm;
     if (line_taps.valid) last_context[UNIT_LINE] = line_taps.group.context_id;
     if (bit_taps.valid) last_context[UNIT_BIT] = bit_taps.group.context_id;
   end
@@ -565,20 +610,24 @@ module line_tb;
             if (seen !== wanted) begin
               fail($sformatf(
                    {
-                     "case %0d (%s, code %0d, tau %0d): line %0d own %b sign %b min1 %0d min2 %0d ",
-                     "index %0d, model own %b sign %b min1 %0d min2 %0d index %0d"
+                     "case %0d (%s, code %0d, algorithm %0d, tau %0d): line %0d own %b phi %0d ",
+                     "sign %b min1 %0d min2 %0d index %0d, model own %b phi %0d sign %b min1 %0d ",
+                     "min2 %0d index %0d"
                    },
                    line_case,
                    case_kind[line_case],
                    case_code[line_case],
+                   case_algorithm[line_case],
                    case_tau8[line_case],
                    line,
                    seen.own_sign,
+                   seen.own_phi,
                    seen.sign,
                    seen.min1,
                    seen.min2,
                    seen.min_index,
                    wanted.own_sign,
+                   wanted.own_phi,
                    wanted.sign,
                    wanted.min1,
                    wanted.min2,
@@ -675,8 +724,11 @@ module line_tb;
       context_next[ctx] = ctx;
       context_busy[ctx] = 1'b0;
       context_written[ctx] = 1'b0;
+      context_algorithm[ctx] = ALGORITHM_MINSUM;
     end
+    last_algorithm = ALGORITHM_MINSUM;
     for (int unit = 0; unit < 2; unit++) begin
+      switches[unit] = 0;
       early_starts[unit] = 0;
       back_to_back[unit] = 0;
       last_context[unit] = 0;
@@ -740,8 +792,18 @@ module line_tb;
            back_to_back[UNIT_BIT]
            ));
     end
+    if (switches[ALGORITHM_TABLE] == 0 || switches[ALGORITHM_MINSUM] == 0) begin
+      fail($sformatf(
+           "%0d table and %0d min-sum line phases followed one of the other algorithm with no gap",
+           switches[ALGORITHM_TABLE],
+           switches[ALGORITHM_MINSUM]
+           ));
+    end
     $display("line_tb: %0d line and %0d bit phases right behind one of another context",
              back_to_back[UNIT_LINE], back_to_back[UNIT_BIT]);
+    $display(
+        "line_tb: %0d table and %0d min-sum line phases right behind one of the other algorithm",
+        switches[ALGORITHM_TABLE], switches[ALGORITHM_MINSUM]);
     if (errors == 0) begin
       $display("TEST PASSED line checks=%0d parity_reports=%0d", checks, reports_seen);
     end else begin
