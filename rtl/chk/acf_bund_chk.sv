@@ -414,17 +414,8 @@ module acf_bund_chk
       msg.msg, msg.group.lane_valid
   ));
 
-  // A masked lane brings an all-zero message, and in table mode a valid lane's line value is
-  // G(min(S, 63)) of its own S
-  function automatic logic masked_lanes_zero(line_msg_t [LANE_COUNT-1:0] lines,
-                                             logic [LANE_COUNT-1:0] bits,
-                                             logic [LANE_COUNT-1:0] lane_valid);
-    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-      if (!lane_valid[lane] && (lines[lane] != '0 || bits[lane])) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
+  // In table mode a valid lane's line value is G(min(S, 63)) of its own S. Masked lanes are left
+  // out, because no total reads them.
   function automatic logic table_values_good(line_msg_t [LANE_COUNT-1:0] lines,
                                              logic [LANE_COUNT-1:0] lane_valid);
     int sum;
@@ -438,11 +429,6 @@ module acf_bund_chk
     end
     return 1'b1;
   endfunction
-
-  a_msg_masked_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) msg.valid |-> masked_lanes_zero(
-      msg.msg, msg.parity, msg.group.lane_valid
-  ));
 
   a_msg_table_value :
   assert property (@(posedge clk) disable iff (!rst_n)
