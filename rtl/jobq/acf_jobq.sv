@@ -134,6 +134,7 @@ module acf_jobq
   logic line_start_from_channel;
   code_e line_start_code;
   logic [POS_WIDTH-1:0] line_start_shortening;
+  algorithm_e line_start_algorithm;
   logic [SCALE_WIDTH-1:0] line_start_tau8;
   logic [SCALE_WIDTH-1:0] line_start_lambda8;
   logic line_issuing;
@@ -148,6 +149,7 @@ module acf_jobq
   logic bit_start_from_channel;
   code_e bit_start_code;
   logic [POS_WIDTH-1:0] bit_start_shortening;
+  algorithm_e bit_start_algorithm;
   logic [SCALE_WIDTH-1:0] bit_start_tau8;
   logic [SCALE_WIDTH-1:0] bit_start_lambda8;
   logic bit_issuing;
@@ -321,6 +323,7 @@ module acf_jobq
   assign line_phase.from_channel = line_start_from_channel;
   assign line_phase.code = line_start_code;
   assign line_phase.shortening = line_start_shortening;
+  assign line_phase.algorithm = line_start_algorithm;
   assign line_phase.tau8 = line_start_tau8;
   assign line_phase.lambda8 = line_start_lambda8;
   assign line_issuing = line_phase.issuing;
@@ -336,6 +339,7 @@ module acf_jobq
   assign bit_phase.from_channel = bit_start_from_channel;
   assign bit_phase.code = bit_start_code;
   assign bit_phase.shortening = bit_start_shortening;
+  assign bit_phase.algorithm = bit_start_algorithm;
   assign bit_phase.tau8 = bit_start_tau8;
   assign bit_phase.lambda8 = bit_start_lambda8;
   assign bit_issuing = bit_phase.issuing;
@@ -605,6 +609,7 @@ module acf_jobq
       .line_start_from_channel(line_start_from_channel),
       .line_start_code        (line_start_code),
       .line_start_shortening  (line_start_shortening),
+      .line_start_algorithm   (line_start_algorithm),
       .line_start_tau8        (line_start_tau8),
       .line_start_lambda8     (line_start_lambda8),
       .line_issuing           (line_issuing),
@@ -619,6 +624,7 @@ module acf_jobq
       .bit_start_from_channel (bit_start_from_channel),
       .bit_start_code         (bit_start_code),
       .bit_start_shortening   (bit_start_shortening),
+      .bit_start_algorithm    (bit_start_algorithm),
       .bit_start_tau8         (bit_start_tau8),
       .bit_start_lambda8      (bit_start_lambda8),
       .bit_issuing            (bit_issuing),

@@ -20,12 +20,13 @@ module acf_jobq_launch
     input logic [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] context_job,
 
     // Soft order and job fields
-    input logic  [FLIGHT_COUNT-1:0][ FLIGHT_COUNT-1:0] older,
-    input logic  [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt,
-    input code_e [FLIGHT_COUNT-1:0]                    job_code,
-    input logic  [FLIGHT_COUNT-1:0][    POS_WIDTH-1:0] job_shortening,
-    input logic  [FLIGHT_COUNT-1:0][  SCALE_WIDTH-1:0] job_tau8,
-    input logic  [FLIGHT_COUNT-1:0][  SCALE_WIDTH-1:0] job_lambda8,
+    input logic       [FLIGHT_COUNT-1:0][ FLIGHT_COUNT-1:0] older,
+    input logic       [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt,
+    input code_e      [FLIGHT_COUNT-1:0]                    job_code,
+    input logic       [FLIGHT_COUNT-1:0][    POS_WIDTH-1:0] job_shortening,
+    input algorithm_e [FLIGHT_COUNT-1:0]                    job_algorithm,
+    input logic       [FLIGHT_COUNT-1:0][  SCALE_WIDTH-1:0] job_tau8,
+    input logic       [FLIGHT_COUNT-1:0][  SCALE_WIDTH-1:0] job_lambda8,
 
     // Decision of this cycle
     output logic                       launch,
@@ -34,18 +35,19 @@ module acf_jobq_launch
     output logic                       launch_from_channel,
 
     // Ring controller
-    output logic                        start,
-    output logic  [  CONTEXT_WIDTH-1:0] start_context,
-    output logic  [JOB_INDEX_WIDTH-1:0] start_job,
-    output logic  [  ATTEMPT_WIDTH-1:0] start_attempt,
-    output logic                        start_from_channel,
-    output code_e                       start_code,
-    output logic  [      POS_WIDTH-1:0] start_shortening,
-    output logic  [    SCALE_WIDTH-1:0] start_tau8,
-    output logic  [    SCALE_WIDTH-1:0] start_lambda8,
-    input  logic                        issuing,
-    input  logic                        issue_next_last,
-    input  logic                        issue_last
+    output logic                             start,
+    output logic       [  CONTEXT_WIDTH-1:0] start_context,
+    output logic       [JOB_INDEX_WIDTH-1:0] start_job,
+    output logic       [  ATTEMPT_WIDTH-1:0] start_attempt,
+    output logic                             start_from_channel,
+    output code_e                            start_code,
+    output logic       [      POS_WIDTH-1:0] start_shortening,
+    output algorithm_e                       start_algorithm,
+    output logic       [    SCALE_WIDTH-1:0] start_tau8,
+    output logic       [    SCALE_WIDTH-1:0] start_lambda8,
+    input  logic                             issuing,
+    input  logic                             issue_next_last,
+    input  logic                             issue_last
 );
 
   logic                     open;
@@ -101,6 +103,7 @@ module acf_jobq_launch
       start_from_channel <= launch_from_channel;
       start_code <= job_code[launch_job];
       start_shortening <= job_shortening[launch_job];
+      start_algorithm <= job_algorithm[launch_job];
       start_tau8 <= job_tau8[launch_job];
       start_lambda8 <= job_lambda8[launch_job];
     end

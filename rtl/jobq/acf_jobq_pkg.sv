@@ -104,6 +104,7 @@ package acf_jobq_pkg;
   // Soft stage settings read at the stage start
   typedef struct packed {
     logic [ITER_WIDTH-1:0]                       kmax;
+    algorithm_e                                  algorithm;
     logic [SCALE_WIDTH-1:0]                      tau8;
     logic [SCALE_WIDTH-1:0]                      lambda8;
     logic [MAP1_ENTRIES-1:0][CHAN_LLR_WIDTH-1:0] map1;

@@ -66,36 +66,38 @@ module acf_jobq_soft
     input logic [BIT_COUNT_WIDTH-1:0] soft_verdict_up,
 
     // Line unit
-    output logic                        line_start,
-    output logic  [  CONTEXT_WIDTH-1:0] line_start_context,
-    output logic  [JOB_INDEX_WIDTH-1:0] line_start_job,
-    output logic  [  ATTEMPT_WIDTH-1:0] line_start_attempt,
-    output logic                        line_start_from_channel,
-    output code_e                       line_start_code,
-    output logic  [      POS_WIDTH-1:0] line_start_shortening,
-    output logic  [    SCALE_WIDTH-1:0] line_start_tau8,
-    output logic  [    SCALE_WIDTH-1:0] line_start_lambda8,
-    input  logic                        line_issuing,
-    input  logic                        line_issue_next_last,
-    input  logic                        line_issue_last,
-    input  logic                        line_done,
-    input  logic  [  CONTEXT_WIDTH-1:0] line_done_context,
+    output logic                             line_start,
+    output logic       [  CONTEXT_WIDTH-1:0] line_start_context,
+    output logic       [JOB_INDEX_WIDTH-1:0] line_start_job,
+    output logic       [  ATTEMPT_WIDTH-1:0] line_start_attempt,
+    output logic                             line_start_from_channel,
+    output code_e                            line_start_code,
+    output logic       [      POS_WIDTH-1:0] line_start_shortening,
+    output algorithm_e                       line_start_algorithm,
+    output logic       [    SCALE_WIDTH-1:0] line_start_tau8,
+    output logic       [    SCALE_WIDTH-1:0] line_start_lambda8,
+    input  logic                             line_issuing,
+    input  logic                             line_issue_next_last,
+    input  logic                             line_issue_last,
+    input  logic                             line_done,
+    input  logic       [  CONTEXT_WIDTH-1:0] line_done_context,
 
     // Bit unit
-    output logic                        bit_start,
-    output logic  [  CONTEXT_WIDTH-1:0] bit_start_context,
-    output logic  [JOB_INDEX_WIDTH-1:0] bit_start_job,
-    output logic  [  ATTEMPT_WIDTH-1:0] bit_start_attempt,
-    output logic                        bit_start_from_channel,
-    output code_e                       bit_start_code,
-    output logic  [      POS_WIDTH-1:0] bit_start_shortening,
-    output logic  [    SCALE_WIDTH-1:0] bit_start_tau8,
-    output logic  [    SCALE_WIDTH-1:0] bit_start_lambda8,
-    input  logic                        bit_issuing,
-    input  logic                        bit_issue_next_last,
-    input  logic                        bit_issue_last,
-    input  logic                        bit_done,
-    input  logic  [  CONTEXT_WIDTH-1:0] bit_done_context,
+    output logic                             bit_start,
+    output logic       [  CONTEXT_WIDTH-1:0] bit_start_context,
+    output logic       [JOB_INDEX_WIDTH-1:0] bit_start_job,
+    output logic       [  ATTEMPT_WIDTH-1:0] bit_start_attempt,
+    output logic                             bit_start_from_channel,
+    output code_e                            bit_start_code,
+    output logic       [      POS_WIDTH-1:0] bit_start_shortening,
+    output algorithm_e                       bit_start_algorithm,
+    output logic       [    SCALE_WIDTH-1:0] bit_start_tau8,
+    output logic       [    SCALE_WIDTH-1:0] bit_start_lambda8,
+    input  logic                             bit_issuing,
+    input  logic                             bit_issue_next_last,
+    input  logic                             bit_issue_last,
+    input  logic                             bit_done,
+    input  logic       [  CONTEXT_WIDTH-1:0] bit_done_context,
 
     // State parity flags and counted errors
     input  parity_flag_t                     line_flag,
@@ -150,6 +152,7 @@ module acf_jobq_soft
   logic          [   FLIGHT_COUNT-1:0]                      job_finish;
   code_e         [   FLIGHT_COUNT-1:0]                      job_code;
   logic          [   FLIGHT_COUNT-1:0][      POS_WIDTH-1:0] job_shortening;
+  algorithm_e    [   FLIGHT_COUNT-1:0]                      job_algorithm;
   logic          [   FLIGHT_COUNT-1:0][    SCALE_WIDTH-1:0] job_tau8;
   logic          [   FLIGHT_COUNT-1:0][    SCALE_WIDTH-1:0] job_lambda8;
 
@@ -239,6 +242,7 @@ module acf_jobq_soft
         soft_verdict_zero_q && !job_corrupt[job];
     assign job_code[job] = job_info[job].plan.code;
     assign job_shortening[job] = job_info[job].plan.shortening;
+    assign job_algorithm[job] = cfg[job].algorithm;
     assign job_tau8[job] = cfg[job].tau8;
     assign job_lambda8[job] = cfg[job].lambda8;
   end
@@ -410,6 +414,7 @@ module acf_jobq_soft
       .job_attempt        (job_attempt),
       .job_code           (job_code),
       .job_shortening     (job_shortening),
+      .job_algorithm      (job_algorithm),
       .job_tau8           (job_tau8),
       .job_lambda8        (job_lambda8),
       .launch             (line_launch),
@@ -423,6 +428,7 @@ module acf_jobq_soft
       .start_from_channel (line_start_from_channel),
       .start_code         (line_start_code),
       .start_shortening   (line_start_shortening),
+      .start_algorithm    (line_start_algorithm),
       .start_tau8         (line_start_tau8),
       .start_lambda8      (line_start_lambda8),
       .issuing            (line_issuing),
@@ -444,6 +450,7 @@ module acf_jobq_soft
       .job_attempt        (job_attempt),
       .job_code           (job_code),
       .job_shortening     (job_shortening),
+      .job_algorithm      (job_algorithm),
       .job_tau8           (job_tau8),
       .job_lambda8        (job_lambda8),
       .launch             (bit_launch),
@@ -457,6 +464,7 @@ module acf_jobq_soft
       .start_from_channel (bit_start_from_channel),
       .start_code         (bit_start_code),
       .start_shortening   (bit_start_shortening),
+      .start_algorithm    (bit_start_algorithm),
       .start_tau8         (bit_start_tau8),
       .start_lambda8      (bit_start_lambda8),
       .issuing            (bit_issuing),

@@ -67,6 +67,7 @@ module acf_jobq_soft_start
       logic [JOB_INDEX_WIDTH-1:0] job;
       job = read_pending ? start_job : restart_job;
       cfg[job].kmax <= rsp_profile.cfg.kmax;
+      cfg[job].algorithm <= rsp_profile.cfg.algorithm;
       cfg[job].tau8 <= rsp_profile.cfg.tau8;
       cfg[job].lambda8 <= rsp_profile.cfg.lambda8;
       cfg[job].map1 <= rsp_profile.map1;
