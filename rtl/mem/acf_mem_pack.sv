@@ -95,9 +95,9 @@ module acf_mem_pack
 
   logic                                 unused_fields;
   assign unused_fields = ^{group.context_id, group.job, group.attempt, group.code,
-                           group.from_channel, group.shortening, group.tau8, group.lambda8,
-                           group.group_base, group.lane_valid, meta.attempt, meta.code,
-                           steps_on[LEAD_WIDTH-1:1]};
+                           group.from_channel, group.shortening, group.algorithm, group.tau8,
+                           group.lambda8, group.group_base, group.lane_valid, meta.attempt,
+                           meta.code, steps_on[LEAD_WIDTH-1:1]};
 
   assign incoming = '{addr: {meta.job, word_index}, data: emit_data, last: group.last};
   assign push = emit;

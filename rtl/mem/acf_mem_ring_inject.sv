@@ -49,6 +49,7 @@ module acf_mem_ring_inject
                           group.code,
                           group.from_channel,
                           group.shortening,
+                          group.algorithm,
                           group.tau8,
                           group.lambda8,
                           group.step,

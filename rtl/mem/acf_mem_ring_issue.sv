@@ -9,15 +9,16 @@ module acf_mem_ring_issue
     input logic clk,
     input logic rst_n,
 
-    input logic                        start,
-    input logic  [  CONTEXT_WIDTH-1:0] context_id,
-    input logic  [JOB_INDEX_WIDTH-1:0] job,
-    input logic  [  ATTEMPT_WIDTH-1:0] attempt,
-    input logic                        from_channel,
-    input code_e                       code,
-    input logic  [      POS_WIDTH-1:0] shortening,
-    input logic  [    SCALE_WIDTH-1:0] tau8,
-    input logic  [    SCALE_WIDTH-1:0] lambda8,
+    input logic                             start,
+    input logic       [  CONTEXT_WIDTH-1:0] context_id,
+    input logic       [JOB_INDEX_WIDTH-1:0] job,
+    input logic       [  ATTEMPT_WIDTH-1:0] attempt,
+    input logic                             from_channel,
+    input code_e                            code,
+    input logic       [      POS_WIDTH-1:0] shortening,
+    input algorithm_e                       algorithm,
+    input logic       [    SCALE_WIDTH-1:0] tau8,
+    input logic       [    SCALE_WIDTH-1:0] lambda8,
 
     output logic   accepted,
     output logic   issue,
@@ -60,6 +61,7 @@ module acf_mem_ring_issue
       group_q.code         <= code;
       group_q.from_channel <= from_channel;
       group_q.shortening   <= shortening;
+      group_q.algorithm    <= algorithm;
       group_q.tau8         <= tau8;
       group_q.lambda8      <= lambda8;
       group_q.step         <= '0;

@@ -267,6 +267,7 @@ module acf_soft_load
   end
 
   // Groups fill the shared channel ring, which belongs to no context, and carry no scale factors
+  // and no algorithm
   always_ff @(posedge clk) begin
     if (emit) begin
       load_chan.group <= '{
@@ -276,6 +277,7 @@ module acf_soft_load
           code: code,
           from_channel: 1'b0,
           shortening: shortening,
+          algorithm: ALGORITHM_MINSUM,
           tau8: '0,
           lambda8: '0,
           step: emit_step,
