@@ -116,6 +116,13 @@
    (((uint32_t)(kmax) & 0xFu) << 16) | (((uint32_t)(tau8) & 0xFu) << 20) |                       \
    (((uint32_t)(lambda8) & 0xFu) << 24) | (((uint32_t)(policy) & 7u) << 28))
 
+/* ALGORITHM, bit 31 of CFG, ORed into an ACF_CFG word. Table mode ignores tau8, which must still
+   be in range. */
+#define ACF_CFG_ALGORITHM(algorithm)  (((uint32_t)(algorithm) & 1u) << 31)
+#define ACF_CFG_ALGORITHM_VALUE(v)    (((v) >> 31) & 1u)
+#define ACF_ALGORITHM_MINSUM          0u
+#define ACF_ALGORITHM_TABLE           1u
+
 /* Profile words 1 to 3: 5-bit LLRs in the low bits of each byte */
 #define ACF_MAP_ENTRY(llr, index)   (((uint32_t)(llr) & 0x1Fu) << (8u * (index)))
 
