@@ -84,6 +84,19 @@ module acf_jobq_soft_chk
     input ring_state_e                                            ring_state,
     input logic        [JOB_INDEX_WIDTH-1:0]                      ring_job,
 
+    // Admissions, profile reads and the algorithm of each phase start
+    input logic                                           admit_valid,
+    input logic       [    TAG_WIDTH-1:0]                 cmd_tag,
+    input logic       [   SLOT_WIDTH-1:0]                 cmd_slot,
+    input logic       [   SLOT_COUNT-1:0]                 admission_bank,
+    input logic                                           profile_req_valid,
+    input logic       [   SLOT_WIDTH-1:0]                 profile_req_slot,
+    input logic                                           profile_req_bank,
+    input logic                                           profile_rsp_valid,
+    input logic       [PROFILE_WORDS-1:0][WORD_WIDTH-1:0] profile_rsp_words,
+    input algorithm_e                                     line_start_algorithm,
+    input algorithm_e                                     bit_start_algorithm,
+
     // Records and completions
     input logic                  abort_valid,
     input logic  [TAG_WIDTH-1:0] abort_tag,
@@ -519,11 +532,49 @@ module acf_jobq_soft_chk
   ))))
   else failed("a_soft_stable");
 
+  // Algorithm of every phase start. We keep the ALGORITHM bit of each bank as last read over the
+  // profile port, and the slot and bank that each tag was admitted with. A bank never changes
+  // while it has a live job, so for a job in flight this is the value of its own profile reads,
+  // at dispatch, at the stage start and at every restart.
+  logic       [ TAG_COUNT-1:0][SLOT_WIDTH-1:0] slot_of_tag;
+  logic       [ TAG_COUNT-1:0]                 bank_of_tag;
+  logic       [SLOT_WIDTH-1:0]                 read_slot;
+  logic                                        read_bank;
+  algorithm_e [SLOT_COUNT-1:0][BANK_COUNT-1:0] bank_algorithm;
+  algorithm_e                                  line_bound_algorithm;
+  algorithm_e                                  bit_bound_algorithm;
+
+  always_ff @(posedge clk) begin
+    if (admit_valid) begin
+      slot_of_tag[cmd_tag] <= cmd_slot;
+      bank_of_tag[cmd_tag] <= admission_bank[cmd_slot];
+    end
+    if (profile_req_valid) begin
+      read_slot <= profile_req_slot;
+      read_bank <= profile_req_bank;
+    end
+    if (profile_rsp_valid) begin
+      bank_algorithm[read_slot][read_bank] <=
+          algorithm_e'(profile_rsp_words[PROFILE_CFG_WORD][CFG_ALGORITHM_BIT]);
+    end
+  end
+
+  assign line_bound_algorithm = bank_algorithm[slot_of_tag[job_tag[line_start_job]]]
+      [bank_of_tag[job_tag[line_start_job]]];
+  assign bit_bound_algorithm = bank_algorithm[slot_of_tag[job_tag[bit_start_job]]]
+      [bank_of_tag[job_tag[bit_start_job]]];
+
+  a_phase_algorithm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!line_start || line_start_algorithm == line_bound_algorithm) &&
+        (!bit_start || bit_start_algorithm == bit_bound_algorithm))
+  else failed("a_phase_algorithm");
+
   // Cover points, reported at the end of the run. A test demands points with
   // +CHECKER_COVER=name,name and then fails at its end if one of them was never reached.
-  localparam int unsigned CoverCount = 12;
+  localparam int unsigned CoverCount = 15;
 
-  int unsigned                     cover_hits         [CoverCount];
+  int unsigned                     cover_hits            [CoverCount];
   logic        [   CoverCount-1:0] cover_event;
   logic                            rst_n_before;
   logic                            iterate_load;
@@ -532,6 +583,8 @@ module acf_jobq_soft_chk
   logic                            contexts_raised;
   logic        [CONTEXT_COUNT-1:0] parked_before;
   logic        [CONTEXT_COUNT-1:0] speculative_before;
+  algorithm_e                      line_algorithm_before;
+  algorithm_e                      bit_algorithm_before;
 
   initial cover_hits = '{default: 0};
 
@@ -559,7 +612,10 @@ module acf_jobq_soft_chk
       8: return "bind_contexts_lowered";
       9: return "bind_contexts_raised";
       10: return "line_start_no_gap";
-      default: return "bit_start_no_gap";
+      11: return "bit_start_no_gap";
+      12: return "line_start_table";
+      13: return "table_restart";
+      default: return "algorithm_switch_no_gap";
     endcase
   endfunction
 
@@ -581,6 +637,8 @@ module acf_jobq_soft_chk
       parked_before <= context_bound & ~context_busy;
       speculative_before <= line_speculative;
     end
+    if (line_start) line_algorithm_before <= line_start_algorithm;
+    if (bit_start) bit_algorithm_before <= bit_start_algorithm;
   end
 
   always_comb begin
@@ -609,10 +667,16 @@ module acf_jobq_soft_chk
         cover_event[7] = 1'b1;
       end
     end
-    cover_event[8]  = line_start && line_start_from_channel && contexts_lowered;
-    cover_event[9]  = line_start && line_start_from_channel && contexts_raised;
+    cover_event[8] = line_start && line_start_from_channel && contexts_lowered;
+    cover_event[9] = line_start && line_start_from_channel && contexts_raised;
     cover_event[10] = line_start && line_issue_last;
     cover_event[11] = bit_start && bit_issue_last;
+    cover_event[12] = line_start && line_start_algorithm == ALGORITHM_TABLE;
+    cover_event[13] = line_start && line_start_algorithm == ALGORITHM_TABLE &&
+        job_restarts[line_start_job] != '0;
+    cover_event[14] = (line_start && line_issue_last &&
+                       line_start_algorithm != line_algorithm_before) ||
+        (bit_start && bit_issue_last && bit_start_algorithm != bit_algorithm_before);
   end
 
   always @(posedge clk) begin

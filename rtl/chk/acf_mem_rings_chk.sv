@@ -104,6 +104,7 @@ module acf_mem_rings_chk
     start_fields[LINE_UNIT].code = line_phase.code;
     start_fields[LINE_UNIT].from_channel = line_phase.from_channel;
     start_fields[LINE_UNIT].shortening = line_phase.shortening;
+    start_fields[LINE_UNIT].algorithm = line_phase.algorithm;
     start_fields[LINE_UNIT].tau8 = line_phase.tau8;
     start_fields[LINE_UNIT].lambda8 = line_phase.lambda8;
     start_fields[BIT_UNIT] = '0;
@@ -113,6 +114,7 @@ module acf_mem_rings_chk
     start_fields[BIT_UNIT].code = bit_phase.code;
     start_fields[BIT_UNIT].from_channel = bit_phase.from_channel;
     start_fields[BIT_UNIT].shortening = bit_phase.shortening;
+    start_fields[BIT_UNIT].algorithm = bit_phase.algorithm;
     start_fields[BIT_UNIT].tau8 = bit_phase.tau8;
     start_fields[BIT_UNIT].lambda8 = bit_phase.lambda8;
   end
@@ -309,6 +311,7 @@ module acf_mem_rings_chk
             issued[unit].code == open_fields_q[unit].code &&
             issued[unit].from_channel == open_fields_q[unit].from_channel &&
             issued[unit].shortening == open_fields_q[unit].shortening &&
+            issued[unit].algorithm == open_fields_q[unit].algorithm &&
             issued[unit].tau8 == open_fields_q[unit].tau8 &&
             issued[unit].lambda8 == open_fields_q[unit].lambda8 &&
             STEP_COUNT_WIDTH'(issued[unit].step) == open_sent_q[unit] &&
@@ -320,6 +323,25 @@ module acf_mem_rings_chk
     else begin
       failures++;
       $error("unit %0d group of step %0d has fields %p", unit, issued[unit].step, issued[unit]);
+    end
+
+    // One algorithm for every group of a phase, whatever the phase before it ran
+    logic       issue_previous;
+    algorithm_e algorithm_previous;
+
+    always_ff @(posedge clk) begin
+      issue_previous <= rst_n && issue[unit];
+      algorithm_previous <= issued[unit].algorithm;
+    end
+
+    a_issue_algorithm :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue[unit] && !issued[unit].first |-> issue_previous &&
+            issued[unit].algorithm == algorithm_previous)
+    else begin
+      failures++;
+      $error("unit %0d group of step %0d changed algorithm within its phase", unit,
+             issued[unit].step);
     end
 
     a_issue_flags :
@@ -406,6 +428,11 @@ module acf_mem_rings_chk
 
     c_issue_while_draining :
     cover property (@(posedge clk) disable iff (!rst_n) issue[unit] && draining);
+
+    c_algorithm_switch :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        accepted[unit] && issue_last[unit] &&
+            start_fields[unit].algorithm != issued[unit].algorithm);
   end
 
   a_bit_not_from_channel :
