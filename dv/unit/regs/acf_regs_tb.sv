@@ -209,7 +209,7 @@ module acf_regs_tb;
     int entries;
     logic [7:0] field;
     if (word == 0) begin
-      if ((value & 32'h8000_C00C) != 0) return 1'b0;
+      if ((value & 32'h0000_C00C) != 0) return 1'b0;
       code = int'(value[1:0]);
       shortening = int'(value[13:4]);
       if (code == 3) return 1'b0;
@@ -703,12 +703,16 @@ module acf_regs_tb;
     directed(1, 0, 32'h7045_0002, 4'hF, 1'b0);
     directed(1, 0, 32'h7845_0002, 4'hF, 1'b1);
     directed(1, 0, 32'h7945_0002, 4'hF, 1'b0);
+    directed(1, 0, 32'hF445_0002, 4'hF, 1'b1);
+    directed(1, 0, 32'h8445_0002, 4'hF, 1'b1);
+    directed(1, 0, 32'h8405_0002, 4'hF, 1'b0);
     directed(1, 0, 32'h0445_0002, 4'hF, 1'b1);
 
-    // Reserved bits
-    directed(1, 0, 32'hF445_0002, 4'hF, 1'b0);
+    // Reserved bits, also beside ALGORITHM
     directed(1, 0, 32'h7445_0006, 4'hF, 1'b0);
+    directed(1, 0, 32'h7445_000A, 4'hF, 1'b0);
     directed(1, 0, 32'h7445_4002, 4'hF, 1'b0);
+    directed(1, 0, 32'hF445_8002, 4'hF, 1'b0);
     directed(1, 1, 32'h0000_0020, 4'hF, 1'b0);
     directed(1, 2, 32'h0000_00E0, 4'hF, 1'b0);
     directed(1, 3, 32'h8000_0000, 4'hF, 1'b0);
@@ -738,6 +742,9 @@ module acf_regs_tb;
     directed(2, 0, 32'h0000_0000, 4'b0001, 1'b0);
     directed(2, 0, 32'h00F0_0000, 4'b0100, 1'b0);
     directed(2, 0, 32'h0085_0000, 4'b0100, 1'b1);
+    directed(2, 0, 32'hF000_0000, 4'b1000, 1'b0);
+    directed(2, 0, 32'hF400_0000, 4'b1000, 1'b1);
+    directed(2, 0, 32'h7400_0000, 4'b1000, 1'b1);
     directed(2, 0, 32'hFFFF_FFFF, 4'b0000, 1'b1);
     directed(2, 1, 32'hFFFF_10FF, 4'b0010, 1'b0);
     directed(2, 1, 32'hFFFF_11FF, 4'b0010, 1'b1);
@@ -765,7 +772,7 @@ module acf_regs_tb;
   localparam int RESERVED_INJECT_BITS[7] = '{10, 11, 14, 15, 18, 21, 31};
 
   // Random staging writes against the field rules
-  localparam int RESERVED_CFG_BITS[5] = '{2, 3, 14, 15, 31};
+  localparam int RESERVED_CFG_BITS[4] = '{2, 3, 14, 15};
 
   function automatic logic [31:0] random_value(input int word);
     logic [31:0] value;
@@ -781,8 +788,9 @@ module acf_regs_tb;
       value[23:20] = 4'($urandom_range(0, 7) == 0 ? $urandom_range(0, 15) : $urandom_range(1, 8));
       value[27:24] = 4'($urandom_range(0, 7) == 0 ? $urandom_range(0, 15) : $urandom_range(1, 8));
       value[30:28] = 3'($urandom_range(0, 7));
+      value[31] = 1'($urandom_range(0, 1));
       if ($urandom_range(0, 9) == 0) value[1:0] = 2'd3;
-      if ($urandom_range(0, 9) == 0) value[RESERVED_CFG_BITS[$urandom_range(0, 4)]] = 1'b1;
+      if ($urandom_range(0, 9) == 0) value[RESERVED_CFG_BITS[$urandom_range(0, 3)]] = 1'b1;
     end else begin
       value = '0;
       for (int entry = 0; entry < 4; entry++) begin
@@ -1295,6 +1303,80 @@ module acf_regs_tb;
     check_profile_port();
   endtask
 
+  // ALGORITHM through staging, commit, binding and the drain of the old bank. The profile port
+  // must show each bank's own algorithm to job tracking for as long as that bank has a live job.
+  task automatic check_bank_algorithm(input int slot, input int bank, input algorithm_e expected);
+    profile_t unpacked;
+    drive_req_valid = 1'b1;
+    drive_req_slot  = 3'(slot);
+    drive_req_bank  = 1'(bank);
+    @(posedge clk);
+    drive_req_valid = 1'b0;
+    @(posedge clk);
+    unpacked = profile_unpack(profile.rsp_words);
+    check(unpacked.cfg.algorithm == expected && profile.rsp_words[0] == exp_bank[slot][bank][0],
+          $sformatf("slot %0d bank %0d reads ALGORITHM %0d in CFG %08h, expected %0d", slot,
+                    bank, unpacked.cfg.algorithm, profile.rsp_words[0], expected));
+  endtask
+
+  localparam logic [31:0] TABLE_CFG = 32'hC445_02C1;
+  localparam logic [31:0] MINSUM_CFG = 32'h4445_02C1;
+  localparam logic [31:0] TABLE_CFG_NEXT = 32'hC475_02C1;
+
+  task automatic test_algorithm_commit();
+    int unsigned done_cycle;
+    int unsigned release_cycle;
+    int slot;
+    bit table_bank;
+    bit minsum_bank;
+    bit bank;
+    slot = -1;
+    for (int index = 7; index >= 0; index--) begin
+      if (!exp_pending[index] && exp_live[index][0] == 0 && exp_live[index][1] == 0) slot = index;
+    end
+    check(slot >= 0, "no drained slot for the ALGORITHM commit test");
+    if (slot < 0) return;
+
+    // Written, read back, committed at once and bound
+    write_staging(slot, 0, TABLE_CFG);
+    read_profile_word(staging_addr(slot, 0), TABLE_CFG, 1'b0);
+    check(exp_staging[slot][0] == TABLE_CFG, "CFG word with ALGORITHM set was refused");
+    commit(slot, done_cycle);
+    table_bank = exp_admission[slot];
+    read_profile_word(bank_addr(slot, table_bank, 0), TABLE_CFG, 1'b0);
+    admit_job(slot, bank);
+    check(bank == table_bank, "job not bound to the bank that holds the table profile");
+    check_bank_algorithm(slot, table_bank, ALGORITHM_TABLE);
+
+    // Back to min-sum while the table job is live: the commit flips at once into the other bank,
+    // and the table bank stays as it was
+    write_staging(slot, 0, MINSUM_CFG);
+    commit(slot, done_cycle);
+    minsum_bank = exp_admission[slot];
+    check(minsum_bank != table_bank, "min-sum commit did not flip the admission bank");
+    admit_job(slot, bank);
+    check(bank == minsum_bank, "job after the min-sum commit not bound to the new bank");
+    check_bank_algorithm(slot, table_bank, ALGORITHM_TABLE);
+    check_bank_algorithm(slot, minsum_bank, ALGORITHM_MINSUM);
+
+    // A third commit waits for the table job and then replaces its bank
+    write_staging(slot, 0, TABLE_CFG_NEXT);
+    commit(slot, done_cycle);
+    check(exp_pending[slot], "commit over a live bank did not wait");
+    check_bank_algorithm(slot, table_bank, ALGORITHM_TABLE);
+    check_value(profile.rsp_words[0], TABLE_CFG, "table bank while its job is live");
+    release_job(slot, table_bank, release_cycle);
+    expect_drain_flip(slot, release_cycle);
+    check_bank_algorithm(slot, table_bank, ALGORITHM_TABLE);
+    check_value(profile.rsp_words[0], TABLE_CFG_NEXT, "table bank after the drain");
+    check_bank_algorithm(slot, minsum_bank, ALGORITHM_MINSUM);
+    release_job(slot, minsum_bank, release_cycle);
+    check_commit_status();
+    check_live();
+    check_profile_apb(slot);
+    check_profile_port();
+  endtask
+
   // STATE_INJECT: fields, refusals and the pulse in the cycle after the access
   function automatic logic [31:0] state_inject_word(input int store, input int index,
                                                     input int context_id, input bit next_write);
@@ -1485,6 +1567,7 @@ module acf_regs_tb;
     test_contexts();
     test_track_bound();
     test_limit_commit();
+    test_algorithm_commit();
     test_state_inject();
     test_forwarding();
     check(aborts.size() == exp_aborts, "abort pulses without an ABORT write");
