@@ -67,6 +67,8 @@ module jobq_tb;
     bit [1:0]             load_attempt;
     bit [1:0]             bit_attempt;
     int                   restarts;
+    int                   table_phases;
+    int                   table_phases_restarted;
     bit                   corrupt;
     int                   corrupt_cycle;
     bit                   state_error;
@@ -325,6 +327,9 @@ module jobq_tb;
   int       contexts_seen;
   int       bound_now;
   int       bound_most;
+  int       algorithm_phases                                           [2];
+  int       algorithm_switches;
+  algorithm_e last_algorithm                                           [2];
 
   int       dispatch_soft_id;
 
@@ -642,6 +647,10 @@ module jobq_tb;
     return int'(cfg[CFG_LAMBDA_LSB+:SCALE_WIDTH]);
   endfunction
 
+  function automatic algorithm_e cfg_algorithm(bit [WORD_WIDTH-1:0] cfg);
+    return algorithm_e'(cfg[CFG_ALGORITHM_BIT]);
+  endfunction
+
   // A job that can no longer hold its context for a new phase
   function automatic bit soft_ended(int id);
     return commands[id].soft_over || commands[id].handed || commands[id].aborted ||
@@ -712,6 +721,7 @@ module jobq_tb;
     int       unit = line ? 0 : 1;
     code_e    code;
     bit       from_channel;
+    algorithm_e algorithm;
     verdict_t verdict;
     flag_t    flag;
 
@@ -720,8 +730,13 @@ module jobq_tb;
     id = job_owner[line ? line_phase.job : bit_phase.job];
     code = line ? line_phase.code : bit_phase.code;
     from_channel = line ? line_phase.from_channel : bit_phase.from_channel;
+    algorithm = line ? line_phase.algorithm : bit_phase.algorithm;
     phases_started[unit]++;
-    if (issue_end[unit] == cycle) back_to_back[unit]++;
+    if (issue_end[unit] == cycle) begin
+      back_to_back[unit]++;
+      if (algorithm != last_algorithm[unit]) algorithm_switches++;
+    end
+    last_algorithm[unit] = algorithm;
     if (issue_end[unit] == cycle - 1) one_gap[unit]++;
 
     // The ring controller takes a start while its unit issues nothing or with its last group
@@ -756,8 +771,14 @@ module jobq_tb;
             int'(line ? line_phase.shortening : bit_phase.shortening) ==
             cfg_shortening(commands[id].cfg) &&
             int'(line ? line_phase.tau8 : bit_phase.tau8) == cfg_tau8(commands[id].cfg) &&
-            int'(line ? line_phase.lambda8 : bit_phase.lambda8) == cfg_lambda8(commands[id].cfg),
+            int'(line ? line_phase.lambda8 : bit_phase.lambda8) == cfg_lambda8(commands[id].cfg) &&
+            algorithm === cfg_algorithm(commands[id].cfg),
         $sformatf("phase fields of command %0d", id));
+    algorithm_phases[algorithm == ALGORITHM_TABLE]++;
+    if (algorithm == ALGORITHM_TABLE) begin
+      commands[id].table_phases++;
+      if (commands[id].restarts > 0) commands[id].table_phases_restarted++;
+    end
 
     if (line) begin
       check(
@@ -1450,6 +1471,10 @@ module jobq_tb;
     profile_cfg[slot][bank][CFG_KMAX_LSB+:ITER_WIDTH] = ITER_WIDTH'(kmax);
     profile_cfg[slot][bank][CFG_TAU_LSB+:SCALE_WIDTH] = SCALE_WIDTH'(tau8);
     profile_cfg[slot][bank][CFG_LAMBDA_LSB+:SCALE_WIDTH] = SCALE_WIDTH'(lambda8);
+  endtask
+
+  task automatic set_algorithm(int slot, int bank, algorithm_e algorithm);
+    profile_cfg[slot][bank][CFG_ALGORITHM_BIT] = algorithm;
   endtask
 
   // Cycles from a phase's last group to its done, the same for both units
@@ -2876,6 +2901,110 @@ module jobq_tb;
     profile_parity_ok[2][0] = 1'b1;
   endtask
 
+  // Jobs of both algorithms share the contexts and the launchers, and every phase start carries
+  // the ALGORITHM of its own job's bank (checked in on_start)
+  function automatic int job_phases(int id);
+    return commands[id].line_phases + commands[id].bit_phases;
+  endfunction
+
+  task automatic test_algorithm_mix();
+    int ids[6];
+    int table_before;
+    int minsum_before;
+    int switches_before;
+    $display("[%0d] jobs of both algorithms side by side", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_255_191, 0, 3'b010, 1'b1);
+    set_soft_fields(1, 0, 4, 8, 6);
+    set_algorithm(1, 0, ALGORITHM_TABLE);
+    set_profile(2, 0, CODE_255_191, 0, 3'b010, 1'b1);
+    set_soft_fields(2, 0, 4, 3, 5);
+    set_drain(1, 3);
+    table_before = algorithm_phases[1];
+    minsum_before = algorithm_phases[0];
+    switches_before = algorithm_switches;
+    soft_script(1'b0, 0, 0);
+    for (int index = 0; index < 6; index++) begin
+      decode(8'h80 + 8'(index), SLOT_WIDTH'(1 + index % 2), 2'd1, ids[index]);
+    end
+    wait_idle();
+    for (int index = 0; index < 6; index++) begin
+      expect_outcome(ids[index], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+      check(job_phases(ids[index]) == 8 &&
+                commands[ids[index]].table_phases == (index % 2 == 0 ? 8 : 0),
+            $sformatf("command %0d ran %0d phases, %0d of them in table mode", ids[index],
+                      job_phases(ids[index]), commands[ids[index]].table_phases));
+    end
+    check(algorithm_phases[1] - table_before == 24 && algorithm_phases[0] - minsum_before == 24,
+          "phase count of each algorithm");
+    $display("%0d back-to-back phase starts changed algorithm",
+             algorithm_switches - switches_before);
+    check(algorithm_switches > switches_before,
+          "no phase of one algorithm followed one of the other with no gap");
+  endtask
+
+  // A table-mode job restarted by a parity flag reads its profile again and keeps its algorithm
+  task automatic test_algorithm_restart();
+    int ids[2];
+    $display("[%0d] restart of a table-mode job", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    set_algorithm(1, 0, ALGORITHM_TABLE);
+    set_profile(2, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    seq_restart_limit = 2'd1;
+    soft_script(1'b0, 2, 6);
+    decode(8'h90, 1, 2'd1, ids[0]);
+    decode(8'h91, 2, 2'd1, ids[1]);
+    wait_line_phase(ids[0]);
+    send_flag(ids[0], 2'd0, STORE_LLR, 1'b0);
+    wait_idle();
+    expect_outcome(ids[0], STATUS_OK, STAGE_SOFT1, 1'b0);
+    expect_outcome(ids[1], STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(commands[ids[0]].accepted.restarts == 2'd1 && job_phases(ids[0]) >= 4 &&
+              commands[ids[0]].table_phases_restarted == job_phases(ids[0]),
+          $sformatf("restarted table job: %0d phases after the restart, %0d in table mode",
+                    job_phases(ids[0]), commands[ids[0]].table_phases_restarted));
+    check(commands[ids[1]].table_phases == 0 && job_phases(ids[1]) >= 4,
+          "min-sum job beside the restart");
+    seq_restart_limit = RESTART_LIMIT_RESET;
+  endtask
+
+  // A commit that changes ALGORITHM while jobs of the old bank are pending and in flight. The job
+  // queue sees the commit as the flip of the slot's admission bank, and the new bank holds the
+  // table profile from then on. Every job keeps the algorithm of the bank it was admitted with.
+  task automatic test_algorithm_commit();
+    int ids[10];
+    int pending_at_commit;
+    int flight_at_commit;
+    $display("[%0d] commit of a new ALGORITHM under traffic", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(3, 0, CODE_255_191, 0, 3'b010, 1'b1);
+    set_profile(3, 1, CODE_255_191, 0, 3'b010, 1'b1);
+    seq_bank[3] = 1'b0;
+    soft_script(1'b0, 3, 5);
+    for (int index = 0; index < 6; index++) decode(8'hA0 + 8'(index), 3, 2'd1, ids[index]);
+    pending_at_commit = int'(admit.pending_count);
+    flight_at_commit = int'(admit.flight_count);
+    set_algorithm(3, 1, ALGORITHM_TABLE);
+    seq_bank[3] = 1'b1;
+    for (int index = 6; index < 10; index++) decode(8'hA0 + 8'(index), 3, 2'd1, ids[index]);
+    wait_idle();
+    check(pending_at_commit > 0 && flight_at_commit > 0, $sformatf(
+          "%0d pending and %0d in flight at the commit", pending_at_commit, flight_at_commit));
+    for (int index = 0; index < 10; index++) begin
+      expect_outcome(ids[index], STATUS_OK, STAGE_SOFT1, 1'b0);
+      check(commands[ids[index]].bank == (index >= 6) && commands[ids[index]].bit_phases == 3 &&
+                commands[ids[index]].table_phases == (index >= 6 ? job_phases(ids[index]) : 0),
+            $sformatf("command %0d of bank %0d ran %0d phases, %0d of them in table mode",
+                      ids[index], commands[ids[index]].bank, job_phases(ids[index]),
+                      commands[ids[index]].table_phases));
+    end
+    seq_bank[3] = 1'b0;
+  endtask
+
   task automatic random_profiles();
     code_e code;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
@@ -2888,6 +3017,7 @@ module jobq_tb;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       for (int bank = 0; bank < BANK_COUNT; bank++) begin
         set_soft_fields(slot, bank, $urandom_range(8, 1), $urandom_range(8, 1), $urandom_range(8, 1));
+        set_algorithm(slot, bank, algorithm_e'($urandom_range(1)));
         profile_limit[slot][bank] = percent(20) ? 0 : $urandom_range(1023);
       end
     end
@@ -2988,6 +3118,7 @@ module jobq_tb;
     state_error_count = 0;
     overlap_job = -1;
     restart_overlap = 1'b0;
+    last_algorithm = '{ALGORITHM_MINSUM, ALGORITHM_MINSUM};
     default_knobs();
     default_profiles();
     clear_model();
@@ -3023,6 +3154,9 @@ module jobq_tb;
     test_parity_parked();
     test_parity_abort_late();
     test_restart_first();
+    test_algorithm_mix();
+    test_algorithm_restart();
+    test_algorithm_commit();
     random_traffic(1500, -1);
     random_traffic(800, 400, 1);
 
@@ -3033,6 +3167,8 @@ module jobq_tb;
              soft_completions, phases_started[0], phases_started[1], speculative_lines,
              dropped_lines);
     $display("random parity flags %0d, state errors counted %0d", random_flags, state_error_count);
+    $display("min-sum phases %0d, table phases %0d, %0d back-to-back starts changed algorithm",
+             algorithm_phases[0], algorithm_phases[1], algorithm_switches);
     $display("%0d commands, %0d completions, %0d checks, %0d errors", admitted_total,
              completed_total, checks, errors);
     assertion_failures = dut.u_chk.failures + dut.u_soft_chk.failures + dut.u_parity_chk.failures;
