@@ -237,6 +237,7 @@ module core_tb;
     if (!load) begin
       group.context_id = CONTEXT_WIDTH'(entry.context_id);
       group.from_channel = entry.unit == UNIT_LINE && entry.phase == 0;
+      group.algorithm = ALGORITHM_MINSUM;
       group.tau8 = SCALE_WIDTH'(job_tau[job]);
       group.lambda8 = SCALE_WIDTH'(job_lambda[job]);
     end
@@ -270,6 +271,7 @@ module core_tb;
   function automatic line_msg_t message_of(input int job, input int phase_index, input int line);
     line_msg_t message;
     message.own_sign = line_of(job, phase_index, line, FIELD_OWN) != 0;
+    message.own_phi = '0;
     message.sign = line_of(job, phase_index, line, FIELD_SIGN) != 0;
     message.min1 = MSG_MAG_WIDTH'(line_of(job, phase_index, line, FIELD_MIN1));
     message.min2 = MSG_MAG_WIDTH'(line_of(job, phase_index, line, FIELD_MIN2));
@@ -375,6 +377,7 @@ module core_tb;
       line_phase.from_channel <= 1'($urandom);
       line_phase.code <= code_e'($urandom_range(2));
       line_phase.shortening <= POS_WIDTH'($urandom);
+      line_phase.algorithm <= algorithm_e'($urandom_range(1));
       line_phase.tau8 <= SCALE_WIDTH'($urandom);
       line_phase.lambda8 <= SCALE_WIDTH'($urandom);
     end else begin
@@ -385,6 +388,7 @@ module core_tb;
       bit_phase.from_channel <= 1'($urandom);
       bit_phase.code <= code_e'($urandom_range(2));
       bit_phase.shortening <= POS_WIDTH'($urandom);
+      bit_phase.algorithm <= algorithm_e'($urandom_range(1));
       bit_phase.tau8 <= SCALE_WIDTH'($urandom);
       bit_phase.lambda8 <= SCALE_WIDTH'($urandom);
     end
@@ -586,6 +590,7 @@ module core_tb;
     line_phase.from_channel <= phase_index == 0;
     line_phase.code <= code_e'(job_code[job]);
     line_phase.shortening <= POS_WIDTH'(job_shortening[job]);
+    line_phase.algorithm <= ALGORITHM_MINSUM;
     line_phase.tau8 <= SCALE_WIDTH'(job_tau[job]);
     line_phase.lambda8 <= SCALE_WIDTH'(job_lambda[job]);
     measure_start(UNIT_LINE, job_code[job], context_id, early);
@@ -612,6 +617,7 @@ module core_tb;
     bit_phase.from_channel <= 1'b0;
     bit_phase.code <= code_e'(job_code[job]);
     bit_phase.shortening <= POS_WIDTH'(job_shortening[job]);
+    bit_phase.algorithm <= ALGORITHM_MINSUM;
     bit_phase.tau8 <= SCALE_WIDTH'(job_tau[job]);
     bit_phase.lambda8 <= SCALE_WIDTH'(job_lambda[job]);
     measure_start(UNIT_BIT, job_code[job], context_id, early);

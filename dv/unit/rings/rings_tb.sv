@@ -151,6 +151,7 @@ module rings_tb;
   int unsigned     bit_phases        [   CODE_COUNT] [CONTEXT_COUNT];
   int unsigned     back_to_back      [   UNIT_COUNT];
   int unsigned     back_to_back_mixed[   UNIT_COUNT];
+  int unsigned     back_to_back_algorithm[UNIT_COUNT];
   int unsigned     issue_draining    [   UNIT_COUNT];
   int unsigned     three_in_flight   [   UNIT_COUNT];
   int unsigned     both_units;
@@ -216,7 +217,8 @@ module rings_tb;
     if (group.context_id != fields.context_id || group.job != fields.job ||
         group.attempt != fields.attempt || group.code != fields.code ||
         group.from_channel != fields.from_channel || group.shortening != fields.shortening ||
-        group.tau8 != fields.tau8 || group.lambda8 != fields.lambda8 ||
+        group.algorithm !== fields.algorithm || group.tau8 != fields.tau8 ||
+        group.lambda8 != fields.lambda8 ||
         32'(group.step) != step || group.first != (step == 0) ||
         group.last != (step == steps - 1) || 32'(group.group_base) != base_of(
             fields.code, step
@@ -744,6 +746,7 @@ module rings_tb;
     fields.code = context_job[c].code;
     fields.from_channel = from_channel;
     fields.shortening = context_job[c].shortening;
+    fields.algorithm = algorithm_e'($urandom_range(0, 1));
     fields.tau8 = SCALE_WIDTH'($urandom());
     fields.lambda8 = SCALE_WIDTH'($urandom());
 
@@ -753,6 +756,7 @@ module rings_tb;
           fields.code != issue_fields[unit].code) begin
         back_to_back_mixed[unit]++;
       end
+      if (fields.algorithm != issue_fields[unit].algorithm) back_to_back_algorithm[unit]++;
     end
     if (unit == LINE_UNIT) begin
       if (from_channel) first_line_phases[fields.code][c]++;
@@ -797,6 +801,7 @@ module rings_tb;
       line_phase.from_channel = fields.from_channel;
       line_phase.code = fields.code;
       line_phase.shortening = fields.shortening;
+      line_phase.algorithm = fields.algorithm;
       line_phase.tau8 = fields.tau8;
       line_phase.lambda8 = fields.lambda8;
     end else begin
@@ -807,6 +812,7 @@ module rings_tb;
       bit_phase.from_channel = fields.from_channel;
       bit_phase.code = fields.code;
       bit_phase.shortening = fields.shortening;
+      bit_phase.algorithm = fields.algorithm;
       bit_phase.tau8 = fields.tau8;
       bit_phase.lambda8 = fields.lambda8;
     end
@@ -821,6 +827,7 @@ module rings_tb;
     line_phase.from_channel = 1'($urandom());
     line_phase.code = code_e'($urandom_range(0, CODE_COUNT - 1));
     line_phase.shortening = POS_WIDTH'($urandom());
+    line_phase.algorithm = algorithm_e'($urandom_range(0, 1));
     line_phase.tau8 = SCALE_WIDTH'($urandom());
     line_phase.lambda8 = SCALE_WIDTH'($urandom());
     bit_phase.start = 1'b0;
@@ -830,6 +837,7 @@ module rings_tb;
     bit_phase.from_channel = 1'($urandom());
     bit_phase.code = code_e'($urandom_range(0, CODE_COUNT - 1));
     bit_phase.shortening = POS_WIDTH'($urandom());
+    bit_phase.algorithm = algorithm_e'($urandom_range(0, 1));
     bit_phase.tau8 = SCALE_WIDTH'($urandom());
     bit_phase.lambda8 = SCALE_WIDTH'($urandom());
   endfunction
@@ -1133,11 +1141,14 @@ module rings_tb;
     end
     for (int unsigned unit = 0; unit < UNIT_COUNT; unit++) begin
       $display(
-          "unit %0d: back-to-back starts %0d (%0d on another context and code), issuing while draining %0d cycles, three phases in flight %0d cycles",
-          unit, back_to_back[unit], back_to_back_mixed[unit], issue_draining[unit],
-          three_in_flight[unit]);
+          "unit %0d: back-to-back starts %0d (%0d on another context and code, %0d with the other algorithm), issuing while draining %0d cycles, three phases in flight %0d cycles",
+          unit, back_to_back[unit], back_to_back_mixed[unit], back_to_back_algorithm[unit],
+          issue_draining[unit], three_in_flight[unit]);
       if (back_to_back_mixed[unit] == 0 || issue_draining[unit] == 0) begin
         fail($sformatf("unit %0d never ran back to back while a phase drained", unit));
+      end
+      if (back_to_back_algorithm[unit] == 0) begin
+        fail($sformatf("unit %0d never started a phase of the other algorithm back to back", unit));
       end
     end
     $display("cycles with three contexts busy %0d, starts beside the other unit %0d", three_busy,
