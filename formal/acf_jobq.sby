@@ -12,6 +12,7 @@ parity_cover
 parity_late
 soft_cover_deep
 parity_cover_deep
+parity_algorithm
 
 [options]
 safety: mode prove
@@ -46,6 +47,8 @@ parity_cover_deep: mode cover
 parity_cover_deep: depth 36
 parity_cover_deep: vcd off
 parity_late: depth 28
+parity_algorithm: mode prove
+parity_algorithm: depth 3
 
 [engines]
 safety: smtbmc bitwuzla
@@ -61,6 +64,7 @@ parity_cover: btor btormc
 parity_late: smtbmc bitwuzla
 soft_cover_deep: btor btormc
 parity_cover_deep: btor btormc
+parity_algorithm: smtbmc bitwuzla
 
 [script]
 safety: read_slang --top acf_jobq_formal -F jobq.f
@@ -76,16 +80,18 @@ parity_cover: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
 parity_late: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
 soft_cover_deep: read_slang --top acf_jobq_formal -G SOFT=1 -G DEEP_COVER=1 -F jobq.f
 parity_cover_deep: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -G DEEP_COVER=1 -F jobq.f
+parity_algorithm: read_slang --top acf_jobq_formal -G SOFT=1 -G FLAGS=1 -F jobq.f
 prep -top acf_jobq_formal
 progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* %d
 soft_progress: chformal -assert2assume t:$check acf_jobq_formal/g_progress.* acf_jobq_formal/g_soft_progress.* %u %d
 parity_progress: chformal -assert -remove acf_jobq_formal/g_progress.* acf_jobq_formal/g_soft_progress.* %u
 parity_progress: chformal -assert2assume t:$check acf_jobq_formal/g_restart_progress.* %d
-parity_bmc: chformal -assert -remove t:$check acf_jobq_formal/a_tag_single acf_jobq_formal/a_handover_once acf_jobq_formal/a_complete_once acf_jobq_formal/a_index_free acf_jobq_formal/g_parity.a_corrupt_not_ok acf_jobq_formal/g_parity.a_restart_limit acf_jobq_formal/g_parity.a_restart_count acf_jobq_formal/g_parity.a_hard_restarts acf_jobq_formal/g_parity.a_state_error_record acf_jobq_formal/g_parity.a_attempt_fresh acf_jobq_formal/g_parity.a_stale_dropped acf_jobq_formal/g_parity.a_line_drained %u %u %u %u %u %u %u %u %u %u %u %d
+parity_bmc: chformal -assert -remove t:$check acf_jobq_formal/a_tag_single acf_jobq_formal/a_handover_once acf_jobq_formal/a_complete_once acf_jobq_formal/a_index_free acf_jobq_formal/g_parity.a_corrupt_not_ok acf_jobq_formal/g_parity.a_restart_limit acf_jobq_formal/g_parity.a_restart_count acf_jobq_formal/g_parity.a_hard_restarts acf_jobq_formal/g_parity.a_state_error_record acf_jobq_formal/g_parity.a_attempt_fresh acf_jobq_formal/g_parity.a_stale_dropped acf_jobq_formal/g_parity.a_line_drained acf_jobq_formal/g_soft.a_phase_algorithm %u %u %u %u %u %u %u %u %u %u %u %u %d
 soft_cover: chformal -assert -remove
 parity_cover: chformal -assert -remove
 soft_cover_deep: chformal -assert -remove
 parity_cover_deep: chformal -assert -remove
+parity_algorithm: chformal -assert2assume t:$check acf_jobq_formal/g_soft.a_phase_algorithm acf_jobq_formal/g_soft.a_soft_algorithm %u %d
 parity_late: chformal -assert -remove t:$check acf_jobq_formal/g_parity.a_corrupt_not_ok acf_jobq_formal/g_parity.a_line_drained acf_jobq_formal/g_soft.a_bit_after_line %u %u %d
 
 [file jobq.f]

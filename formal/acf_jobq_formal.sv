@@ -1392,6 +1392,7 @@ module acf_jobq_formal
     logic [FLIGHT_COUNT-1:0]                      staged;
     logic [FLIGHT_COUNT-1:0]                      stage_ok;
     logic [FLIGHT_COUNT-1:0][     ITER_WIDTH-1:0] kmax;
+    algorithm_e [FLIGHT_COUNT-1:0]                latched_algorithm;
     logic [FLIGHT_COUNT-1:0]                      loaded;
     logic [FLIGHT_COUNT-1:0]                      load_seen;
     logic [FLIGHT_COUNT-1:0]                      load_zero_seen;
@@ -1417,10 +1418,12 @@ module acf_jobq_formal
         staged[stage_job] <= 1'b1;
         stage_ok[stage_job] <= profile.rsp_parity_ok;
         kmax[stage_job] <= profile_word[CFG_KMAX_LSB+:ITER_WIDTH];
+        latched_algorithm[stage_job] <= algorithm_e'(profile_word[CFG_ALGORITHM_BIT]);
       end
       if (restart_read) begin
         stage_ok[restart_job] <= profile.rsp_parity_ok;
         kmax[restart_job] <= profile_word[CFG_KMAX_LSB+:ITER_WIDTH];
+        latched_algorithm[restart_job] <= algorithm_e'(profile_word[CFG_ALGORITHM_BIT]);
       end
       if (load_take) begin
         loaded[load.job] <= 1'b1;
@@ -1629,6 +1632,13 @@ module acf_jobq_formal
     assert property (@(posedge clk) !rst_n || !bit_phase.start || bit_rules);
     a_bind :
     assert property (@(posedge clk) !rst_n || !line_bind || bind_rules);
+
+    // Every phase start carries the ALGORITHM that its job read at its stage start or at its
+    // last restart
+    a_phase_algorithm :
+    assert property (@(posedge clk) !rst_n ||
+        ((!line_phase.start || line_phase.algorithm == latched_algorithm[line_job]) &&
+         (!bit_phase.start || bit_phase.algorithm == latched_algorithm[bit_job])));
 
     // A bound context whose job has no phase to come and none in flight is released in the next
     // cycle: an aborted job, a corrupt attempt, Kmax bit phases done, or a zero verdict taken
@@ -2223,6 +2233,23 @@ module acf_jobq_formal
     a_soft_attempts :
     assert property (@(posedge clk) !rst_n || attempts_kept);
 
+    // The unit's latched ALGORITHM of every staged job equals the shadow's. This is kept apart
+    // from the job clauses so that the restart task can assume those and still prove it.
+    logic algorithm_kept;
+
+    always_comb begin
+      algorithm_kept = 1'b1;
+      for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+        if (held[job] && staged[job]) begin
+          algorithm_kept = algorithm_kept &&
+              u_jobq.u_soft.cfg[job].algorithm == latched_algorithm[job];
+        end
+      end
+    end
+
+    a_soft_algorithm :
+    assert property (@(posedge clk) !rst_n || algorithm_kept);
+
     // Restarts: the station holds one job that waits in SOFT_RESTART for its profile read and
     // then in SOFT_READY for its load, with its attempt shadows cleared
     localparam int unsigned RESTART_CLAUSES = 5;
@@ -2302,6 +2329,9 @@ module acf_jobq_formal
       c_after_hard :
       cover property (@(posedge clk) rst_n && soft_handover &&
           held_route[soft_offer_job] == ROUTE_HARD);
+      c_table_phase :
+      cover property (@(posedge clk) rst_n && line_phase.start &&
+          line_phase.algorithm == ALGORITHM_TABLE);
     end else begin : g_deep
       c_soft_ok :
       cover property (@(posedge clk) rst_n && soft_done.valid && soft_offer.status == STATUS_OK &&

@@ -26,6 +26,7 @@ TASKS = [
     ("acf_jobq.sby", "safety", "prove"),
     ("acf_jobq.sby", "progress", "prove"),
     ("acf_jobq.sby", "parity", "prove"),
+    ("acf_jobq.sby", "parity_algorithm", "prove"),
     ("acf_jobq.sby", "parity_bmc", "bmc"),
     ("acf_jobq.sby", "cover", "cover"),
     ("acf_regs.sby", "prove", "prove"),
