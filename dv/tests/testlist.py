@@ -166,7 +166,8 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
          extra=["+CHECKER_COVER=spec_error_dropped,stale_flag_dropped,restart_taken,abort_meets_error,"
                 "line_pick_plain,line_pick_speculative,bind_freed_context,three_iterating,"
                 "line_start_draining,bit_start_draining,release_parked,bind_contexts_lowered,"
-                "bind_contexts_raised,line_start_no_gap,bit_start_no_gap"]),
+                "bind_contexts_raised,line_start_no_gap,bit_start_no_gap,line_start_table,table_restart,"
+                "algorithm_switch_no_gap"]),
     unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed2", "soft", "soft_tb", "soft_tb", seed=2, vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed4", "soft", "soft_tb", "soft_tb", seed=4, vectors={"load_vectors": "load_vectors.txt"}),
