@@ -286,6 +286,7 @@ module vnu_tb;
     if (!load) begin
       group.context_id = CONTEXT_WIDTH'(entry.context_id);
       group.from_channel = entry.unit == UNIT_LINE && entry.phase == 0 && job.load;
+      group.algorithm = ALGORITHM_MINSUM;
       group.tau8 = SCALE_WIDTH'(job.tau8);
       group.lambda8 = SCALE_WIDTH'(job.lambda8);
     end
@@ -616,6 +617,7 @@ module vnu_tb;
     line_phase.from_channel <= 1'($urandom);
     line_phase.code <= code_e'($urandom_range(2));
     line_phase.shortening <= POS_WIDTH'($urandom);
+    line_phase.algorithm <= algorithm_e'($urandom_range(1));
     line_phase.tau8 <= SCALE_WIDTH'($urandom);
     line_phase.lambda8 <= SCALE_WIDTH'($urandom);
     bit_phase.start <= 1'b0;
@@ -625,6 +627,7 @@ module vnu_tb;
     bit_phase.from_channel <= 1'($urandom);
     bit_phase.code <= code_e'($urandom_range(2));
     bit_phase.shortening <= POS_WIDTH'($urandom);
+    bit_phase.algorithm <= algorithm_e'($urandom_range(1));
     bit_phase.tau8 <= SCALE_WIDTH'($urandom);
     bit_phase.lambda8 <= SCALE_WIDTH'($urandom);
   endfunction
@@ -702,6 +705,7 @@ module vnu_tb;
       line_phase.from_channel <= entry.phase == 0 && fields.load;
       line_phase.code <= fields.code;
       line_phase.shortening <= POS_WIDTH'(fields.shortening);
+      line_phase.algorithm <= ALGORITHM_MINSUM;
       line_phase.tau8 <= SCALE_WIDTH'(fields.tau8);
       line_phase.lambda8 <= SCALE_WIDTH'(fields.lambda8);
     end else begin
@@ -716,6 +720,7 @@ module vnu_tb;
       bit_phase.from_channel <= 1'b0;
       bit_phase.code <= fields.code;
       bit_phase.shortening <= POS_WIDTH'(fields.shortening);
+      bit_phase.algorithm <= ALGORITHM_MINSUM;
       bit_phase.tau8 <= SCALE_WIDTH'(fields.tau8);
       bit_phase.lambda8 <= SCALE_WIDTH'(fields.lambda8);
     end
