@@ -1,3 +1,5 @@
+import pathlib
+
 import numpy as np
 import pytest
 
@@ -52,7 +54,7 @@ def test_zero_properties():
 
 
 def test_committed_package_is_current():
-    path = gen_phi_tables.pathlib.Path(gen_phi_tables.__file__).resolve().parents[2] / "rtl/pkg/acf_phi_tables_pkg.sv"
+    path = pathlib.Path(gen_phi_tables.__file__).resolve().parents[2] / "rtl" / "pkg" / "acf_phi_tables_pkg.sv"
     assert path.read_text() == gen_phi_tables.render()
 
 
