@@ -314,7 +314,7 @@ Fixed point
   Channel LLRs are 5 bits, clip(round(8y), 15) on the BI-AWGN channel. The working LLR is 7 bits with two
   fractional bits below the channel LLR's unit (``LLR_FRAC_BITS``), because without them the loss against
   floating point is over 0.4 dB. Products by tau and lambda are taken on magnitudes as (m f + 4) >> 3 with
-  the sign restored. The model's study (``make fixed-point-study``) measures a loss of 0.029 dB on (255,191)
+  the sign restored. The model's study (``make fixed-point-study``) measures a loss of 0.030 dB on (255,191)
   and 0.058 dB on (1023,813) at a frame error rate of 1e-2 with 5 iterations.
 
 State parity

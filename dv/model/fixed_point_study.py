@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Eb/N0 at FER 1e-2 on BI-AWGN for the fixed-point min-sum decoder against the float models."""
+"""Eb/N0 at FER 1e-2 on BI-AWGN for the fixed-point min-sum and table decoders against their float models."""
 
 import argparse
 import pathlib
@@ -8,27 +8,34 @@ import time
 
 import numpy as np
 
-from acfmodel import codes, encoder, minsum
+from acfmodel import codes, encoder, minsum, table
 
 ITERATIONS = 5
 TAU8 = 4
 LAMBDA8 = 4
-TABLE1_LAMBDA = {1: 0.5, 2: 0.6}
 TARGET_FER = 1e-2
 LOSS_LIMIT_DB = 0.15
 
-# Channel LLR = round(8 y), clipped to +-15, for a received amplitude y of nominal +-1
+# Min-sum channel LLR = round(8 y), clipped to +-15, for a received amplitude y of nominal +-1
 CHANNEL_SCALE = 8.0
 
-# Points bracket FER 1e-2 for every model. A point stops once each min-sum model has
-# min_errors frame errors, or at max_frames. Table I runs on the first table1_frames only.
+# Table mode takes the LLR in nats, rounded to 1 and clipped to +-15, because its tables count one
+# channel unit as 1 nat. Its lambda per code, which the float Table I shares.
+TABLE_CHANNEL_SCALE = 1.0
+TABLE_LAMBDA8 = {1: 5, 2: 6}
+
+MODELS = ["table2_float", "table2_fixed", "table1_float", "table1_fixed"]
+PAIRS = [("min-sum", "table2_float", "table2_fixed"), ("table", "table1_float", "table1_fixed")]
+
+# Points bracket FER 1e-2 for every model. Every model decodes the same frames, and a point stops
+# once each has min_errors frame errors, or at max_frames.
 FULL_PLAN = {
-    1: {"grid": [3.0, 3.25, 3.5, 3.75], "batch": 1000, "max_frames": 30000, "min_errors": 150, "table1_frames": 10000},
-    2: {"grid": [3.5, 3.65, 3.8, 3.95], "batch": 250, "max_frames": 8000, "min_errors": 100, "table1_frames": 2000},
+    1: {"grid": [3.0, 3.25, 3.5, 3.75], "batch": 1000, "max_frames": 30000, "min_errors": 150},
+    2: {"grid": [3.5, 3.65, 3.8, 3.95], "batch": 250, "max_frames": 8000, "min_errors": 100},
 }
 QUICK_PLAN = {
-    1: {"grid": [3.0, 3.5, 4.0], "batch": 200, "max_frames": 400, "min_errors": 10**9, "table1_frames": 200},
-    2: {"grid": [3.5, 3.8, 4.1], "batch": 50, "max_frames": 100, "min_errors": 10**9, "table1_frames": 50},
+    1: {"grid": [3.0, 3.5, 4.0], "batch": 200, "max_frames": 400, "min_errors": 10**9},
+    2: {"grid": [3.5, 3.8, 4.1], "batch": 50, "max_frames": 100, "min_errors": 10**9},
 }
 
 
@@ -43,26 +50,28 @@ def frames_at(code, ebn0_db, count, rng):
 
 def run_point(code, ebn0_db, plan, seed):
     rng = np.random.default_rng(seed)
-    errors = {"table2_float": 0, "table2_fixed": 0, "table1_float": 0}
-    frames = {"table2_float": 0, "table2_fixed": 0, "table1_float": 0}
-    while frames["table2_fixed"] < plan["max_frames"]:
+    lambda8 = TABLE_LAMBDA8[code.code_id]
+    errors = dict.fromkeys(MODELS, 0)
+    frames = 0
+    while frames < plan["max_frames"]:
         words, received, sigma = frames_at(code, ebn0_db, plan["batch"], rng)
         llr = 2.0 * received / sigma**2
-        decoded, _, _ = minsum.decode_minsum_float_batch(code.code_id, 0, llr, ITERATIONS, TAU8 / 8, LAMBDA8 / 8)
-        errors["table2_float"] += int((decoded != words).any(axis=1).sum())
-
-        chan = minsum.quantize_channel(received, CHANNEL_SCALE)
-        decoded, _, _, _ = minsum.decode_fixed_batch(code.code_id, 0, chan, ITERATIONS, TAU8, LAMBDA8)
-        errors["table2_fixed"] += int((decoded != words).any(axis=1).sum())
-
-        if frames["table1_float"] < plan["table1_frames"]:
-            decoded, _, _ = minsum.decode_float_batch(code.code_id, 0, llr, ITERATIONS, TABLE1_LAMBDA[code.code_id])
-            errors["table1_float"] += int((decoded != words).any(axis=1).sum())
-            frames["table1_float"] += len(words)
-
-        frames["table2_float"] += len(words)
-        frames["table2_fixed"] += len(words)
-        if min(errors["table2_float"], errors["table2_fixed"]) >= plan["min_errors"]:
+        decoded = {
+            "table2_float": minsum.decode_minsum_float_batch(
+                code.code_id, 0, llr, ITERATIONS, TAU8 / 8, LAMBDA8 / 8
+            )[0],
+            "table2_fixed": minsum.decode_fixed_batch(
+                code.code_id, 0, minsum.quantize_channel(received, CHANNEL_SCALE), ITERATIONS, TAU8, LAMBDA8
+            )[0],
+            "table1_float": minsum.decode_float_batch(code.code_id, 0, llr, ITERATIONS, lambda8 / 8)[0],
+            "table1_fixed": table.decode_table_batch(
+                code.code_id, 0, minsum.quantize_channel(llr, TABLE_CHANNEL_SCALE), ITERATIONS, lambda8
+            )[0],
+        }
+        for model in MODELS:
+            errors[model] += int((decoded[model] != words).any(axis=1).sum())
+        frames += len(words)
+        if min(errors.values()) >= plan["min_errors"]:
             break
     return errors, frames
 
@@ -81,21 +90,26 @@ def crossing(points, target=TARGET_FER):
 def study(code_id, plan, lines):
     code = codes.CODES[code_id]
     name = f"({code.n},{code.k})"
-    curves = {"table2_float": [], "table2_fixed": [], "table1_float": []}
-    lines.append(f"{name}  Eb/N0 dB  frames  errors float II / fixed II / float I   FER float II / fixed II / float I")
+    curves = {model: [] for model in MODELS}
+    columns = "float II / fixed II / float I / table"
+    lines.append(f"{name}  Eb/N0 dB  frames  errors {columns}   FER {columns}")
     for index, ebn0 in enumerate(plan["grid"]):
         errors, frames = run_point(code, ebn0, plan, seed=1000 * code_id + index)
-        fer = {model: errors[model] / frames[model] for model in errors}
-        for model in curves:
+        fer = {model: errors[model] / frames for model in MODELS}
+        for model in MODELS:
             curves[model].append((ebn0, fer[model]))
         lines.append(
-            f"{name}  {ebn0:7.2f}  {frames['table2_fixed']:6d}  "
-            f"{errors['table2_float']:5d} / {errors['table2_fixed']:5d} / {errors['table1_float']:5d} "
-            f"({frames['table1_float']} frames)   "
-            f"{fer['table2_float']:.2e} / {fer['table2_fixed']:.2e} / {fer['table1_float']:.2e}"
+            f"{name}  {ebn0:7.2f}  {frames:6d}  "
+            + " / ".join(f"{errors[model]:5d}" for model in MODELS)
+            + "   "
+            + " / ".join(f"{fer[model]:.2e}" for model in MODELS)
         )
         print(lines[-1], flush=True)
     return {model: crossing(points) for model, points in curves.items()}
+
+
+def rounded(value):
+    return "not bracketed" if value is None else f"{value:.3f} dB"
 
 
 def main():
@@ -108,9 +122,12 @@ def main():
     plan = QUICK_PLAN if args.quick else FULL_PLAN
     fixed = minsum.DEFAULT_FIXED
     lines = [
-        f"Fixed-point min-sum against float, BI-AWGN, BPSK, {ITERATIONS} iterations, "
-        f"tau = lambda = {TAU8}/8, Table I lambda per code {TABLE1_LAMBDA}",
-        f"channel LLR = clip(round({CHANNEL_SCALE:g} y), +-{fixed.chan_max}); widths {fixed}",
+        f"Fixed point against float, BI-AWGN, BPSK, {ITERATIONS} iterations",
+        f"min-sum: tau = lambda = {TAU8}/8, channel LLR = clip(round({CHANNEL_SCALE:g} y), +-{fixed.chan_max}), "
+        f"widths {fixed}",
+        f"table: lambda per code {{{', '.join(f'{c}: {l}/8' for c, l in TABLE_LAMBDA8.items())}}} (float Table I "
+        f"the same), channel LLR = clip(round({TABLE_CHANNEL_SCALE:g} x LLR in nats), +-{fixed.chan_max}), "
+        f"PHI_FRAC_BITS {table.PHI_FRAC_BITS}",
         "",
     ]
     failed = False
@@ -120,23 +137,21 @@ def main():
         result = study(code_id, plan[code_id], lines)
         code = codes.CODES[code_id]
         name = f"({code.n},{code.k})"
-        reference = result["table2_float"]
-        fixed_point = result["table2_fixed"]
-        if reference is None or fixed_point is None:
-            loss_text = "not bracketed"
-            failed = failed or not args.quick
-        else:
-            loss = fixed_point - reference
-            loss_text = f"{loss:+.3f} dB"
-            if loss > LOSS_LIMIT_DB and not args.quick:
-                failed = True
-        table1 = result["table1_float"]
-        summary.append(
-            f"{name}  float II {reference if reference is None else round(reference, 3)} dB  "
-            f"fixed II {fixed_point if fixed_point is None else round(fixed_point, 3)} dB  "
-            f"loss {loss_text}  float I {table1 if table1 is None else round(table1, 3)} dB  "
-            f"({time.time() - start:.0f} s)"
-        )
+        for algorithm, reference_model, fixed_model in PAIRS:
+            reference = result[reference_model]
+            fixed_point = result[fixed_model]
+            if reference is None or fixed_point is None:
+                loss_text = "not bracketed"
+                failed = failed or not args.quick
+            else:
+                loss = fixed_point - reference
+                loss_text = f"{loss:+.3f} dB"
+                if loss > LOSS_LIMIT_DB and not args.quick:
+                    failed = True
+            summary.append(
+                f"{name}  {algorithm:8s} float {rounded(reference)}  fixed {rounded(fixed_point)}  loss {loss_text}"
+            )
+        summary.append(f"{name}  run time {time.time() - start:.0f} s")
         lines.append("")
 
     lines.append(f"Eb/N0 at FER {TARGET_FER:g}, loss limit {LOSS_LIMIT_DB} dB")

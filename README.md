@@ -97,7 +97,7 @@ OpenROAD-flow-scripts.
 | `make elab` | The synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `make synth` | Synthesis of `acf_top` at the slow corner, 80 MHz (`make synth-unit UNIT=acf_line` for one unit) |
 | `make model-check` | Geometry and galois checks of the three codes |
-| `make fixed-point-study` | Fixed-point loss of the min-sum decoder against floating point |
+| `make fixed-point-study` | Fixed-point loss of the min-sum and table decoders against floating point |
 | `make drift-study` | The reference model's read-threshold tracking on a drifting flash channel, tracked and untracked |
 | `make throughput` | Hard-path code bits per cycle over 200 back-to-back (1023,813) jobs |
 | `make iterative-throughput` | Cycles per codeword over back-to-back (1023,813) SOFT1 jobs at Kmax 5, at `CONTEXTS` 3 and 2 |
@@ -130,8 +130,10 @@ OpenROAD-flow-scripts.
 | Read-threshold tracking in the reference model's drift study, seed 1, recommended limits (12 for (255,191), 40 for (1023,813)), 3,000 jobs per code with the best threshold moving 12 steps: largest distance of the tracked offset from the threshold of fewest errors after the first 300 jobs | within 2 steps (the design's plan) | 1.97 steps for (255,191) and 1.74 for (1023,813), against 12.00 untracked | `make drift-study` |
 | The same run: read 0's raw errors against those at the best threshold, worst window of 250 jobs | within 20% (the design's plan) | 1.091 and 1.044 times, against 5.797 and 5.763 untracked | `make drift-study` |
 | Closed-loop tracking at the top level: offsets following a drifting channel through HARD and through HARD, SOFT1 and SOFT3, a SOFT3 map whose sign boundary sits at read 1, an upset stored offset bit, steps at both bounds and a lowered bound, a seed with jobs of its slot in flight, an offset write meeting a step and an admission, commits changing L, completions that feed nothing, reset in mid-traffic, and tracking in two slots of the long random run | offsets, port, registers and every `cpl_up` equal to the scoreboard's tracker fed the model's counts | all eleven `top_track_*` tests and `top_random_long` pass | `make sim-test TESTS="top_track_drift_hard ..."` (the `top_track_*` tests) |
-| Fixed-point loss at FER 1e-2, (255,191), 5 iterations | at most 0.15 dB | 0.029 dB | `make fixed-point-study` |
+| Fixed-point loss at FER 1e-2, (255,191), 5 iterations | at most 0.15 dB | 0.030 dB | `make fixed-point-study` |
 | Fixed-point loss at FER 1e-2, (1023,813), 5 iterations | at most 0.15 dB | 0.058 dB | `make fixed-point-study` |
+| Fixed-point loss of table mode against the float Table I at FER 1e-2, (255,191), lambda 5/8, 5 iterations | at most 0.15 dB | 0.033 dB | `make fixed-point-study` |
+| The same on (1023,813), lambda 6/8 | at most 0.15 dB | 0.054 dB | `make fixed-point-study` |
 | Cost of one restart on a lone (1023,813) codeword at Kmax 5 running every iteration, error in the channel ring found by the first line phase (reported beside the targets) | | 988 cycles from the last input beat against 833 without the error, so 155 cycles | `make sim-test TESTS=top_parity_restart_latency` |
 | State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts | data equal to the model and the restart count, status and error counters the interface specification allows | all 22 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values | `make sim-test GROUP=top` (the `top_parity_*` tests) |
 | Flip-flops, cells and area of the third context, whole block at the slow corner | | +25,439 flip-flops, +118,187 cells, +2.10 mm2 against state parity's release | `make synth` |
@@ -158,7 +160,7 @@ the remainder engine's new `check_up` register out of its matching, gave 525 pas
 test (`top_soft_abort_interleaved`) alone took 30 minutes there (1,771 s). The package installation before it is not
 counted.
 
-The fixed-point study ran 8,000 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
+The fixed-point study ran 1,750 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
 without which the loss exceeds 0.4 dB.
 
