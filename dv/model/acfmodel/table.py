@@ -32,8 +32,8 @@ def _forward_table():
 
 def _inverse_table():
     value = np.arange(PHI_MAX + 1, dtype=np.float64)
-    # v = 0 stands for every sum below half a phi LSB, and we evaluate it at a quarter LSB. Taking
-    # phi(0) there instead (63) makes the decoder lose about 0.2 dB.
+    # v = 0 stands for every sum below half a phi LSB, so we evaluate it at a quarter LSB instead of
+    # taking the saturated phi(0)
     value[0] = 0.25
     exact = phi(value / (1 << PHI_FRAC_BITS))
     table = np.minimum(MAGNITUDE_MAX, _round_half_up(exact * (1 << LLR_FRAC_BITS)))
