@@ -58,14 +58,9 @@ module line_tb;
       .chan_rd_group(chan_rd_group)
   );
 
-  // The ring controller leaves the algorithm bit of its groups at min-sum, so the testbench sets
-  // it on the way to the line unit from the phase that it started on the group's context
-  algorithm_e context_algorithm[CONTEXT_COUNT];
-
   always_comb begin
     unit_taps.valid = line_taps.valid;
     unit_taps.group = line_taps.group;
-    unit_taps.group.algorithm = context_algorithm[line_taps.group.context_id];
     unit_taps.taps = line_taps.taps;
     unit_taps.parity = line_taps.parity;
   end
@@ -239,14 +234,6 @@ module line_tb;
     return group;
   endfunction
 
-  // A group as the ring controller issues it, with the algorithm bit at min-sum
-  function automatic group_t ring_group(group_t group);
-    group_t issued;
-    issued = group;
-    issued.algorithm = ALGORITHM_MINSUM;
-    return issued;
-  endfunction
-
   // Channel ring load, as the loader sends it
   task automatic load_channel(int index);
     code_e code;
@@ -399,7 +386,6 @@ module line_tb;
         line_phase.shortening <= case_shortening[line_index];
         line_phase.algorithm <= case_algorithm[line_index];
         line_phase.tau8 <= case_tau8[line_index];
-        context_algorithm[context_of(line_index)] <= case_algorithm[line_index];
         line_phase.lambda8 <= SCALE_WIDTH'(SCALE_ONE);
       end
       if (bit_can && bit_index >= 0) begin
@@ -468,9 +454,7 @@ module line_tb;
       end else begin
         int index;
         index = bit_tap_queue[0];
-        if (bit_taps.group != ring_group(
-                expected_group(case_code[index], index, bit_groups, 1'b0)
-            )) begin
+        if (bit_taps.group != expected_group(case_code[index], index, bit_groups, 1'b0)) begin
           fail($sformatf("bit group %0d of case %0d is %p", bit_groups, index, bit_taps.group));
         end
         if (bit_queue.size() == 0 && $urandom_range(3) == 0) begin
@@ -532,11 +516,7 @@ module line_tb;
         fail("line tap group outside a line phase");
       end else begin
         index = line_tap_queue[0];
-        if (unit_taps.group != expected_group(
-                case_code[index], index, line_tap_step, 1'b0
-            ) || line_taps.group != ring_group(
-                unit_taps.group
-            )) begin
+        if (line_taps.group != expected_group(case_code[index], index, line_tap_step, 1'b0)) begin
           fail($sformatf("case %0d: line tap group %0d is %p", index, line_tap_step, line_taps.group
                ));
         end
@@ -724,7 +704,6 @@ module line_tb;
       context_next[ctx] = ctx;
       context_busy[ctx] = 1'b0;
       context_written[ctx] = 1'b0;
-      context_algorithm[ctx] = ALGORITHM_MINSUM;
     end
     last_algorithm = ALGORITHM_MINSUM;
     for (int unit = 0; unit < 2; unit++) begin
