@@ -384,7 +384,10 @@ works with phi(x) = ln((e^x + 1)/(e^x - 1)) on every line and every bit. phi is 
 64 entries. The forward table F maps a working LLR magnitude m (0 to 63) to a phi-domain value F(m) of 6 bits with
 4 fractional bits, and the inverse table G maps a phi-domain value v (0 to 63) back to a working LLR magnitude.
 One working LLR unit stands for a quarter of a nat, so a channel LLR unit is one nat, and the maps should be
-programmed on that scale for table mode.
+programmed on that scale for table mode. Small entries leave table mode with nothing to work on. A one-read map of
++-3 gives every point of a (1023,813) word F(12) = 2, so every line sums to 64, and G then gives every line value
+and every term 0. The same holds for +-2 on (255,191). The reset maps (+-6 and the three-read map's +-4 and +-12) are
+clear of this.
 
 .. list-table::
    :header-rows: 1
