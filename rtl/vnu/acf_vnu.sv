@@ -1,10 +1,11 @@
-// Bit update of the iterative path, 16 bits a cycle. Each bit scales its q terms by tau and sums
-// them and its channel LLR into U over four register stages, and scales U by lambda in a fifth. The output stage pins
-// shortened positions to +63, adds the even parity bit of every new LLR for the working LLR ring
-// and sends the hard decisions to the remainder engine, with the number of positions that differ
-// from read 0 and the number of those decided 1 over a read 0 bit of 0 on the phase's last word.
-// Bit phases of different jobs and codes follow each other with no gap, so each stage takes tau,
-// lambda, the code and the shortening from its own group.
+// Bit update of the iterative path, 16 bits a cycle. Each bit forms its q terms (min-sum's scaled
+// by tau, or table mode's through the phi tables), sums them and its channel LLR into U over four
+// register stages, and scales U by lambda in a fifth. The output stage pins shortened positions to
+// +63, adds the even parity bit of every new LLR for the working LLR ring and sends the hard
+// decisions to the remainder engine, with the number of positions that differ from read 0 and the
+// number of those decided 1 over a read 0 bit of 0 on the phase's last word.
+// Bit phases of different jobs, codes and algorithms follow each other with no gap, so each stage
+// takes the algorithm, tau, lambda, the code and the shortening from its own group.
 // The latency is fixed, so the ring controller only counts the groups that come back.
 module acf_vnu
   import acf_pkg::*;
@@ -115,9 +116,11 @@ module acf_vnu
         .partial_load(product_valid_q),
         .update_load (partial_valid_q),
         .scale_load  (update_valid_q),
+        .algorithm   (svar.group.algorithm),
         .tau8        (svar.group.tau8),
         .lambda8     (partial_group_q.lambda8),
         .own_sign    (svar.own_sign[lane]),
+        .own_phi     (svar.own_phi[lane]),
         .svar        (svar.svar[lane]),
         .chan_llr    (chan.llr[lane]),
         .scaled_llr  (scaled_llr[lane])

@@ -1,7 +1,7 @@
-// Bit update of one lane: q term parts, the q terms scaled by tau, eight partial sums of four, the
-// channel term, then lambda. tau8 and lambda8 come with the group in the stage before the one that
-// uses them, and each lane keeps its own copy, which cuts their fan-out and keeps them off the
-// paths from the unit's inputs.
+// Bit update of one lane: q term parts, the q terms (scaled by tau, or G(t) in table mode), eight
+// partial sums of four, the channel term, then lambda. tau8, the algorithm and lambda8 come with
+// the group in the stage before the one that uses them, and each lane keeps its own copy, which
+// cuts their fan-out and keeps them off the paths from the unit's inputs.
 module acf_vnu_lane
   import acf_pkg::*;
   import acf_vnu_pkg::*;
@@ -12,9 +12,11 @@ module acf_vnu_lane
     input  logic                             partial_load,
     input  logic                             update_load,
     input  logic                             scale_load,
+    input  algorithm_e                       algorithm,
     input  logic        [   SCALE_WIDTH-1:0] tau8,
     input  logic        [   SCALE_WIDTH-1:0] lambda8,
     input  logic                             own_sign,
+    input  logic        [     PHI_WIDTH-1:0] own_phi,
     input  svar_t       [         MAX_Q-1:0] svar,
     input  logic signed [CHAN_LLR_WIDTH-1:0] chan_llr,
     output scaled_llr_t                      scaled_llr
@@ -25,10 +27,15 @@ module acf_vnu_lane
   (* keep *)
   logic [PARTIAL_COUNT-1:0][SCALE_WIDTH-1:0] tau8_q;
   (* keep *)
+  logic                                      table_q;
+  (* keep *)
   logic [  SCALE_WIDTH-1:0]                  lambda8_q;
 
   always_ff @(posedge clk) begin
-    if (term_load) tau8_q <= {PARTIAL_COUNT{tau8}};
+    if (term_load) begin
+      tau8_q  <= {PARTIAL_COUNT{tau8}};
+      table_q <= algorithm == ALGORITHM_TABLE;
+    end
     if (update_load) lambda8_q <= lambda8;
   end
 
@@ -39,13 +46,14 @@ module acf_vnu_lane
   always_ff @(posedge clk) begin
     if (term_load) begin
       for (int unsigned k = 0; k < MAX_Q; k++) begin
-        parts_q[k] <= term_parts(svar[k], own_sign);
+        parts_q[k] <= algorithm == ALGORITHM_TABLE ? table_term_parts(svar[k], own_sign, own_phi) :
+            term_parts(svar[k], own_sign);
       end
       chan_term_q <= chan_llr;
     end
   end
 
-  // Terms scaled by tau. They get a register of their own because a product and a sum of four
+  // Terms. They get a register of their own because a product and a sum of four
   // behind it do not fit in one cycle.
   term_t [MAX_Q-1:0] terms_q;
   logic signed [CHAN_LLR_WIDTH-1:0] chan_product_q;
@@ -53,7 +61,7 @@ module acf_vnu_lane
   always_ff @(posedge clk) begin
     if (product_load) begin
       for (int unsigned k = 0; k < MAX_Q; k++) begin
-        terms_q[k] <= term(parts_q[k], tau8_q[k/PARTIAL_TERMS]);
+        terms_q[k] <= term(parts_q[k], tau8_q[k/PARTIAL_TERMS], table_q);
       end
       chan_product_q <= chan_term_q;
     end

@@ -1,6 +1,7 @@
 // Types and arithmetic of the bit update
 package acf_vnu_pkg;
   import acf_pkg::*;
+  import acf_phi_tables_pkg::*;
 
   localparam int unsigned SCALE_SHIFT = $clog2(SCALE_ONE);
   localparam int unsigned SCALE_ROUND = SCALE_ONE / 2;
@@ -14,6 +15,9 @@ package acf_vnu_pkg;
   localparam int unsigned SVN_MAG_WIDTH = SVN_WIDTH - 1;
   localparam int unsigned UPDATE_MAG_WIDTH = UPDATE_SUM_WIDTH - 1;
   localparam int unsigned UPDATE_PRODUCT_WIDTH = UPDATE_MAG_WIDTH + SCALE_WIDTH;
+
+  // S - own_phi + F, signed, over its whole range of -63 to 2047 + 63
+  localparam int unsigned PHI_ARGUMENT_WIDTH = PHI_SUM_WIDTH + 2;
 
   typedef logic signed [TERM_WIDTH-1:0] term_t;
   typedef logic signed [PARTIAL_WIDTH-1:0] partial_t;
@@ -41,6 +45,29 @@ package acf_vnu_pkg;
     return parts;
   endfunction
 
+  // Table mode: t = S - own_phi + F(min(|sigma|, 63)), held to 0..63. t falls below 0 only after
+  // an upset of the working state, which state parity reports, and it must not wrap meanwhile.
+  function automatic logic [PHI_WIDTH-1:0] phi_argument(logic [PHI_SUM_WIDTH-1:0] phi_sum,
+                                                        logic [PHI_WIDTH-1:0] own_phi,
+                                                        logic [SVN_MAG_WIDTH-1:0] magnitude);
+    logic        [     MSG_MAG_WIDTH-1:0] capped;
+    logic signed [PHI_ARGUMENT_WIDTH-1:0] argument;
+    capped = magnitude > SVN_MAG_WIDTH'(MSG_MAG_MAX) ? MSG_MAG_MAX : MSG_MAG_WIDTH'(magnitude);
+    argument = signed'(PHI_ARGUMENT_WIDTH'(phi_sum)) - signed'(PHI_ARGUMENT_WIDTH'(own_phi)) +
+        signed'(PHI_ARGUMENT_WIDTH'(phi_forward(capped)));
+    if (argument < 0) return '0;
+    if (argument > signed'(PHI_ARGUMENT_WIDTH'(PHI_MAX))) return PHI_MAX;
+    return argument[PHI_WIDTH-1:0];
+  endfunction
+
+  function automatic term_parts_t table_term_parts(svar_t line, logic own_sign,
+                                                   logic [PHI_WIDTH-1:0] own_phi);
+    term_parts_t parts;
+    parts = term_parts(line, own_sign);
+    parts.bound = phi_argument(svar_phi_sum(line), own_phi, parts.magnitude);
+    return parts;
+  endfunction
+
   // Product of a magnitude and a factor in eighths, 1 to 8 as the profile check allows. Eight is
   // a shift, so the multiplier needs three rows instead of four.
   function automatic logic [UPDATE_PRODUCT_WIDTH-1:0] times_factor(
@@ -51,20 +78,27 @@ package acf_vnu_pkg;
         wide * UPDATE_PRODUCT_WIDTH'(factor8[SCALE_WIDTH-2:0]);
   endfunction
 
-  // min(a, scale(|sigma|, tau)), signed. The bound is at most 63, so a scaled value past the
-  // message range needs no cap of its own. The compare takes the product before its rounding add,
-  // since (p + 4) >> 3 < a holds exactly when p < 8 a - 4, which is {a - 1, 3'b100} for a > 0.
-  function automatic term_t term(term_parts_t parts, logic [SCALE_WIDTH-1:0] tau8);
+  // min(a, scale(|sigma|, tau)), signed, or G(t) in table mode. The bound is at most 63, so a
+  // scaled value past the message range needs no cap of its own. The compare takes the product
+  // before its rounding add, since (p + 4) >> 3 < a holds exactly when p < 8 a - 4, which is
+  // {a - 1, 3'b100} for a > 0. The algorithm only enters the last select, which keeps it and the
+  // lookup of G off the path through the product.
+  function automatic term_t term(term_parts_t parts, logic [SCALE_WIDTH-1:0] tau8,
+                                 logic table_mode);
     logic [UPDATE_PRODUCT_WIDTH-1:0] product;
     logic [UPDATE_PRODUCT_WIDTH-1:0] threshold;
     logic [       MSG_MAG_WIDTH-1:0] scaled;
+    logic [       MSG_MAG_WIDTH-1:0] held;
+    logic                            take_scaled;
     logic [       MSG_MAG_WIDTH-1:0] magnitude;
     product = times_factor(UPDATE_MAG_WIDTH'(parts.magnitude), tau8);
     threshold = {
       (UPDATE_PRODUCT_WIDTH - SCALE_SHIFT)'(parts.bound - 1'b1), SCALE_SHIFT'(SCALE_ROUND)
     };
     scaled = MSG_MAG_WIDTH'((product + UPDATE_PRODUCT_WIDTH'(SCALE_ROUND)) >> SCALE_SHIFT);
-    magnitude = parts.bound != '0 && product < threshold ? scaled : parts.bound;
+    held = table_mode ? phi_inverse(parts.bound) : parts.bound;
+    take_scaled = !table_mode && parts.bound != '0 && product < threshold;
+    magnitude = take_scaled ? scaled : held;
     return parts.negative ? -term_t'({1'b0, magnitude}) : term_t'({1'b0, magnitude});
   endfunction
 
