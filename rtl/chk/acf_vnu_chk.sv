@@ -1,6 +1,7 @@
 // Assertions of acf_vnu
 module acf_vnu_chk
   import acf_pkg::*;
+  import acf_phi_tables_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -151,6 +152,10 @@ module acf_vnu_chk
       svar.group, svar_group_q
   ));
 
+  a_svar_same_algorithm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      svar.valid && !svar.group.first |-> svar.group.algorithm == svar_group_q.algorithm);
+
   a_svar_fields :
   assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> scale_valid(
       svar.group.tau8
@@ -170,6 +175,42 @@ module acf_vnu_chk
       svar.valid && svar.group.first && svar_last_q && svar.group.code != svar_group_q.code &&
       svar.group.tau8 != svar_group_q.tau8 && svar.group.lambda8 != svar_group_q.lambda8);
 
+  c_table_after_minsum :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      svar.valid && svar.group.first && svar_last_q && svar.group.algorithm == ALGORITHM_TABLE &&
+      svar_group_q.algorithm == ALGORITHM_MINSUM);
+
+  c_minsum_after_table :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      svar.valid && svar.group.first && svar_last_q && svar.group.algorithm == ALGORITHM_MINSUM &&
+      svar_group_q.algorithm == ALGORITHM_TABLE);
+
+  // Table mode: a term whose t = S - own_phi + F(min(|sigma|, 63)) is below 0 and held at 0.
+  // Only an upset of the working state within a line phase leads here.
+  function automatic logic below_clamp(svar_t line, logic [PHI_WIDTH-1:0] own_phi);
+    int magnitude;
+    magnitude = line.super_value < 0 ? -int'(line.super_value) : int'(line.super_value);
+    if (magnitude > int'(MSG_MAG_MAX)) magnitude = int'(MSG_MAG_MAX);
+    return int'(svar_phi_sum(line)) + int'(phi_forward(MSG_MAG_WIDTH'(magnitude))) < int'(own_phi);
+  endfunction
+
+  function automatic logic group_at_clamp(svar_t [LANE_COUNT-1:0][MAX_Q-1:0] values,
+                                          logic [LANE_COUNT-1:0][PHI_WIDTH-1:0] own_phi,
+                                          logic [LANE_COUNT-1:0] lane_valid, code_e code);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      for (int unsigned k = 0; k < code_q(code); k++) begin
+        if (lane_valid[lane] && below_clamp(values[lane][k], own_phi[lane])) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  c_table_clamp :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      svar.valid && svar.group.algorithm == ALGORITHM_TABLE && group_at_clamp(
+      svar.svar, svar.own_phi, svar.group.lane_valid, svar.group.code
+  ));
+
   // Inputs
   a_chan_with_svar :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,7 +218,7 @@ module acf_vnu_chk
 
   a_svar_known :
   assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> !$isunknown(
-      {svar.group, svar.own_sign, svar.svar}
+      {svar.group, svar.own_sign, svar.own_phi, svar.svar}
   ) && chan_known(
       chan.llr, chan.read0, svar.group.lane_valid
   ));
