@@ -1,6 +1,7 @@
 // Cross-unit invariants of the codec: each bound job completes once, under the bank it was admitted
 // with, never OK from a failed verdict, no bank is reused for admissions before it drained, no two
-// phases touch one context at once, and every read-threshold offset stays within the bound.
+// phases touch one context at once, every read-threshold offset stays within the bound, and no
+// table-mode line sum falls below its bit's own phi value without a state parity report.
 module acf_top_chk
   import acf_pkg::*;
 (
@@ -41,7 +42,12 @@ module acf_top_chk
     acf_done_if     soft_done,
 
     input logic [SLOT_COUNT*READ_OFFSET_WIDTH-1:0] read_offset,
-    acf_track_if track
+    acf_track_if track,
+
+    acf_svar_if   bit_svar,
+    acf_parity_if line_parity,
+    acf_parity_if acc_parity,
+    acf_parity_if bit_parity
 );
 
   localparam int unsigned TAG_COUNT = 1 << TAG_WIDTH;
@@ -413,6 +419,78 @@ module acf_top_chk
     assert property (@(posedge clk) disable iff (!rst_n) offset <= bound && offset >= -bound)
     else fail($sformatf("a_offset_within_bound slot %0d", slot));
   end
+
+  // Table mode: S of every line of a bit is at least the bit's own phi value, which the line phase
+  // added into each of those sums, unless state parity reported an error for the job's attempt.
+  // The bundle unit reports a failed message or total read one cycle after the group that read
+  // it, so a low sum is checked PHI_CHECK_DELAY cycles later. Every report of a job index is
+  // cleared at its dispatch.
+  localparam int unsigned ATTEMPT_COUNT = 1 << ATTEMPT_WIDTH;
+  localparam int unsigned PHI_CHECK_DELAY = 2;
+
+  logic [FLIGHT_COUNT-1:0][ATTEMPT_COUNT-1:0] parity_reported;
+
+  function automatic logic reported_now(logic [JOB_INDEX_WIDTH-1:0] job,
+                                        logic [ATTEMPT_WIDTH-1:0] attempt);
+    return line_parity.valid && line_parity.job == job && line_parity.attempt == attempt ||
+        acc_parity.valid && acc_parity.job == job && acc_parity.attempt == attempt ||
+        bit_parity.valid && bit_parity.job == job && bit_parity.attempt == attempt;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_reported <= '0;
+    end else begin
+      if (dispatch.valid && dispatch.ready) parity_reported[dispatch.job] <= '0;
+      if (line_parity.valid) parity_reported[line_parity.job][line_parity.attempt] <= 1'b1;
+      if (acc_parity.valid) parity_reported[acc_parity.job][acc_parity.attempt] <= 1'b1;
+      if (bit_parity.valid) parity_reported[bit_parity.job][bit_parity.attempt] <= 1'b1;
+    end
+  end
+
+  function automatic logic phi_sum_low(code_e code, logic [LANE_COUNT-1:0] lane_valid,
+                                       logic [LANE_COUNT-1:0][PHI_WIDTH-1:0] own_phi,
+                                       svar_t [LANE_COUNT-1:0][MAX_Q-1:0] lines);
+    for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
+      for (int unsigned k = 0; k < code_q(code); k++) begin
+        if (lane_valid[lane] && svar_phi_sum(lines[lane][k]) < PHI_SUM_WIDTH'(own_phi[lane])) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic [PHI_CHECK_DELAY-1:0]                      phi_low_q;
+  logic [PHI_CHECK_DELAY-1:0][JOB_INDEX_WIDTH-1:0] phi_low_job_q;
+  logic [PHI_CHECK_DELAY-1:0][  ATTEMPT_WIDTH-1:0] phi_low_attempt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phi_low_q <= '0;
+    end else begin
+      phi_low_q <= {
+        phi_low_q[PHI_CHECK_DELAY-2:0],
+        bit_svar.valid && bit_svar.group.algorithm == ALGORITHM_TABLE && phi_sum_low(
+            bit_svar.group.code, bit_svar.group.lane_valid, bit_svar.own_phi, bit_svar.svar
+        )
+      };
+    end
+    phi_low_job_q     <= {phi_low_job_q[PHI_CHECK_DELAY-2:0], bit_svar.group.job};
+    phi_low_attempt_q <= {phi_low_attempt_q[PHI_CHECK_DELAY-2:0], bit_svar.group.attempt};
+  end
+
+  logic [JOB_INDEX_WIDTH-1:0] phi_low_job;
+  logic [  ATTEMPT_WIDTH-1:0] phi_low_attempt;
+
+  assign phi_low_job     = phi_low_job_q[PHI_CHECK_DELAY-1];
+  assign phi_low_attempt = phi_low_attempt_q[PHI_CHECK_DELAY-1];
+
+  a_table_phi_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   phi_low_q[PHI_CHECK_DELAY-1] |->
+                   parity_reported[phi_low_job][phi_low_attempt] || reported_now(phi_low_job, phi_low_attempt))
+  else fail("a_table_phi_sum");
 
 endmodule
 
