@@ -60,6 +60,13 @@ module acf_vnu
     assign shortened[lane] = POSITION_WIDTH'(svar.group.group_base) + POSITION_WIDTH'(lane) >= wire_end;
   end
 
+  // Lines of the code's q
+  logic [MAX_Q-1:0] line_used;
+
+  for (genvar k = 0; k < MAX_Q; k++) begin : g_line_used
+    assign line_used[k] = k < code_q(svar.group.code);
+  end
+
   // Group fields along the pipeline
   group_t                  term_group_q;
   group_t                  product_group_q;
@@ -121,6 +128,7 @@ module acf_vnu
         .lambda8     (partial_group_q.lambda8),
         .own_sign    (svar.own_sign[lane]),
         .own_phi     (svar.own_phi[lane]),
+        .line_used   (line_used),
         .svar        (svar.svar[lane]),
         .chan_llr    (chan.llr[lane]),
         .scaled_llr  (scaled_llr[lane])

@@ -17,6 +17,7 @@ module acf_vnu_lane
     input  logic        [   SCALE_WIDTH-1:0] lambda8,
     input  logic                             own_sign,
     input  logic        [     PHI_WIDTH-1:0] own_phi,
+    input  logic        [         MAX_Q-1:0] line_used,
     input  svar_t       [         MAX_Q-1:0] svar,
     input  logic signed [CHAN_LLR_WIDTH-1:0] chan_llr,
     output scaled_llr_t                      scaled_llr
@@ -46,8 +47,8 @@ module acf_vnu_lane
   always_ff @(posedge clk) begin
     if (term_load) begin
       for (int unsigned k = 0; k < MAX_Q; k++) begin
-        parts_q[k] <= algorithm == ALGORITHM_TABLE ? table_term_parts(svar[k], own_sign, own_phi) :
-            term_parts(svar[k], own_sign);
+        parts_q[k] <= algorithm == ALGORITHM_TABLE ? table_term_parts(
+            svar[k], own_sign, own_phi, line_used[k]) : term_parts(svar[k], own_sign);
       end
       chan_term_q <= chan_llr;
     end

@@ -60,11 +60,13 @@ package acf_vnu_pkg;
     return argument[PHI_WIDTH-1:0];
   endfunction
 
+  // Lines from q up hold zero, which would give t = 63 - own_phi. They get t = 63 instead, which G
+  // maps to 0.
   function automatic term_parts_t table_term_parts(svar_t line, logic own_sign,
-                                                   logic [PHI_WIDTH-1:0] own_phi);
+                                                   logic [PHI_WIDTH-1:0] own_phi, logic used);
     term_parts_t parts;
     parts = term_parts(line, own_sign);
-    parts.bound = phi_argument(svar_phi_sum(line), own_phi, parts.magnitude);
+    parts.bound = used ? phi_argument(svar_phi_sum(line), own_phi, parts.magnitude) : PHI_MAX;
     return parts;
   endfunction
 
