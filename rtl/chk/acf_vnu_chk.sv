@@ -218,9 +218,16 @@ module acf_vnu_chk
 
   a_svar_known :
   assert property (@(posedge clk) disable iff (!rst_n) svar.valid |-> !$isunknown(
-      {svar.group, svar.own_sign, svar.own_phi, svar.svar}
+      {svar.group, svar.own_sign, svar.svar}
   ) && chan_known(
       chan.llr, chan.read0, svar.group.lane_valid
+  ));
+
+  // Min-sum never reads own_phi
+  a_own_phi_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      svar.valid && svar.group.algorithm == ALGORITHM_TABLE |-> !$isunknown(
+      svar.own_phi
   ));
 
   a_svar_in_order :
