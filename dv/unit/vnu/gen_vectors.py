@@ -15,13 +15,15 @@ FIXED = minsum.DEFAULT_FIXED
 
 # line_msg_t fields, most significant first
 MIN_INDEX_WIDTH = 5
+PHI_WIDTH = 6
 MAG_WIDTH = FIXED.msg_mag_width
 
 
 def pack_messages(code, llr, lines):
+    """Min-sum messages, whose own phi is 0."""
     own_sign = (llr < 0).astype(np.int64)
     sign = lines["sign_product"].astype(np.int64)
-    packed = own_sign
+    packed = own_sign << PHI_WIDTH
     packed = (packed << 1) | sign
     packed = (packed << MAG_WIDTH) | lines["min1"].astype(np.int64)
     packed = (packed << MAG_WIDTH) | lines["min2"].astype(np.int64)
@@ -100,7 +102,7 @@ class Writer:
                     out.write(f"iter {int(job['load'])}\n")
                     if job["load"]:
                         out.write("taps " + " ".join(str(int(v)) for v in phase["taps"]) + "\n")
-                    out.write("msgs " + " ".join(f"{int(v):05x}" for v in phase["msgs"]) + "\n")
+                    out.write("msgs " + " ".join(f"{int(v):07x}" for v in phase["msgs"]) + "\n")
                     out.write("llr " + " ".join(str(int(v)) for v in phase["llr"]) + "\n")
                     out.write(f"count {phase['count']} up {phase['up']}\n")
 
