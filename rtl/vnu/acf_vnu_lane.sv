@@ -56,14 +56,17 @@ module acf_vnu_lane
 
   // Terms. They get a register of their own because a product and a sum of four
   // behind it do not fit in one cycle.
+  term_t [MAX_Q-1:0] terms;
   term_t [MAX_Q-1:0] terms_q;
   logic signed [CHAN_LLR_WIDTH-1:0] chan_product_q;
 
+  for (genvar k = 0; k < MAX_Q; k++) begin : g_term
+    assign terms[k] = term(parts_q[k], tau8_q[k/PARTIAL_TERMS], table_q);
+  end
+
   always_ff @(posedge clk) begin
     if (product_load) begin
-      for (int unsigned k = 0; k < MAX_Q; k++) begin
-        terms_q[k] <= term(parts_q[k], tau8_q[k/PARTIAL_TERMS], table_q);
-      end
+      terms_q        <= terms;
       chan_product_q <= chan_term_q;
     end
   end

@@ -16,8 +16,12 @@ package acf_vnu_pkg;
   localparam int unsigned UPDATE_MAG_WIDTH = UPDATE_SUM_WIDTH - 1;
   localparam int unsigned UPDATE_PRODUCT_WIDTH = UPDATE_MAG_WIDTH + SCALE_WIDTH;
 
-  // S - own_phi + F, signed, over its whole range of -63 to 2047 + 63
-  localparam int unsigned PHI_ARGUMENT_WIDTH = PHI_SUM_WIDTH + 2;
+  // Table mode: an S of 128 or more gives t above 63 whatever own_phi and F are, so t is only
+  // summed from S's low seven bits, signed, from -63 to 127 + 63. S - own_phi fits the magnitude
+  // field of the term parts.
+  localparam int unsigned PHI_NEAR_WIDTH = PHI_WIDTH + 1;
+  localparam int unsigned PHI_ARGUMENT_WIDTH = PHI_NEAR_WIDTH + 2;
+  typedef logic signed [PHI_ARGUMENT_WIDTH-1:0] phi_argument_t;
 
   typedef logic signed [TERM_WIDTH-1:0] term_t;
   typedef logic signed [PARTIAL_WIDTH-1:0] partial_t;
@@ -45,29 +49,48 @@ package acf_vnu_pkg;
     return parts;
   endfunction
 
-  // Table mode: t = S - own_phi + F(min(|sigma|, 63)), held to 0..63. t falls below 0 only after
-  // an upset of the working state, which state parity reports, and it must not wrap meanwhile.
-  function automatic logic [PHI_WIDTH-1:0] phi_argument(logic [PHI_SUM_WIDTH-1:0] phi_sum,
-                                                        logic [PHI_WIDTH-1:0] own_phi,
-                                                        logic [SVN_MAG_WIDTH-1:0] magnitude);
-    logic        [     MSG_MAG_WIDTH-1:0] capped;
-    logic signed [PHI_ARGUMENT_WIDTH-1:0] argument;
-    capped = magnitude > SVN_MAG_WIDTH'(MSG_MAG_MAX) ? MSG_MAG_MAX : MSG_MAG_WIDTH'(magnitude);
-    argument = signed'(PHI_ARGUMENT_WIDTH'(phi_sum)) - signed'(PHI_ARGUMENT_WIDTH'(own_phi)) +
-        signed'(PHI_ARGUMENT_WIDTH'(phi_forward(capped)));
-    if (argument < 0) return '0;
-    if (argument > signed'(PHI_ARGUMENT_WIDTH'(PHI_MAX))) return PHI_MAX;
-    return argument[PHI_WIDTH-1:0];
+  // min(|sigma|, 63) straight from sigma, since the negation of the low six bits is enough
+  // for every sigma from -62 up
+  function automatic logic [MSG_MAG_WIDTH-1:0] capped_magnitude(
+      logic signed [SVN_WIDTH-1:0] super_value);
+    if (super_value > signed'(SVN_WIDTH'(MSG_MAG_MAX)) ||
+        super_value < -signed'(SVN_WIDTH'(MSG_MAG_MAX - 1'b1))) begin
+      return MSG_MAG_MAX;
+    end
+    return super_value < 0 ? -super_value[MSG_MAG_WIDTH-1:0] : super_value[MSG_MAG_WIDTH-1:0];
   endfunction
 
-  // Lines from q up hold zero, which would give t = 63 - own_phi. They get t = 63 instead, which G
-  // maps to 0.
+  // Table mode, term stage: S - own_phi beside min(|sigma|, 63), whose F waits for the product
+  // stage because sigma arrives late. Lines from q up hold zero, which would give t = 63 - own_phi,
+  // so they take 127 instead, which G maps to 0.
   function automatic term_parts_t table_term_parts(svar_t line, logic own_sign,
                                                    logic [PHI_WIDTH-1:0] own_phi, logic used);
-    term_parts_t parts;
+    term_parts_t                       parts;
+    logic          [PHI_SUM_WIDTH-1:0] phi_sum;
+    phi_argument_t                     near;
+    phi_sum = svar_phi_sum(line);
+    near = phi_argument_t'(phi_sum[PHI_NEAR_WIDTH-1:0]) - phi_argument_t'(own_phi);
+    if (!used || phi_sum[PHI_SUM_WIDTH-1:PHI_NEAR_WIDTH] != '0) begin
+      near = phi_argument_t'({PHI_NEAR_WIDTH{1'b1}});
+    end
     parts = term_parts(line, own_sign);
-    parts.bound = used ? phi_argument(svar_phi_sum(line), own_phi, parts.magnitude) : PHI_MAX;
+    parts.magnitude = SVN_MAG_WIDTH'(near);
+    parts.bound = capped_magnitude(line.super_value);
     return parts;
+  endfunction
+
+  // Table mode, product stage: G(min(t, 63)) with t = S - own_phi + F(min(|sigma|, 63)) held at 0
+  // from below. t falls below 0 only after an upset of the working state, which state parity
+  // reports, and it must not wrap meanwhile.
+  function automatic logic [MSG_MAG_WIDTH-1:0] table_magnitude(logic [SVN_MAG_WIDTH-1:0] near,
+                                                               logic [MSG_MAG_WIDTH-1:0] capped);
+    phi_argument_t                 argument;
+    logic          [PHI_WIDTH-1:0] clamped;
+    argument = phi_argument_t'(near) + phi_argument_t'(phi_forward(capped));
+    if (argument < 0) clamped = '0;
+    else if (argument > phi_argument_t'(PHI_MAX)) clamped = PHI_MAX;
+    else clamped = argument[PHI_WIDTH-1:0];
+    return phi_inverse(clamped);
   endfunction
 
   // Product of a magnitude and a factor in eighths, 1 to 8 as the profile check allows. Eight is
@@ -98,7 +121,7 @@ package acf_vnu_pkg;
       (UPDATE_PRODUCT_WIDTH - SCALE_SHIFT)'(parts.bound - 1'b1), SCALE_SHIFT'(SCALE_ROUND)
     };
     scaled = MSG_MAG_WIDTH'((product + UPDATE_PRODUCT_WIDTH'(SCALE_ROUND)) >> SCALE_SHIFT);
-    held = table_mode ? phi_inverse(parts.bound) : parts.bound;
+    held = table_mode ? table_magnitude(parts.magnitude, parts.bound) : parts.bound;
     take_scaled = !table_mode && parts.bound != '0 && product < threshold;
     magnitude = take_scaled ? scaled : held;
     return parts.negative ? -term_t'({1'b0, magnitude}) : term_t'({1'b0, magnitude});
