@@ -80,7 +80,7 @@ module acf_vnu_lane
     partial = '0;
     for (int unsigned part = 0; part < PARTIAL_COUNT; part++) begin
       for (int unsigned k = 0; k < PARTIAL_TERMS; k++) begin
-        partial[part] += partial_t'(terms_q[part*PARTIAL_TERMS+k]);
+        partial[part] += signed_term(terms_q[part*PARTIAL_TERMS+k]);
       end
     end
   end

@@ -23,10 +23,16 @@ package acf_vnu_pkg;
   localparam int unsigned PHI_ARGUMENT_WIDTH = PHI_NEAR_WIDTH + 2;
   typedef logic signed [PHI_ARGUMENT_WIDTH-1:0] phi_argument_t;
 
-  typedef logic signed [TERM_WIDTH-1:0] term_t;
   typedef logic signed [PARTIAL_WIDTH-1:0] partial_t;
   typedef logic signed [UPDATE_SUM_WIDTH-1:0] update_t;
   typedef logic signed [LLR_WIDTH-1:0] llr_t;
+
+  // A term as its sign and magnitude. The partial sums apply the sign, which keeps the negation
+  // off the path through the product.
+  typedef struct packed {
+    logic                     negative;
+    logic [MSG_MAG_WIDTH-1:0] magnitude;
+  } term_t;
 
   // A term in two steps. The first, before the term register, takes the sign of the term, |sigma|
   // and the bound a it is held to. The second, after it, scales |sigma| by tau and takes the
@@ -103,11 +109,11 @@ package acf_vnu_pkg;
         wide * UPDATE_PRODUCT_WIDTH'(factor8[SCALE_WIDTH-2:0]);
   endfunction
 
-  // min(a, scale(|sigma|, tau)), signed, or G(t) in table mode. The bound is at most 63, so a
-  // scaled value past the message range needs no cap of its own. The compare takes the product
-  // before its rounding add, since (p + 4) >> 3 < a holds exactly when p < 8 a - 4, which is
-  // {a - 1, 3'b100} for a > 0. The algorithm only enters the last select, which keeps it and the
-  // lookup of G off the path through the product.
+  // min(a, scale(|sigma|, tau)), or G(t) in table mode, with the sign of the term. The bound is at
+  // most 63, so a scaled value past the message range needs no cap of its own. The compare takes
+  // the product before its rounding add, since (p + 4) >> 3 < a holds exactly when p < 8 a - 4,
+  // which is {a - 1, 3'b100} for a > 0. The algorithm only enters the last select, which keeps it
+  // and the table lookups off the path through the product.
   function automatic term_t term(term_parts_t parts, logic [SCALE_WIDTH-1:0] tau8,
                                  logic table_mode);
     logic [UPDATE_PRODUCT_WIDTH-1:0] product;
@@ -124,7 +130,11 @@ package acf_vnu_pkg;
     held = table_mode ? table_magnitude(parts.magnitude, parts.bound) : parts.bound;
     take_scaled = !table_mode && parts.bound != '0 && product < threshold;
     magnitude = take_scaled ? scaled : held;
-    return parts.negative ? -term_t'({1'b0, magnitude}) : term_t'({1'b0, magnitude});
+    return '{negative: parts.negative, magnitude: magnitude};
+  endfunction
+
+  function automatic partial_t signed_term(term_t value);
+    return value.negative ? -partial_t'(value.magnitude) : partial_t'(value.magnitude);
   endfunction
 
   // Magnitude of the new working LLR, min(63, scale(|U|, lambda)), and the sign of U
