@@ -46,7 +46,7 @@ def build_unit(test, obj_root, verilator, jobs, timeout):
     """A Verilator build of the unit bench with the checkers' cover properties counted. Benches
     that share a file list share the build."""
     bench = ROOT / test["lists"][0]
-    obj = obj_root / bench.parent.name
+    obj = obj_root / bench.stem
     obj.mkdir(parents=True, exist_ok=True)
     command = [verilator, "--binary", "--timing", "--assert", "--coverage-user", "-Wno-fatal", "-j", str(jobs),
                "--top-module", test["top"], "-Mdir", str(obj), "-F", bench.name]
