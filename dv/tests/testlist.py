@@ -181,11 +181,12 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
          extra=["+CHECKER_COVER=c_back_to_back_job,c_back_to_back_scale"]),
     # The bit update alone, driven with both algorithms' inputs, so that table mode is tested
     # ahead of the bundle unit's, and with own phi values that no line phase could produce
-    dict(unit("unit_vnu_table", "vnu", "vnu_table_tb", "vnu_table",
-              extra=["+CHECKER_COVER=c_table_after_minsum,c_minsum_after_table,c_table_clamp",
-                     "+vectors={build}/vectors.txt"]),
-         lists=["dv/unit/vnu/vnu_table_tb.f"],
-         gen=[f"{PY} dv/unit/vnu/gen_table_vectors.py --out {{build}}/vectors.txt --seed 1"]),
+    *[dict(unit(name, "vnu", "vnu_table_tb", "vnu_table", seed=seed,
+                extra=["+CHECKER_COVER=c_table_after_minsum,c_minsum_after_table,c_table_clamp",
+                       "+vectors={build}/vectors.txt"]),
+           lists=["dv/unit/vnu/vnu_table_tb.f"],
+           gen=[f"{PY} dv/unit/vnu/gen_table_vectors.py --out {{build}}/vectors.txt --seed {seed}"])
+      for name, seed in (("unit_vnu_table", 1), ("unit_vnu_table_seed2", 2))],
     unit("unit_core", "core", "core_tb", "core", vectors={"vectors": "core_vectors.txt"},
          extra=["+CHECKER_COVER=c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,c_back_to_back_scale"]),
     unit("unit_out", "out", "acf_out_tb", "out"),
