@@ -54,8 +54,8 @@ module acf_vnu_lane
     end
   end
 
-  // Terms. They get a register of their own because a product and a sum of four
-  // behind it do not fit in one cycle.
+  // Terms. They get a register of their own because a product and a sum of four behind it do
+  // not fit in one cycle.
   term_t [MAX_Q-1:0] terms;
   term_t [MAX_Q-1:0] terms_q;
   logic signed [CHAN_LLR_WIDTH-1:0] chan_product_q;
