@@ -192,7 +192,8 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
          extra=["+CHECKER_COVER=spec_error_dropped,stale_flag_dropped,restart_taken,abort_meets_error,"
                 "line_pick_plain,line_pick_speculative,bind_freed_context,three_iterating,"
                 "line_start_draining,bit_start_draining,release_parked,bind_contexts_lowered,"
-                "bind_contexts_raised,line_start_no_gap,bit_start_no_gap"]),
+                "bind_contexts_raised,line_start_no_gap,bit_start_no_gap,line_start_table,table_restart,"
+                "algorithm_switch_no_gap"]),
     unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed2", "soft", "soft_tb", "soft_tb", seed=2, vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed4", "soft", "soft_tb", "soft_tb", seed=4, vectors={"load_vectors": "load_vectors.txt"}),
@@ -202,9 +203,18 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
          extra=["+CHECKER_COVER=c_vnu_pack_next_job"]),
     unit("unit_rings", "rings", "rings_tb", "rings"),
     unit("unit_line", "line", "line_tb", "line", vectors={"vectors": "vectors.txt"},
-         extra=["+CHECKER_COVER=acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,c_back_to_back_code"]),
+         extra=["+CHECKER_COVER=acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,c_back_to_back_code,"
+                "c_line_table_after_minsum,c_line_minsum_after_table"]),
     unit("unit_vnu", "vnu", "vnu_tb", "vnu", vectors={"vectors": "vectors.txt"}, out="{build}/vectors.txt",
          extra=["+CHECKER_COVER=c_back_to_back_job,c_back_to_back_scale"]),
+    # The bit update alone, driven with both algorithms' inputs, so that table mode is tested
+    # ahead of the bundle unit's, and with own phi values that no line phase could produce
+    *[dict(unit(name, "vnu", "vnu_table_tb", "vnu_table", seed=seed,
+                extra=["+CHECKER_COVER=c_table_after_minsum,c_minsum_after_table,c_table_clamp",
+                       "+vectors={build}/vectors.txt"]),
+           lists=["dv/unit/vnu/vnu_table_tb.f"],
+           gen=[f"{PY} dv/unit/vnu/gen_table_vectors.py --out {{build}}/vectors.txt --seed {seed}"])
+      for name, seed in (("unit_vnu_table", 1), ("unit_vnu_table_seed2", 2))],
     unit("unit_core", "core", "core_tb", "core", vectors={"vectors": "core_vectors.txt"},
          extra=["+CHECKER_COVER=c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,c_back_to_back_scale"]),
     unit("unit_out", "out", "acf_out_tb", "out"),

@@ -39,7 +39,7 @@ module acf_jobq
     acf_parity_if.sink      acc_parity,
     acf_parity_if.sink      bit_parity,
     acf_state_error_if.jobq state_error,
-    acf_stamp_if.jobq       stamp
+    acf_stale_if.jobq       stale
 );
 
   // Register file
@@ -55,8 +55,8 @@ module acf_jobq
   logic [RESTART_WIDTH-1:0] restart_limit;
   logic [CONTEXTS_WIDTH-1:0] contexts;
 
-  // Offset-write bits of the output unit's tracker
-  logic [SLOT_COUNT-1:0] slot_stamp;
+  // Accepted offset writes, from the output unit
+  logic [SLOT_COUNT-1:0] slot_mark;
 
   // Abort
   logic abort_valid;
@@ -134,6 +134,7 @@ module acf_jobq
   logic line_start_from_channel;
   code_e line_start_code;
   logic [POS_WIDTH-1:0] line_start_shortening;
+  algorithm_e line_start_algorithm;
   logic [SCALE_WIDTH-1:0] line_start_tau8;
   logic [SCALE_WIDTH-1:0] line_start_lambda8;
   logic line_issuing;
@@ -148,6 +149,7 @@ module acf_jobq
   logic bit_start_from_channel;
   code_e bit_start_code;
   logic [POS_WIDTH-1:0] bit_start_shortening;
+  algorithm_e bit_start_algorithm;
   logic [SCALE_WIDTH-1:0] bit_start_tau8;
   logic [SCALE_WIDTH-1:0] bit_start_lambda8;
   logic bit_issuing;
@@ -253,7 +255,7 @@ module acf_jobq
   assign restart_limit = admit.restart_limit;
   assign contexts = admit.contexts;
 
-  assign slot_stamp = stamp.stamp;
+  assign slot_mark = stale.mark;
 
   assign abort_valid = abort.valid;
   assign abort_tag = abort.tag;
@@ -321,6 +323,7 @@ module acf_jobq
   assign line_phase.from_channel = line_start_from_channel;
   assign line_phase.code = line_start_code;
   assign line_phase.shortening = line_start_shortening;
+  assign line_phase.algorithm = line_start_algorithm;
   assign line_phase.tau8 = line_start_tau8;
   assign line_phase.lambda8 = line_start_lambda8;
   assign line_issuing = line_phase.issuing;
@@ -336,6 +339,7 @@ module acf_jobq
   assign bit_phase.from_channel = bit_start_from_channel;
   assign bit_phase.code = bit_start_code;
   assign bit_phase.shortening = bit_start_shortening;
+  assign bit_phase.algorithm = bit_start_algorithm;
   assign bit_phase.tau8 = bit_start_tau8;
   assign bit_phase.lambda8 = bit_start_lambda8;
   assign bit_issuing = bit_phase.issuing;
@@ -441,7 +445,7 @@ module acf_jobq
       .slot_hold     (slot_hold),
       .admit_valid   (admit_valid),
       .admit_slot    (admit_slot),
-      .slot_stamp    (slot_stamp),
+      .slot_mark     (slot_mark),
       .tag_free_valid(tag_free_valid),
       .tag_free      (tag_free),
       .pending_full  (pending_full),
@@ -458,6 +462,7 @@ module acf_jobq
       .pop           (pop),
       .abort_valid   (abort_valid),
       .abort_tag     (abort_tag),
+      .slot_mark     (slot_mark),
       .head_valid    (head_valid),
       .head_entry    (head_entry),
       .head_aborted  (head_aborted),
@@ -476,6 +481,7 @@ module acf_jobq
       .pop                  (pop),
       .abort_valid          (abort_valid),
       .abort_tag            (abort_tag),
+      .slot_mark            (slot_mark),
       .profile_req_valid    (dispatch_req_valid),
       .profile_req_slot     (dispatch_req_slot),
       .profile_req_bank     (dispatch_req_bank),
@@ -523,6 +529,7 @@ module acf_jobq
       .enc_verdict_job       (enc_verdict_job),
       .abort_valid           (abort_valid),
       .abort_tag             (abort_tag),
+      .slot_mark             (slot_mark),
       .job_free_valid        (job_free_valid),
       .job_free              (job_free),
       .verdict_enter         (verdict_enter),
@@ -551,6 +558,7 @@ module acf_jobq
       .job_up       (job_up),
       .abort_valid  (abort_valid),
       .abort_tag    (abort_tag),
+      .slot_mark    (slot_mark),
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_rec     (done_rec)
@@ -569,6 +577,7 @@ module acf_jobq
       .job_result             (job_result),
       .abort_valid            (abort_valid),
       .abort_tag              (abort_tag),
+      .slot_mark              (slot_mark),
       .restart_limit          (restart_limit),
       .contexts               (contexts),
       .stage_req_valid        (stage_req_valid),
@@ -605,6 +614,7 @@ module acf_jobq
       .line_start_from_channel(line_start_from_channel),
       .line_start_code        (line_start_code),
       .line_start_shortening  (line_start_shortening),
+      .line_start_algorithm   (line_start_algorithm),
       .line_start_tau8        (line_start_tau8),
       .line_start_lambda8     (line_start_lambda8),
       .line_issuing           (line_issuing),
@@ -619,6 +629,7 @@ module acf_jobq
       .bit_start_from_channel (bit_start_from_channel),
       .bit_start_code         (bit_start_code),
       .bit_start_shortening   (bit_start_shortening),
+      .bit_start_algorithm    (bit_start_algorithm),
       .bit_start_tau8         (bit_start_tau8),
       .bit_start_lambda8      (bit_start_lambda8),
       .bit_issuing            (bit_issuing),

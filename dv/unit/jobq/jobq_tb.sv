@@ -27,7 +27,7 @@ module jobq_tb;
     bit [OP_WIDTH-1:0]    op;
     bit                   invalid;
     bit                   bank;
-    bit                   stamp;
+    bit                   stale;
     int                   admit_cycle;
     script_t              script;
     bit [WORD_WIDTH-1:0]  cfg;
@@ -67,6 +67,8 @@ module jobq_tb;
     bit [1:0]             load_attempt;
     bit [1:0]             bit_attempt;
     int                   restarts;
+    int                   table_phases;
+    int                   table_phases_restarted;
     bit                   corrupt;
     int                   corrupt_cycle;
     bit                   state_error;
@@ -109,7 +111,7 @@ module jobq_tb;
   acf_parity_if acc_parity ();
   acf_parity_if bit_parity ();
   acf_state_error_if state_error ();
-  acf_stamp_if stamp ();
+  acf_stale_if stale ();
 
   acf_jobq dut (
       .clk         (clk),
@@ -138,7 +140,7 @@ module jobq_tb;
       .acc_parity  (acc_parity.sink),
       .bit_parity  (bit_parity.sink),
       .state_error (state_error.jobq),
-      .stamp       (stamp.jobq)
+      .stale       (stale.jobq)
   );
 
   // Parity flags, from the directed cases or from the stand-ins in random traffic
@@ -205,8 +207,8 @@ module jobq_tb;
   int                       random_bank_pct;
   int                       random_hold_pct;
   int                       tag_pool;
-  int                       random_stamp_pct;
-  bit                       stamp_flip_on_admit;
+  int                       random_mark_pct;
+  bit                       mark_with_command;
   script_t                  next_script;
 
   // Sequencer drives
@@ -214,12 +216,13 @@ module jobq_tb;
   logic    [ TAG_WIDTH-1:0] seq_abort_tag;
   logic    [SLOT_COUNT-1:0] seq_bank;
   logic    [SLOT_COUNT-1:0] seq_hold;
+  logic    [SLOT_COUNT-1:0] seq_mark;
   logic                     manual_complete_valid;
   logic                     manual_complete_soft;
   done_t                    manual_complete_rec;
 
   // Stand-in drives
-  logic    [SLOT_COUNT-1:0] env_stamp;
+  logic    [SLOT_COUNT-1:0] env_mark;
   logic                     env_abort_valid;
   logic    [ TAG_WIDTH-1:0] env_abort_tag;
   logic    [SLOT_COUNT-1:0] env_bank;
@@ -245,7 +248,8 @@ module jobq_tb;
   assign hard_done.complete_rec = complete_manual ? manual_complete_rec : env_complete_rec;
   assign soft_done.complete_rec = complete_manual ? manual_complete_rec : env_complete_rec;
   assign pass.drop = 1'b0;
-  assign stamp.stamp = env_stamp;
+  assign stale.mark = env_mark | seq_mark |
+      (mark_with_command && cmd_valid && cmd_ready ? SLOT_COUNT'(1) << cmd_slot : '0);
 
   // Profiles of the register file stand-in
   logic     [WORD_WIDTH-1:0] profile_cfg         [  SLOT_COUNT] [BANK_COUNT];
@@ -325,6 +329,9 @@ module jobq_tb;
   int       contexts_seen;
   int       bound_now;
   int       bound_most;
+  int       algorithm_phases                                           [2];
+  int       algorithm_switches;
+  algorithm_e last_algorithm                                           [2];
 
   int       dispatch_soft_id;
 
@@ -394,7 +401,7 @@ module jobq_tb;
     rec = '0;
     rec.tag = commands[id].tag;
     rec.slot = commands[id].slot;
-    rec.stamp = commands[id].stamp;
+    rec.stale = commands[id].stale;
     rec.status = STATUS_INVALID;
     rec.stage = STAGE_NONE;
     rec.source = SOURCE_NONE;
@@ -496,14 +503,14 @@ module jobq_tb;
         rec.stage
     );
     tail = $sformatf(
-        "iter %0d corr %0d up %0d slot %0d bank %0b limit %0d stamp %0b source %0d bits %0d",
+        "iter %0d corr %0d up %0d slot %0d bank %0b limit %0d stale %0b source %0d bits %0d",
         rec.iterations,
         rec.corrected,
         rec.up,
         rec.slot,
         rec.bank,
         rec.limit,
-        rec.stamp,
+        rec.stale,
         rec.source,
         rec.bit_count
     );
@@ -609,6 +616,21 @@ module jobq_tb;
     out_due.push_back(cycle + $urandom_range(complete_delay_max));
   endfunction
 
+  // An offset write marks every command of its slot that job tracking still holds, from the
+  // admission cycle on. A record handed over in this cycle has left, and the output unit marks it.
+  int unhanded[$];
+
+  function automatic void on_mark();
+    int kept[$];
+    foreach (unhanded[index]) begin
+      automatic int id = unhanded[index];
+      if (commands[id].handed) continue;
+      if (stale.mark[commands[id].slot]) commands[id].stale = 1'b1;
+      kept.push_back(id);
+    end
+    unhanded = kept;
+  endfunction
+
   function automatic void on_abort();
     int id;
     if (!abort.valid) return;
@@ -640,6 +662,10 @@ module jobq_tb;
 
   function automatic int cfg_lambda8(bit [WORD_WIDTH-1:0] cfg);
     return int'(cfg[CFG_LAMBDA_LSB+:SCALE_WIDTH]);
+  endfunction
+
+  function automatic algorithm_e cfg_algorithm(bit [WORD_WIDTH-1:0] cfg);
+    return algorithm_e'(cfg[CFG_ALGORITHM_BIT]);
   endfunction
 
   // A job that can no longer hold its context for a new phase
@@ -712,6 +738,7 @@ module jobq_tb;
     int       unit = line ? 0 : 1;
     code_e    code;
     bit       from_channel;
+    algorithm_e algorithm;
     verdict_t verdict;
     flag_t    flag;
 
@@ -720,8 +747,13 @@ module jobq_tb;
     id = job_owner[line ? line_phase.job : bit_phase.job];
     code = line ? line_phase.code : bit_phase.code;
     from_channel = line ? line_phase.from_channel : bit_phase.from_channel;
+    algorithm = line ? line_phase.algorithm : bit_phase.algorithm;
     phases_started[unit]++;
-    if (issue_end[unit] == cycle) back_to_back[unit]++;
+    if (issue_end[unit] == cycle) begin
+      back_to_back[unit]++;
+      if (algorithm != last_algorithm[unit]) algorithm_switches++;
+    end
+    last_algorithm[unit] = algorithm;
     if (issue_end[unit] == cycle - 1) one_gap[unit]++;
 
     // The ring controller takes a start while its unit issues nothing or with its last group
@@ -756,8 +788,14 @@ module jobq_tb;
             int'(line ? line_phase.shortening : bit_phase.shortening) ==
             cfg_shortening(commands[id].cfg) &&
             int'(line ? line_phase.tau8 : bit_phase.tau8) == cfg_tau8(commands[id].cfg) &&
-            int'(line ? line_phase.lambda8 : bit_phase.lambda8) == cfg_lambda8(commands[id].cfg),
+            int'(line ? line_phase.lambda8 : bit_phase.lambda8) == cfg_lambda8(commands[id].cfg) &&
+            algorithm === cfg_algorithm(commands[id].cfg),
         $sformatf("phase fields of command %0d", id));
+    algorithm_phases[algorithm == ALGORITHM_TABLE]++;
+    if (algorithm == ALGORITHM_TABLE) begin
+      commands[id].table_phases++;
+      if (commands[id].restarts > 0) commands[id].table_phases_restarted++;
+    end
 
     if (line) begin
       check(
@@ -962,13 +1000,14 @@ module jobq_tb;
     commands[id].op = cmd_op;
     commands[id].invalid = invalid;
     commands[id].bank = invalid ? 1'b0 : admit.admission_bank[cmd_slot];
-    commands[id].stamp = stamp.stamp[cmd_slot];
+    commands[id].stale = stale.mark[cmd_slot];
     commands[id].admit_cycle = cycle;
     commands[id].script = next_script;
     commands[id].job = -1;
     commands[id].passes = is_encode(id) ? 1 : int'(cmd_reads);
     check(admit.admit_valid == !invalid && admit.admit_slot == cmd_slot, $sformatf(
           "admit_valid %0b for command %0d, expected %0b", admit.admit_valid, id, !invalid));
+    unhanded.push_back(id);
     if (!invalid) begin
       tag_live[cmd_tag]  = 1'b1;
       tag_owner[cmd_tag] = id;
@@ -1149,11 +1188,12 @@ module jobq_tb;
       bit_phase.issue_next_last <= 1'b0;
       bit_phase.issue_last <= 1'b0;
       env_flag_valid <= 1'b0;
-      env_stamp <= '0;
+      env_mark <= '0;
     end else begin
       check_state();
       on_done(1'b0);
       on_done(1'b1);
+      on_mark();
       on_abort();
       on_command();
       on_complete();
@@ -1226,12 +1266,8 @@ module jobq_tb;
         end
       end
 
-      // Tracker: an offset write toggles its slot's stamp bit from the next cycle on
-      if (stamp_flip_on_admit && cmd_valid && cmd_ready) begin
-        env_stamp[cmd_slot] <= !env_stamp[cmd_slot];
-      end else if (percent(random_stamp_pct)) begin
-        env_stamp <= env_stamp ^ (SLOT_COUNT'(1) << $urandom_range(7));
-      end
+      // Output unit: an accepted offset write marks its slot for one cycle
+      env_mark <= percent(random_mark_pct) ? SLOT_COUNT'(1) << $urandom_range(7) : '0;
 
       // Register file: profile read, admission banks and holds
       profile.rsp_valid <= profile.req_valid;
@@ -1452,6 +1488,10 @@ module jobq_tb;
     profile_cfg[slot][bank][CFG_LAMBDA_LSB+:SCALE_WIDTH] = SCALE_WIDTH'(lambda8);
   endtask
 
+  task automatic set_algorithm(int slot, int bank, algorithm_e algorithm);
+    profile_cfg[slot][bank][CFG_ALGORITHM_BIT] = algorithm;
+  endtask
+
   // Cycles from a phase's last group to its done, the same for both units
   task automatic set_drain(int low, int high);
     for (int unit = 0; unit < 2; unit++) begin
@@ -1486,10 +1526,11 @@ module jobq_tb;
     random_abort_pct = 0;
     random_bank_pct = 0;
     random_hold_pct = 0;
-    random_stamp_pct = 5;
-    stamp_flip_on_admit = 1'b0;
+    random_mark_pct = 5;
+    mark_with_command = 1'b0;
     seq_bank = '0;
     seq_hold = '0;
+    seq_mark = '0;
     next_script = '{
         pass_gap: 2,
         framing: 3'b000,
@@ -2044,15 +2085,15 @@ module jobq_tb;
     expect_outcome(ids[0], STATUS_OK, STAGE_HARD, 1'b0);
   endtask
 
-  // Tracking fields: the stamp bit as it stands in the handshake cycle, the limit of the bound
-  // bank and the up count of the verdict that gives the corrected count
+  // Tracking fields: the stale mark of the offset writes that a job meets from its admission
+  // cycle on, the limit of the bound bank and the up count of the verdict that gives the
+  // corrected count. Each group ends idle, so no other job of its slots is live.
   task automatic test_tracking();
-    int ids[8];
-    bit old_stamp;
-    $display("[%0d] stamp, limit and up count", cycle);
+    int ids[11];
+    $display("[%0d] stale mark, limit and up count", cycle);
     default_knobs();
     default_profiles();
-    random_stamp_pct = 0;
+    random_mark_pct = 0;
     set_profile(1, 0, CODE_255_191, 0, 3'b001, 1'b1);
     set_profile(1, 1, CODE_255_191, 0, 3'b010, 1'b1);
     set_profile(2, 0, CODE_63_45, 0, 3'b011, 1'b1);
@@ -2060,33 +2101,37 @@ module jobq_tb;
     profile_limit[1][1] = 0;
     profile_limit[2][0] = 517;
 
-    // Toggled at the edge that ends the handshake cycle: the job keeps the old bit
+    // A write of slot 1 in the admission cycle marks the job
     script(2, 3'b000, 1'b1, 12, 4);
-    old_stamp = env_stamp[1];
-    stamp_flip_on_admit = 1'b1;
+    mark_with_command = 1'b1;
     decode(8'h60, 1, 2'd1, ids[0]);
-    stamp_flip_on_admit = 1'b0;
-    check(env_stamp[1] == !old_stamp, "stamp bit of slot 1 not toggled at the admission");
+    mark_with_command = 1'b0;
+    wait_idle();
 
-    // Toggled at the edge that starts the handshake cycle: the job takes the new bit
+    // A write of slot 1 in the cycle before the admission does not
     seq_hold = 8'h02;
     present(8'h61, 1, 2'd1, 2'd0);
-    @(posedge clk);
-    env_stamp[1] <= old_stamp;
+    seq_mark = 8'h02;
     @(negedge clk);
+    seq_mark = '0;
     seq_hold = '0;
     @(negedge clk);
     cmd_valid = 1'b0;
     ids[1] = admitted_total - 1;
     check(commands[ids[1]].tag == 8'h61, "held command not admitted after the hold");
+    wait_idle();
 
-    // Bank 1 has tracking off, and an INVALID command keeps its stamp bit
+    // Bank 1 has tracking off. An INVALID command admitted with a write of its slot is marked,
+    // and so is the soft job of that slot that is live then.
     seq_bank = 8'h02;
     script(2, 3'b000, 1'b1, 0, 4);
     soft_script(1'b0, 3, 21);
     decode(8'h62, 1, 2'd1, ids[2]);
+    mark_with_command = 1'b1;
     send(8'h63, 1, 2'd3, 2'd1, ids[3]);
+    mark_with_command = 1'b0;
     seq_bank = '0;
+    wait_idle();
 
     // Up counts of a failed HARD verdict are dropped, those of the soft verdict kept
     script(2, 3'b000, 1'b0, 30, 4);
@@ -2096,26 +2141,86 @@ module jobq_tb;
     decode(8'h65, 1, 2'd1, ids[5]);
     wait_idle();
 
-    check(
-        commands[ids[0]].accepted.stamp == old_stamp && commands[ids[0]].accepted.limit == 1023 &&
-              commands[ids[0]].accepted.corrected == 12 && commands[ids[0]].accepted.up == 8,
-        $sformatf("stamp toggled with the admission: %s", show(commands[ids[0]].accepted)));
-    check(commands[ids[1]].accepted.stamp == old_stamp && commands[ids[1]].accepted.limit == 1023,
-          $sformatf("stamp toggled before the admission: %s", show(commands[ids[1]].accepted)));
-    check(
-        commands[ids[2]].accepted.limit == 0 && commands[ids[2]].accepted.stage == STAGE_SOFT1 &&
-              commands[ids[2]].accepted.corrected == 21 && commands[ids[2]].accepted.up == 10,
-        $sformatf("limit 0 and soft up count: %s", show(commands[ids[2]].accepted)));
+    // Two writes of slot 3 while its record waits in the completion register, with a job of
+    // slot 4 waiting behind it
+    done_ready_manual_mode = 1'b1;
+    done_ready_manual = 1'b0;
+    script(1, 3'b000, 1'b1, 6, 0);
+    decode(8'h66, 3, 2'd1, ids[6]);
+    decode(8'h67, 4, 2'd1, ids[7]);
+    wait_presented(8'h66);
+    seq_mark = 8'h08;
+    @(negedge clk);
+    seq_mark = '0;
+    idle(2);
+    seq_mark = 8'h08;
+    @(negedge clk);
+    seq_mark = '0;
+    check(!commands[ids[6]].handed, "record of slot 3 handed over before the writes");
+    done_ready_manual_mode = 1'b0;
+    wait_idle();
+
+    // A write of slot 5 while its job waits at the head of the pending queue, and a job of slot 5
+    // admitted after the write
+    dispatch_ready_manual_mode = 1'b1;
+    dispatch_ready_manual = 1'b0;
+    decode(8'h68, 5, 2'd1, ids[8]);
+    idle(3);
+    seq_mark = 8'h20;
+    @(negedge clk);
+    seq_mark = '0;
+    decode(8'h69, 5, 2'd1, ids[9]);
+    check(!commands[ids[8]].dispatched, "job of slot 5 dispatched before the write");
+    dispatch_ready_manual_mode = 1'b0;
+    wait_idle();
+
+    // A write of slot 1 while a soft record waits in the soft path's completion register
+    done_ready_manual_mode = 1'b1;
+    done_ready_manual = 1'b0;
+    seq_bank = 8'h02;
+    script(2, 3'b000, 1'b1, 0, 4);
+    soft_script(1'b0, 3, 21);
+    decode(8'h6A, 1, 2'd1, ids[10]);
+    seq_bank = '0;
+    wait_presented(8'h6A);
+    seq_mark = 8'h02;
+    @(negedge clk);
+    seq_mark = '0;
+    check(!commands[ids[10]].handed, "soft record of slot 1 handed over before the write");
+    done_ready_manual_mode = 1'b0;
+    wait_idle();
+
+    check(commands[ids[0]].accepted.stale && commands[ids[0]].accepted.limit == 1023 &&
+          commands[ids[0]].accepted.corrected == 12 && commands[ids[0]].accepted.up == 8,
+          $sformatf("write in the admission cycle: %s", show(commands[ids[0]].accepted)));
+    check(!commands[ids[1]].accepted.stale && commands[ids[1]].accepted.limit == 1023,
+          $sformatf("write before the admission: %s", show(commands[ids[1]].accepted)));
+    check(commands[ids[2]].accepted.stale && commands[ids[2]].accepted.limit == 0 &&
+          commands[ids[2]].accepted.stage == STAGE_SOFT1 &&
+          commands[ids[2]].accepted.corrected == 21 && commands[ids[2]].accepted.up == 10,
+          $sformatf("limit 0, soft up count and a write while live: %s",
+                    show(commands[ids[2]].accepted)));
     expect_outcome(ids[3], STATUS_INVALID, STAGE_NONE, 1'b0);
-    check(commands[ids[3]].accepted.stamp == old_stamp && commands[ids[3]].accepted.limit == 0,
+    check(commands[ids[3]].accepted.stale && commands[ids[3]].accepted.limit == 0,
           $sformatf("INVALID record: %s", show(commands[ids[3]].accepted)));
-    check(
-        commands[ids[4]].accepted.limit == 517 && commands[ids[4]].accepted.corrected == 18 &&
-              commands[ids[4]].accepted.up == 9,
-        $sformatf("escalated job: %s", show(commands[ids[4]].accepted)));
+    check(!commands[ids[4]].accepted.stale && commands[ids[4]].accepted.limit == 517 &&
+          commands[ids[4]].accepted.corrected == 18 && commands[ids[4]].accepted.up == 9,
+          $sformatf("escalated job: %s", show(commands[ids[4]].accepted)));
     expect_outcome(ids[5], STATUS_UNCORRECTABLE, STAGE_HARD, 1'b0);
-    check(commands[ids[5]].accepted.up == 0 && commands[ids[5]].accepted.limit == 1023, $sformatf(
-          "UNCORRECTABLE record: %s", show(commands[ids[5]].accepted)));
+    check(!commands[ids[5]].accepted.stale && commands[ids[5]].accepted.up == 0 &&
+          commands[ids[5]].accepted.limit == 1023,
+          $sformatf("UNCORRECTABLE record: %s", show(commands[ids[5]].accepted)));
+    check(commands[ids[6]].accepted.stale, $sformatf(
+          "two writes while in the completion register: %s", show(commands[ids[6]].accepted)));
+    check(!commands[ids[7]].accepted.stale,
+          $sformatf("job of another slot: %s", show(commands[ids[7]].accepted)));
+    check(commands[ids[8]].accepted.stale,
+          $sformatf("write while pending: %s", show(commands[ids[8]].accepted)));
+    check(!commands[ids[9]].accepted.stale,
+          $sformatf("admitted after the write: %s", show(commands[ids[9]].accepted)));
+    check(commands[ids[10]].accepted.stale && commands[ids[10]].accepted.stage == STAGE_SOFT1,
+          $sformatf("write while in the soft completion register: %s",
+                    show(commands[ids[10]].accepted)));
   endtask
 
   // Soft path
@@ -2876,6 +2981,110 @@ module jobq_tb;
     profile_parity_ok[2][0] = 1'b1;
   endtask
 
+  // Jobs of both algorithms share the contexts and the launchers, and every phase start carries
+  // the ALGORITHM of its own job's bank (checked in on_start)
+  function automatic int job_phases(int id);
+    return commands[id].line_phases + commands[id].bit_phases;
+  endfunction
+
+  task automatic test_algorithm_mix();
+    int ids[6];
+    int table_before;
+    int minsum_before;
+    int switches_before;
+    $display("[%0d] jobs of both algorithms side by side", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_255_191, 0, 3'b010, 1'b1);
+    set_soft_fields(1, 0, 4, 8, 6);
+    set_algorithm(1, 0, ALGORITHM_TABLE);
+    set_profile(2, 0, CODE_255_191, 0, 3'b010, 1'b1);
+    set_soft_fields(2, 0, 4, 3, 5);
+    set_drain(1, 3);
+    table_before = algorithm_phases[1];
+    minsum_before = algorithm_phases[0];
+    switches_before = algorithm_switches;
+    soft_script(1'b0, 0, 0);
+    for (int index = 0; index < 6; index++) begin
+      decode(8'h80 + 8'(index), SLOT_WIDTH'(1 + index % 2), 2'd1, ids[index]);
+    end
+    wait_idle();
+    for (int index = 0; index < 6; index++) begin
+      expect_outcome(ids[index], STATUS_UNCORRECTABLE, STAGE_SOFT1, 1'b0);
+      check(job_phases(ids[index]) == 8 &&
+                commands[ids[index]].table_phases == (index % 2 == 0 ? 8 : 0),
+            $sformatf("command %0d ran %0d phases, %0d of them in table mode", ids[index],
+                      job_phases(ids[index]), commands[ids[index]].table_phases));
+    end
+    check(algorithm_phases[1] - table_before == 24 && algorithm_phases[0] - minsum_before == 24,
+          "phase count of each algorithm");
+    $display("%0d back-to-back phase starts changed algorithm",
+             algorithm_switches - switches_before);
+    check(algorithm_switches > switches_before,
+          "no phase of one algorithm followed one of the other with no gap");
+  endtask
+
+  // A table-mode job restarted by a parity flag reads its profile again and keeps its algorithm
+  task automatic test_algorithm_restart();
+    int ids[2];
+    $display("[%0d] restart of a table-mode job", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(1, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    set_algorithm(1, 0, ALGORITHM_TABLE);
+    set_profile(2, 0, CODE_1023_813, 0, 3'b010, 1'b1);
+    seq_restart_limit = 2'd1;
+    soft_script(1'b0, 2, 6);
+    decode(8'h90, 1, 2'd1, ids[0]);
+    decode(8'h91, 2, 2'd1, ids[1]);
+    wait_line_phase(ids[0]);
+    send_flag(ids[0], 2'd0, STORE_LLR, 1'b0);
+    wait_idle();
+    expect_outcome(ids[0], STATUS_OK, STAGE_SOFT1, 1'b0);
+    expect_outcome(ids[1], STATUS_OK, STAGE_SOFT1, 1'b0);
+    check(commands[ids[0]].accepted.restarts == 2'd1 && job_phases(ids[0]) >= 4 &&
+              commands[ids[0]].table_phases_restarted == job_phases(ids[0]),
+          $sformatf("restarted table job: %0d phases after the restart, %0d in table mode",
+                    job_phases(ids[0]), commands[ids[0]].table_phases_restarted));
+    check(commands[ids[1]].table_phases == 0 && job_phases(ids[1]) >= 4,
+          "min-sum job beside the restart");
+    seq_restart_limit = RESTART_LIMIT_RESET;
+  endtask
+
+  // A commit that changes ALGORITHM while jobs of the old bank are pending and in flight. The job
+  // queue sees the commit as the flip of the slot's admission bank, and the new bank holds the
+  // table profile from then on. Every job keeps the algorithm of the bank it was admitted with.
+  task automatic test_algorithm_commit();
+    int ids[10];
+    int pending_at_commit;
+    int flight_at_commit;
+    $display("[%0d] commit of a new ALGORITHM under traffic", cycle);
+    default_knobs();
+    default_profiles();
+    set_profile(3, 0, CODE_255_191, 0, 3'b010, 1'b1);
+    set_profile(3, 1, CODE_255_191, 0, 3'b010, 1'b1);
+    seq_bank[3] = 1'b0;
+    soft_script(1'b0, 3, 5);
+    for (int index = 0; index < 6; index++) decode(8'hA0 + 8'(index), 3, 2'd1, ids[index]);
+    pending_at_commit = int'(admit.pending_count);
+    flight_at_commit = int'(admit.flight_count);
+    set_algorithm(3, 1, ALGORITHM_TABLE);
+    seq_bank[3] = 1'b1;
+    for (int index = 6; index < 10; index++) decode(8'hA0 + 8'(index), 3, 2'd1, ids[index]);
+    wait_idle();
+    check(pending_at_commit > 0 && flight_at_commit > 0, $sformatf(
+          "%0d pending and %0d in flight at the commit", pending_at_commit, flight_at_commit));
+    for (int index = 0; index < 10; index++) begin
+      expect_outcome(ids[index], STATUS_OK, STAGE_SOFT1, 1'b0);
+      check(commands[ids[index]].bank == (index >= 6) && commands[ids[index]].bit_phases == 3 &&
+                commands[ids[index]].table_phases == (index >= 6 ? job_phases(ids[index]) : 0),
+            $sformatf("command %0d of bank %0d ran %0d phases, %0d of them in table mode",
+                      ids[index], commands[ids[index]].bank, job_phases(ids[index]),
+                      commands[ids[index]].table_phases));
+    end
+    seq_bank[3] = 1'b0;
+  endtask
+
   task automatic random_profiles();
     code_e code;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
@@ -2888,6 +3097,7 @@ module jobq_tb;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       for (int bank = 0; bank < BANK_COUNT; bank++) begin
         set_soft_fields(slot, bank, $urandom_range(8, 1), $urandom_range(8, 1), $urandom_range(8, 1));
+        set_algorithm(slot, bank, algorithm_e'($urandom_range(1)));
         profile_limit[slot][bank] = percent(20) ? 0 : $urandom_range(1023);
       end
     end
@@ -2920,7 +3130,7 @@ module jobq_tb;
     random_bank_pct = 3;
     random_hold_pct = 3;
     tag_pool = 63;
-    random_stamp_pct = 20;
+    random_mark_pct = 20;
     for (int index = 0; index < count; index++) begin
       op = percent(95) ? (percent(85) ? 2'd0 : 2'd1) : 2'($urandom_range(2, 3));
       reads = percent(90) ? (percent(50) ? 2'd1 : 2'd3) : (percent(50) ? 2'd0 : 2'd2);
@@ -2976,7 +3186,7 @@ module jobq_tb;
     env_hold = '0;
     env_abort_tag = '0;
     env_complete_rec = '0;
-    env_stamp = '0;
+    env_mark = '0;
     tag_pool = 255;
     seq_restart_limit = RESTART_LIMIT_RESET;
     seq_flag_valid = 1'b0;
@@ -2988,6 +3198,7 @@ module jobq_tb;
     state_error_count = 0;
     overlap_job = -1;
     restart_overlap = 1'b0;
+    last_algorithm = '{ALGORITHM_MINSUM, ALGORITHM_MINSUM};
     default_knobs();
     default_profiles();
     clear_model();
@@ -3023,6 +3234,9 @@ module jobq_tb;
     test_parity_parked();
     test_parity_abort_late();
     test_restart_first();
+    test_algorithm_mix();
+    test_algorithm_restart();
+    test_algorithm_commit();
     random_traffic(1500, -1);
     random_traffic(800, 400, 1);
 
@@ -3033,6 +3247,8 @@ module jobq_tb;
              soft_completions, phases_started[0], phases_started[1], speculative_lines,
              dropped_lines);
     $display("random parity flags %0d, state errors counted %0d", random_flags, state_error_count);
+    $display("min-sum phases %0d, table phases %0d, %0d back-to-back starts changed algorithm",
+             algorithm_phases[0], algorithm_phases[1], algorithm_switches);
     $display("%0d commands, %0d completions, %0d checks, %0d errors", admitted_total,
              completed_total, checks, errors);
     assertion_failures = dut.u_chk.failures + dut.u_soft_chk.failures + dut.u_parity_chk.failures;
