@@ -169,9 +169,10 @@ def table_contexts_two(sc):
 
 
 # Commits that flip the algorithm of a busy slot at once. The stream is (1023,813) HARD DECODE
-# without gaps, and every sixteenth job carries a pattern that HARD cannot correct and that the two
-# algorithms decode differently (status, iterations or corrected count), so its completion shows
-# which bank it was decoded with.
+# without gaps, and every sixteenth job carries a pattern that HARD cannot correct, which both
+# algorithms decode for all five iterations to different results (status or corrected count), so its
+# completion shows which bank it was decoded with. Its soft stage takes as long in either bank, so
+# the commit windows carry the same work as the stretch without commits.
 def algorithm_split(sc, profiles, code, weights):
     c = codes.CODES[code]
     for _ in range(400):
@@ -179,7 +180,8 @@ def algorithm_split(sc, profiles, code, weights):
         trial = Image(-1, codeword, [sc.pattern(c.n, int(sc.rng.choice(weights)))] + [np.zeros_like(codeword)] * 2)
         results = [job_result(Job(-1, 0, 0, 0, 1, k.OP_DECODE, trial), bank, False, trial) for bank in profiles]
         keys = {(r.status, r.iterations, r.corrected) for r in results}
-        if results[0].path == k.PATH_SOFT_AFTER_HARD and len(keys) == 2:
+        full = all(r.iterations == bank.kmax for r, bank in zip(results, profiles))
+        if results[0].path == k.PATH_SOFT_AFTER_HARD and full and len(keys) == 2:
             return sc.image(trial.codeword, trial.errors[:1])
     raise acftxn.ScenarioError(f"{sc.name}: no word that the two algorithms decode apart")
 
@@ -199,7 +201,7 @@ def table_commit_traffic(sc):
     tags = Tags()
     jobs = []
     last = {}
-    soft_weights = range(c.j1 // 2 + 6, c.j1 + 10)
+    soft_weights = range(c.j1 // 2 + 5, c.j1 // 2 + 10)
 
     def stream(count, hold_last=False):
         for index in range(count):
