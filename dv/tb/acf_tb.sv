@@ -868,16 +868,34 @@ module acf_tb;
     while (longint'(cycle) < origin + longint'(offset)) @(posedge clk);
   endtask
 
+  // The setup phase of a timed write is offset cycles after the event, so its only access cycle,
+  // in which the write acts, is one cycle later
+  task automatic check_timed_access(input int addr, input int data, input int job,
+                                    input int event_kind, input int offset, input longint origin);
+    longint lag;
+    settle();
+    lag = u_sb.last_access_cycle - origin;
+    $display("[%0d] write %08h to %03h, access cycle %0d cycles after event %0d of job %0d", cycle,
+             data, addr, lag, event_kind, job);
+    check(lag == longint'(offset) + 1, $sformatf(
+          "timed write of %03h: access cycle %0d cycles after event %0d of job %0d, not %0d",
+          addr,
+          lag,
+          event_kind,
+          job,
+          offset + 1
+          ));
+  endtask
+
   // A STATE_INJECT write whose setup phase starts offset cycles after an event of the job
   task automatic do_state_inject_at(input int value, input int job, input int event_kind,
                                     input int offset);
     longint origin;
     logic   error;
     wait_after_event(job, event_kind, offset, origin);
-    $display("[%0d] STATE_INJECT %08h, %0d cycles after event %0d of job %0d", cycle, value,
-             longint'(cycle) - origin, event_kind, job);
     u_apb.write(REG_STATE_INJECT, 32'(value), 4'hF, 0, error);
     check(!error, $sformatf("timed STATE_INJECT %08h was refused", value));
+    check_timed_access(REG_STATE_INJECT, value, job, event_kind, offset, origin);
   endtask
 
   // A write with no wait states whose setup phase starts offset cycles after an event of the job
@@ -886,10 +904,9 @@ module acf_tb;
     longint origin;
     logic   error;
     wait_after_event(job, event_kind, offset, origin);
-    $display("[%0d] write %08h to %03h, %0d cycles after event %0d of job %0d", cycle, data, addr,
-             longint'(cycle) - origin, event_kind, job);
     u_apb.write(12'(addr), 32'(data), 4'hF, 0, error);
     check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
+    check_timed_access(addr, data, job, event_kind, offset, origin);
   endtask
 
   // Stored offset bits, each forced by a process of its own because a force names a constant bit.

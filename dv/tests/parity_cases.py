@@ -610,6 +610,29 @@ def parity_inject_replaced(sc):
 CASES["parity_inject_replaced"] = parity_inject_replaced
 
 
+# STATE_INJECT and CONTEXTS writes timed a few cycles after each event of a lone (63,45) job. The
+# testbench checks that every write lands in the cycle its step names. The flips go into context 2,
+# which a lone job never binds, and CONTEXTS is written with the value it holds.
+def parity_timed_steps(sc):
+    tags = setup(sc)
+    image = word(sc, 1, SMALL, iterating(2), "two or more iterations")
+    for event in (parity.AFTER_CLOSE, parity.AFTER_OUTPUT, parity.AFTER_COMPLETION):
+        for offset in (1, 2, 3, 7):
+            quiet(sc)
+            job = sc.command(tags(), 1, image=image)
+            require(lone_context(job) == 0, "a lone job decodes in context 0")
+            sc.state_maybe([job], sc.state_inject_at(job, event, offset, parity.BUNDLE, 2,
+                                                     index_of(sc, parity.BUNDLE, SMALL)))
+            quiet(sc)
+            job = sc.command(tags(), 1, image=image)
+            sc.contexts_at(job, event, offset, k.CONTEXTS_RESET)
+    quiet(sc)
+    sc.read_state(1)
+
+
+CASES["parity_timed_steps"] = parity_timed_steps
+
+
 # Cover points of the bound checkers that a test must reach, handed to its run as +CHECKER_COVER
 CHECKER_COVER = {
     "parity_store_chan": "restart_taken,c_report_chan,c_next_write,c_line_clean_read,c_bit_clean_read",
