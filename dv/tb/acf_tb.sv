@@ -848,24 +848,42 @@ module acf_tb;
     $display("[%0d] poll of %03h done after %0d cycles", cycle, addr, longint'(cycle) - start);
   endtask
 
-  // Waits until offset cycles after an event of the job, and returns the event's cycle
+  // Waits for the cycle offset cycles after an event of the job, and returns the event's cycle.
+  // We settle after every edge, because the scoreboard takes the event at the same edge as we wake
+  // on, and the simulator may run us first.
   task automatic wait_after_event(input int job, input int event_kind, input int offset,
                                   output longint origin);
+    if (offset < 1) begin
+      $fatal(1, "a timed write %0d cycles after event %0d of job %0d", offset, event_kind, job);
+    end
+    settle();
     case (event_kind)
       AFTER_CLOSE: begin
-        while (!u_sb.s_closed[job]) wait_for_progress($sformatf("the passes of job %0d", job));
+        while (!u_sb.s_closed[job]) begin
+          wait_for_progress($sformatf("the passes of job %0d", job));
+          settle();
+        end
         origin = u_sb.s_close_cycle[job];
       end
       AFTER_OUTPUT: begin
-        while (!u_sb.s_presented[job]) wait_for_progress($sformatf("the output of job %0d", job));
+        while (!u_sb.s_presented[job]) begin
+          wait_for_progress($sformatf("the output of job %0d", job));
+          settle();
+        end
         origin = u_sb.s_present_cycle[job];
       end
       default: begin
-        while (!u_sb.s_completed[job]) wait_for_progress($sformatf("the completion of job %0d", job));
+        while (!u_sb.s_completed[job]) begin
+          wait_for_progress($sformatf("the completion of job %0d", job));
+          settle();
+        end
         origin = u_sb.s_complete_cycle[job];
       end
     endcase
-    while (longint'(cycle) < origin + longint'(offset)) @(posedge clk);
+    while (longint'(cycle) < origin + longint'(offset)) begin
+      @(posedge clk);
+      settle();
+    end
   endtask
 
   // The setup phase of a timed write is offset cycles after the event, so its only access cycle,

@@ -975,7 +975,7 @@ class RandomRun:
             job = valid[int(self.rng.integers(0, len(valid)))]
             event = int(self.rng.choice([parity.AFTER_CLOSE, parity.AFTER_OUTPUT, parity.AFTER_COMPLETION]))
             value = int(self.rng.integers(k.CONTEXTS_MIN, k.CONTEXT_COUNT + 1))
-            sc.contexts_at(job, event, int(self.rng.integers(0, 400)), value)
+            sc.contexts_at(job, event, int(self.rng.integers(1, 401)), value)
             self.events[f"CONTEXTS {value} timed"] += 1
         sc.read(k.REG_CONTEXTS)
         self.events["CONTEXTS under traffic"] += 1

@@ -1209,13 +1209,14 @@ class Scenario(Tracking):
         return parity.Injection(store, context, index, mode, value)
 
     def state_inject_at(self, job, event, offset, store, context, index, mode=parity.AT_ONCE):
-        """Have the testbench write STATE_INJECT offset cycles after an event of job (AFTER_CLOSE,
-        AFTER_OUTPUT or AFTER_COMPLETION); the outcome is left open with state_maybe."""
+        """Have the testbench start a STATE_INJECT write offset cycles after an event of job
+        (AFTER_CLOSE, AFTER_OUTPUT or AFTER_COMPLETION), so that it acts one cycle later; the outcome
+        is left open with state_maybe."""
         value = parity.inject_word(store, context, index, mode)
         if parity.inject_refused(value, 0xF):
             raise ScenarioError("a timed injection must be accepted")
-        if not 0 <= offset <= 0xFFFF:
-            raise ScenarioError("the offset of a timed injection is 0 to 65535 cycles")
+        if not 1 <= offset <= 0xFFFF:
+            raise ScenarioError("the offset of a timed injection is 1 to 65535 cycles")
         self.steps.append([op.STATE_INJECT_AT, value, job.index, event, offset, 0])
         self.state_settled = False
         self.quiescent = False
@@ -1257,14 +1258,14 @@ class Scenario(Tracking):
         return self.write(k.REG_CONTEXTS, value, strb, expect=expect)
 
     def contexts_at(self, job, event, offset, value):
-        """Have the testbench write CONTEXTS offset cycles after an event of job (AFTER_CLOSE,
+        """Have the testbench start a CONTEXTS write offset cycles after an event of job (AFTER_CLOSE,
         AFTER_OUTPUT or AFTER_COMPLETION). No job may depend on whether a binding comes before
         or after it."""
         err, written = parity.contexts_write(self.contexts_value, value, 0xF)
         if err:
             raise ScenarioError("a timed CONTEXTS write must be accepted")
-        if not 0 <= offset <= 0xFFFF:
-            raise ScenarioError("the offset of a timed write is 0 to 65535 cycles")
+        if not 1 <= offset <= 0xFFFF:
+            raise ScenarioError("the offset of a timed write is 1 to 65535 cycles")
         self.contexts_value = written
         self.steps.append([op.WRITE_AT, k.REG_CONTEXTS, value, job.index, event, offset])
         self.quiescent = False
