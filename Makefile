@@ -119,10 +119,12 @@ formal:
 
 # Planted one-line faults (deliberate test bugs), each applied to a copy of the tree. MUTANT_JOBS sets
 # the rows run at once, and CLEAN_LOG names the output of a simulation run of the same list, whose
-# verdicts then stand for the clean runs.
+# verdicts then stand for the clean runs. CLEAN_WAIT gives that run, if still going, so many seconds
+# to print them.
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build build/mutants \
-	  $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(if $(CLEAN_LOG),--clean-log $(CLEAN_LOG))
+	  $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(if $(CLEAN_LOG),--clean-log $(CLEAN_LOG)) \
+	  $(if $(CLEAN_WAIT),--clean-wait $(CLEAN_WAIT))
 
 ci:
 	bash .ci/run

@@ -13,6 +13,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "kind", "file", "line", "test", "old", "new"]
@@ -24,6 +25,9 @@ PROOF_DIR = Path("dv") / "mutants" / "eqy"
 
 # A failing check leaves one of these in the simulation log
 CHECK_FAILED = re.compile(r"^(ERROR|FATAL):|TEST FAILED", re.MULTILINE)
+
+# The last line of a run of the test list
+CLOSING_COUNT = re.compile(r"^[0-9]+ passed, [0-9]+ failed", re.MULTILINE)
 
 
 def read_table(path):
@@ -175,13 +179,25 @@ def start_order(source, rows):
     return sorted(rows, key=weight)
 
 
-def clean_verdicts(source, tests, build_root, jobs, timeout, earlier):
-    """Verdicts of the tests on the clean tree. A run of the same test list on this tree (the
-    regression's own log, say) is reused for the tests it has finished, and the rest run here."""
+def earlier_verdicts(tests, earlier, wait):
+    """Verdicts of the tests in the output of a run of the same list on this tree (the regression's
+    own log, say). A run still going may print them later, so we wait up to wait seconds, until
+    every test has a verdict or the run has printed its closing count."""
+    deadline = time.monotonic() + wait
+    while True:
+        text = Path(earlier).read_text(errors="replace") if Path(earlier).exists() else ""
+        found = test_verdicts(text)
+        if all(test in found for test in tests) or CLOSING_COUNT.search(text) or time.monotonic() > deadline:
+            return {test: found[test] for test in tests if test in found}
+        time.sleep(10)
+
+
+def clean_verdicts(source, tests, build_root, jobs, timeout, earlier, wait):
+    """Verdicts of the tests on the clean tree, from an earlier run where it has them, and the rest
+    run here."""
     verdicts = {}
-    if earlier and Path(earlier).exists():
-        found = test_verdicts(Path(earlier).read_text(errors="replace"))
-        verdicts = {test: found[test] for test in tests if test in found}
+    if earlier:
+        verdicts = earlier_verdicts(tests, earlier, wait)
         if verdicts:
             print(f"clean verdicts of {len(verdicts)} tests taken from {earlier}")
     missing = [test for test in tests if test not in verdicts]
@@ -202,6 +218,8 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=3600, help="seconds per proof file")
     parser.add_argument("--clean-log", help="output of an earlier run of the test list on this tree, whose "
                                             "verdicts stand for the clean runs")
+    parser.add_argument("--clean-wait", type=int, default=0,
+                        help="seconds to wait for the tests' verdicts in the clean log while that run goes on")
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
 
@@ -225,7 +243,8 @@ def main():
     # A test row counts only when its test passes on the clean tree. The rows have run
     # already, so that the clean verdicts of a regression running beside us can be used.
     tests = sorted({row["test"] for row in rows if is_test(row)})
-    clean_passed = clean_verdicts(source, tests, build_root, args.jobs, args.timeout, args.clean_log) if tests else {}
+    clean_passed = clean_verdicts(source, tests, build_root, args.jobs, args.timeout, args.clean_log,
+                                  args.clean_wait) if tests else {}
     for row in rows:
         if is_test(row) and not clean_passed.get(row["test"], False):
             results[row["id"]] = "waiting"
