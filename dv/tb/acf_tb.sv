@@ -913,7 +913,7 @@ module acf_tb;
     wait_after_event(job, event_kind, offset, origin);
     u_apb.write(REG_STATE_INJECT, 32'(value), 4'hF, 0, error);
     check(!error, $sformatf("timed STATE_INJECT %08h was refused", value));
-    check_timed_access(REG_STATE_INJECT, value, job, event_kind, offset, origin);
+    check_timed_access(int'(REG_STATE_INJECT), value, job, event_kind, offset, origin);
   endtask
 
   // A write with no wait states whose setup phase starts offset cycles after an event of the job
