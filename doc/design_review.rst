@@ -76,7 +76,8 @@ the simulation test list (``make test``).
      - minor
      - One channel ring per context. The third context brought back one shared channel ring, whose turnaround now
        fits in the time between two contexts freeing up (see row 30).
-     - ``top_iterative_throughput`` (``make iterative-throughput``), ``top_soft_two_contexts``
+     - ``top_iterative_throughput`` (``make iterative-throughput``), ``top_soft_two_contexts_bursts``,
+       ``top_soft_two_contexts_mixed``
    * - 9
      - The encoder padded to n - s, so an ENCODE pass of k - s bits did not end on a word boundary and the parity was
        wrong for (63,45) and (1023,813).
@@ -107,14 +108,14 @@ the simulation test list (``make test``).
      - minor
      - A job's path is set by one registered event, and an abort has no effect once anything of the job has been
        presented.
-     - ``top_abort_sweep``, ``unit_jobq``, ``unit_out``
+     - The ``top_abort_sweep_*`` tests, ``unit_jobq``, ``unit_out``
    * - 14
      - Rings visited in ascending order feed the remainder unit lowest degree first, so a correct word leaves a
        nonzero remainder.
      - minor
      - Groups are visited in descending order, partial group first.
-     - ``top_awgn_63``, ``top_awgn_255``, ``top_awgn_1023``, ``top_soft_transfer_order``, ``unit_vnu``,
-       ``unit_syn``
+     - ``top_awgn_63``, the ``top_awgn_255_*`` and ``top_awgn_1023_*`` halves, the ``top_soft_transfer_order_*``
+       tests, ``unit_vnu``, ``unit_syn``
    * - 15
      - The hard path holds a job index about 140 cycles against 146 allowed with four in flight.
      - minor
@@ -166,13 +167,13 @@ the simulation test list (``make test``).
      - serious
      - An aborted job in a context completes only after its context is released (see row 29) and its last verdict
        has arrived.
-     - ``top_soft_abort_interleaved``, ``unit_jobq``
+     - The ``top_soft_abort_interleaved_*`` tests, ``unit_jobq``
    * - 23
      - The last output beat of a job sent from a stored pass (read 0, or soft staging holding parity bits) carries
        parity bits above the information bits.
      - minor
      - No change: the output unit already clears every bit past the job's data in its last beat.
-     - ``top_hard_decode_255``, ``top_awgn_255``
+     - ``top_hard_decode_255``, ``top_awgn_255_first_half``, ``top_awgn_255_second_half``
    * - 24
      - The order of soft-path completions depends on when a HARD stage ends, which the ports do not show, so a
        testbench cannot predict it. The time of the stage-start parity check and the jobs that the iteration

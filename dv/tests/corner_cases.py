@@ -198,44 +198,71 @@ def soft_kmax_exhaust(sc):
     sc.read(k.histogram_addr(0, 1))
 
 
-# Abort of one of two interleaved soft jobs
-def soft_abort_interleaved(sc):
+# Abort of one of two interleaved soft jobs. Each row of the plan is a test of its own, and the
+# long (1023,813) row runs in two halves of its offsets.
+ABORT_PLAN = (
+    (0, 0, 0, SOFT1, 1, range(0, 330), 0),
+    (1, 1, 17, SOFT1, 1, range(0, 560), 0),
+    (2, 1, 0, SOFT3, 3, range(0, 620, 3), 20),
+    (3, 2, 0, SOFT1, 1, range(0, 1250, 4), 0),
+    (4, 2, 300, HARD | SOFT1, 1, range(0, 1250, 11), 20),
+)
+ABORT_POINTS = {0: (2.5, 2.0, 3.0), 1: (3.0, 3.5, 2.5), 2: (3.5, 4.0, 3.0)}
+
+
+def abort_interleaved(sc, row, first=0, last=None):
     tags = Tags()
-    plan = (
-        (0, 0, 0, SOFT1, 1, range(0, 330), 0),
-        (1, 1, 17, SOFT1, 1, range(0, 560), 0),
-        (2, 1, 0, SOFT3, 3, range(0, 620, 3), 20),
-        (3, 2, 0, SOFT1, 1, list(range(0, 1250, 4)), 0),
-        (4, 2, 300, HARD | SOFT1, 1, list(range(0, 1250, 11)), 20),
-    )
-    for slot, code, shortening, policy, _, _, _ in plan:
-        sc.profile(slot, code, shortening, policy, kmax=5, map1=RESET_MAP1, map3=RESET_MAP3)
+    slot, code, shortening, policy, reads, offsets, stall = ABORT_PLAN[row]
+    sc.profile(slot, code, shortening, policy, kmax=5, map1=RESET_MAP1, map3=RESET_MAP3)
     sc.wait_idle()
-    points = {0: (2.5, 2.0, 3.0), 1: (3.0, 3.5, 2.5), 2: (3.5, 4.0, 3.0)}
-    for slot, code, shortening, policy, reads, offsets, stall in plan:
-        sc.knobs(in_gap=stall, out_stall=stall, cpl_stall=stall)
+    sc.knobs(in_gap=stall, out_stall=stall, cpl_stall=stall)
 
-        def full_run(r):
-            return r.soft and r.iterations == 5
+    def full_run(r):
+        return r.soft and r.iterations == 5
 
-        # The (63,45) sweep aborts each of the two jobs at every offset, so that the cycle before a
-        # first output beat is met whichever job it belongs to. The others alternate to stay within
-        # the testbench's job limit.
-        dense = code == 0
-        for count, offset in enumerate(offsets):
-            for victim_index in (0, 1) if dense else (count % 2,):
-                first, _ = awgn_accept(sc, slot, code, shortening, points[code], full_run, reads=reads)
-                second, _ = awgn_accept(sc, slot, code, shortening, points[code], full_run, reads=reads)
-                job_a = sc.command(tags(), slot, reads=reads, image=first, passes=False, send=False)
-                job_b = sc.command(tags(), slot, reads=reads, image=second, passes=False, send=False)
-                sc.passes(job_a)
-                sc.passes(job_b)
-                sc.send()
-                sc.wait_cmd(job_b)
-                sc.delay(offset)
-                sc.abort((job_a, job_b)[victim_index].tag)
-                sc.wait_idle()
+    # The (63,45) sweep aborts each of the two jobs at every offset, so that the cycle before a
+    # first output beat is met whichever job it belongs to. The others alternate by the offset's
+    # place in the whole row to stay within the testbench's job limit.
+    dense = code == 0
+    for count in range(first, len(offsets) if last is None else last):
+        offset = offsets[count]
+        for victim_index in (0, 1) if dense else (count % 2,):
+            first_image, _ = awgn_accept(sc, slot, code, shortening, ABORT_POINTS[code], full_run, reads=reads)
+            second_image, _ = awgn_accept(sc, slot, code, shortening, ABORT_POINTS[code], full_run, reads=reads)
+            job_a = sc.command(tags(), slot, reads=reads, image=first_image, passes=False, send=False)
+            job_b = sc.command(tags(), slot, reads=reads, image=second_image, passes=False, send=False)
+            sc.passes(job_a)
+            sc.passes(job_b)
+            sc.send()
+            sc.wait_cmd(job_b)
+            sc.delay(offset)
+            sc.abort((job_a, job_b)[victim_index].tag)
+            sc.wait_idle()
     sc.read(k.REG_IRQ_STATUS)
+
+
+def soft_abort_interleaved_63(sc):
+    abort_interleaved(sc, 0)
+
+
+def soft_abort_interleaved_255(sc):
+    abort_interleaved(sc, 1)
+
+
+def soft_abort_interleaved_255_three_reads(sc):
+    abort_interleaved(sc, 2)
+
+
+def soft_abort_interleaved_1023_early(sc):
+    abort_interleaved(sc, 3, last=len(ABORT_PLAN[3][5]) // 2)
+
+
+def soft_abort_interleaved_1023_late(sc):
+    abort_interleaved(sc, 3, first=len(ABORT_PLAN[3][5]) // 2)
+
+
+def soft_abort_interleaved_1023_shortened(sc):
+    abort_interleaved(sc, 4)
 
 
 # Tie on a line minimum
@@ -631,49 +658,65 @@ def soft_reset_traffic(sc):
     sc.wait_idle()
 
 
-# Transfer order of hard decisions, and loads into the shared channel ring
-def soft_transfer_order(sc):
+# Transfer order of hard decisions, and loads into the shared channel ring, one code per test
+def transfer_order(sc, code):
     sc.knobs(in_gap=5, out_stall=10, cpl_stall=10)
     tags = Tags()
     points = {0: (2.5, 3.0, 2.0), 1: (3.5, 3.0, 4.0), 2: (4.0, 4.5, 3.5)}
-    for code in (0, 1, 2):
-        c = codes.CODES[code]
-        # Shortenings that put n - s at every residue that matters to the 16-bit groups and the
-        # 32-bit staging words, and the extremes
-        shortenings = sorted({0, 1, 15, 16, 17, 31, odd_shortening(sc, code), c.k - 1})
-        sc.wait_idle()
-        for slot, shortening in enumerate(shortenings):
-            policy = SOFT1 if slot % 2 == 0 else SOFT3
-            sc.profile(slot, code, shortening, policy, kmax=8, map1=RESET_MAP1, map3=RESET_MAP3)
-        for slot, shortening in enumerate(shortenings):
-            reads = 1 if slot % 2 == 0 else 3
-            for want in (0, 1, 2, 3):
-                if want == 0:
-                    image = sc.decode_image(code, shortening, [0] * reads)
-                    if reads == 3:
-                        image = sc.decode_image(code, shortening, [2, 0, 0])
-                    expect(sc, slot, image, reads, lambda r: r.status == OK and r.iterations == 0, "OK at load")
-                else:
-                    image, _ = awgn_accept(
-                        sc, slot, code, shortening, points[code],
-                        lambda r, want=want: r.status == OK and r.soft and r.iterations >= want, reads=reads)
-                sc.command(tags(), slot, reads=reads, image=image)
-        sc.wait_idle()
-        for slot in range(len(shortenings)):
-            sc.read(k.corrected_addr(slot))
+    c = codes.CODES[code]
+    # Shortenings that put n - s at every residue that matters to the 16-bit groups and the
+    # 32-bit staging words, and the extremes
+    shortenings = sorted({0, 1, 15, 16, 17, 31, odd_shortening(sc, code), c.k - 1})
+    sc.wait_idle()
+    for slot, shortening in enumerate(shortenings):
+        policy = SOFT1 if slot % 2 == 0 else SOFT3
+        sc.profile(slot, code, shortening, policy, kmax=8, map1=RESET_MAP1, map3=RESET_MAP3)
+    for slot, shortening in enumerate(shortenings):
+        reads = 1 if slot % 2 == 0 else 3
+        for want in (0, 1, 2, 3):
+            if want == 0:
+                image = sc.decode_image(code, shortening, [0] * reads)
+                if reads == 3:
+                    image = sc.decode_image(code, shortening, [2, 0, 0])
+                expect(sc, slot, image, reads, lambda r: r.status == OK and r.iterations == 0, "OK at load")
+            else:
+                image, _ = awgn_accept(
+                    sc, slot, code, shortening, points[code],
+                    lambda r, want=want: r.status == OK and r.soft and r.iterations >= want, reads=reads)
+            sc.command(tags(), slot, reads=reads, image=image)
+    sc.wait_idle()
+    for slot in range(len(shortenings)):
+        sc.read(k.corrected_addr(slot))
 
 
-def soft_two_contexts(sc):
+def soft_transfer_order_63(sc):
+    transfer_order(sc, 0)
+
+
+def soft_transfer_order_255(sc):
+    transfer_order(sc, 1)
+
+
+def soft_transfer_order_1023(sc):
+    transfer_order(sc, 2)
+
+
+# Two contexts under bursts of one slot back to back, then under runs that mix codes with
+# backpressure, as two tests
+TWO_CONTEXT_PLAN = ((0, 2, 0, SOFT1, 1), (1, 2, 250, SOFT3, 3), (2, 1, 0, SOFT1, 1), (3, 0, 0, SOFT1, 1),
+                    (4, 1, 77, HARD | SOFT3, 3))
+
+
+def two_contexts(sc, bursts):
     sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
     tags = Tags()
-    plan = ((0, 2, 0, SOFT1, 1), (1, 2, 250, SOFT3, 3), (2, 1, 0, SOFT1, 1), (3, 0, 0, SOFT1, 1),
-            (4, 1, 77, HARD | SOFT3, 3))
+    plan = TWO_CONTEXT_PLAN
     for slot, code, shortening, policy, _ in plan:
         sc.profile(slot, code, shortening, policy, kmax=5, map1=RESET_MAP1, map3=RESET_MAP3)
     sc.wait_idle()
     points = {0: (2.0, 2.5, 3.0), 1: (3.0, 3.5, 2.5), 2: (3.5, 4.0, 3.0)}
-    for burst in range(6):
-        if burst == 3:
+    for burst in bursts:
+        if burst >= 3:
             sc.knobs(in_gap=0, out_stall=30, cpl_stall=30, cmd_gap=0)
         # Jobs of one slot back to back, then a run that mixes codes. Iterations 1 to 5 make
         # the contexts free up at different times, so every load meets the other context's
@@ -694,6 +737,14 @@ def soft_two_contexts(sc):
         sc.read(k.corrected_addr(slot))
         for index in range(6):
             sc.read(k.histogram_addr(slot, index))
+
+
+def soft_two_contexts_bursts(sc):
+    two_contexts(sc, range(3))
+
+
+def soft_two_contexts_mixed(sc):
+    two_contexts(sc, range(3, 6))
 
 
 # Majority-logic decoder at its limit
@@ -820,37 +871,48 @@ def map3_words_for_slot(sc, slot, code, shortening, points):
     return images, used, len(wrong)
 
 
-def soft_map3_entries(sc):
+def map3_entries(sc, code):
     sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
     tags = Tags()
-    for code in (0, 1, 2):
-        c = codes.CODES[code]
-        # slot: shortening, policy, kmax, tau, lambda, Eb/N0 points
-        points = MAP3_POINTS[code]
-        plan = ((0, SOFT3, 5, 4, 4, points), (odd_shortening(sc, code), HARD | SOFT3, 6, 3, 6, points),
-                (c.k - 1, SOFT1 | SOFT3, 5, 5, 3, MAP3_SHORT_POINTS))
-        sc.wait_idle()
-        for slot, (shortening, policy, kmax, tau, lam, _) in enumerate(plan):
-            sc.profile(slot, code, shortening, policy, kmax=kmax, tau=tau, lam=lam, map1=RESET_MAP1,
-                       map3=MAP3_ENTRY_MAPS[slot])
-        jobs = []
-        code_used = np.zeros(8, dtype=np.int64)
-        for slot, (shortening, *_, points) in enumerate(plan):
-            images, used, mistakes = map3_words_for_slot(sc, slot, code, shortening, points)
-            code_used += used
-            jobs += [(slot, image) for image, _ in images]
-            results = [result for _, result in images]
-            ok = sum(result.status == OK for result in results)
-            print(f"MAP3_ENTRIES {sc.name} code=({c.n},{c.k}) shortening={shortening} jobs={len(images)} "
-                  f"OK={ok} UNCORRECTABLE={len(images) - ok} wrong_maps_caught={mistakes} "
-                  f"positions_per_entry={' '.join(str(int(count)) for count in used)}")
-        require(code_used.all(), f"{sc.name}: code {code} leaves a map3 entry unused")
-        for position in sc.rng.permutation(len(jobs)):
-            slot, image = jobs[int(position)]
-            sc.command(tags(), slot, reads=3, image=image)
-        sc.wait_idle()
-        for slot in range(len(plan)):
-            sc.read_counters(slot)
+    c = codes.CODES[code]
+    # slot: shortening, policy, kmax, tau, lambda, Eb/N0 points
+    points = MAP3_POINTS[code]
+    plan = ((0, SOFT3, 5, 4, 4, points), (odd_shortening(sc, code), HARD | SOFT3, 6, 3, 6, points),
+            (c.k - 1, SOFT1 | SOFT3, 5, 5, 3, MAP3_SHORT_POINTS))
+    sc.wait_idle()
+    for slot, (shortening, policy, kmax, tau, lam, _) in enumerate(plan):
+        sc.profile(slot, code, shortening, policy, kmax=kmax, tau=tau, lam=lam, map1=RESET_MAP1,
+                   map3=MAP3_ENTRY_MAPS[slot])
+    jobs = []
+    code_used = np.zeros(8, dtype=np.int64)
+    for slot, (shortening, *_, points) in enumerate(plan):
+        images, used, mistakes = map3_words_for_slot(sc, slot, code, shortening, points)
+        code_used += used
+        jobs += [(slot, image) for image, _ in images]
+        results = [result for _, result in images]
+        ok = sum(result.status == OK for result in results)
+        print(f"MAP3_ENTRIES {sc.name} code=({c.n},{c.k}) shortening={shortening} jobs={len(images)} "
+              f"OK={ok} UNCORRECTABLE={len(images) - ok} wrong_maps_caught={mistakes} "
+              f"positions_per_entry={' '.join(str(int(count)) for count in used)}")
+    require(code_used.all(), f"{sc.name}: code {code} leaves a map3 entry unused")
+    for position in sc.rng.permutation(len(jobs)):
+        slot, image = jobs[int(position)]
+        sc.command(tags(), slot, reads=3, image=image)
+    sc.wait_idle()
+    for slot in range(len(plan)):
+        sc.read_counters(slot)
+
+
+def soft_map3_entries_63(sc):
+    map3_entries(sc, 0)
+
+
+def soft_map3_entries_255(sc):
+    map3_entries(sc, 1)
+
+
+def soft_map3_entries_1023(sc):
+    map3_entries(sc, 2)
 
 
 # A few AWGN words of each read count, short enough to run on the synthesized netlist
@@ -934,24 +996,42 @@ CASES = {
     "awgn_short": awgn_short,
     "soft_already_codeword": soft_already_codeword,
     "soft_kmax_exhaust": soft_kmax_exhaust,
-    "soft_abort_interleaved": soft_abort_interleaved,
+    "soft_abort_interleaved_63": soft_abort_interleaved_63,
+    "soft_abort_interleaved_255": soft_abort_interleaved_255,
+    "soft_abort_interleaved_255_three_reads": soft_abort_interleaved_255_three_reads,
+    "soft_abort_interleaved_1023_early": soft_abort_interleaved_1023_early,
+    "soft_abort_interleaved_1023_late": soft_abort_interleaved_1023_late,
+    "soft_abort_interleaved_1023_shortened": soft_abort_interleaved_1023_shortened,
     "soft_tied_minimum": soft_tied_minimum,
     "soft_policies": soft_policies,
     "soft_parity_between_stages": soft_parity_between_stages,
     "soft_mixed_traffic": soft_mixed_traffic,
     "soft_reset_traffic": soft_reset_traffic,
-    "soft_transfer_order": soft_transfer_order,
-    "soft_two_contexts": soft_two_contexts,
+    "soft_transfer_order_63": soft_transfer_order_63,
+    "soft_transfer_order_255": soft_transfer_order_255,
+    "soft_transfer_order_1023": soft_transfer_order_1023,
+    "soft_two_contexts_bursts": soft_two_contexts_bursts,
+    "soft_two_contexts_mixed": soft_two_contexts_mixed,
     "hard_weight_limit": hard_weight_limit,
-    "soft_map3_entries": soft_map3_entries,
+    "soft_map3_entries_63": soft_map3_entries_63,
+    "soft_map3_entries_255": soft_map3_entries_255,
+    "soft_map3_entries_1023": soft_map3_entries_1023,
     "cross_path_tag_reuse": cross_path_tag_reuse,
     "cross_path_commit_pending": cross_path_commit_pending,
 }
 
-# The abort sweep must reach an abort one cycle, and two cycles, before a first presentation
-COVER = {"soft_abort_interleaved": 0x06}
+# Each abort sweep must reach an abort that lands after the job's passes have closed, and those that
+# reach one a cycle before a first presentation must keep reaching it
+COVER = {
+    "soft_abort_interleaved_63": 0x06,
+    "soft_abort_interleaved_255": 0x06,
+    "soft_abort_interleaved_255_three_reads": 0x04,
+    "soft_abort_interleaved_1023_early": 0x04,
+    "soft_abort_interleaved_1023_late": 0x04,
+    "soft_abort_interleaved_1023_shortened": 0x06,
+}
 
-SEEDS = {"soft_map3_entries": 2}
+SEEDS = {"soft_map3_entries_63": 2, "soft_map3_entries_255": 2, "soft_map3_entries_1023": 2}
 
 # Cover points of the bound checkers that a test must reach, handed to its run as +CHECKER_COVER
 CHECKER_COVER = {"soft_reset_traffic": "reset_iterate_load"}

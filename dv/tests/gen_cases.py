@@ -110,6 +110,12 @@ class Builder(acftxn.Scenario):
         padded = errors + [np.zeros_like(codeword)] * (3 - len(errors))
         return Image(-1, codeword, padded)
 
+    def skip_awgn_image(self, code, shortening, ebn0_db, reads=1, thresholds=LOW_FIRST):
+        """Draw an AWGN image as awgn_image does and drop it, so that the images after it are those
+        of a case that sends it."""
+        trial = self.awgn_image(code, shortening, ebn0_db, reads, thresholds, register=False)
+        self._junk(trial.codeword.size)
+
     def pick_awgn(self, slot, code, shortening, ebn0_db, accept, reads=1, thresholds=LOW_FIRST, tries=4000):
         for _ in range(tries):
             trial = self.awgn_image(code, shortening, ebn0_db, reads, thresholds, register=False)
@@ -538,13 +544,35 @@ def tag_reuse_cycle(sc):
     sc.read(k.REG_IRQ_STATUS)
 
 
-@test
-def abort_sweep(sc):
-    """Sweep the abort cycle over the life of a job."""
+def abort_setup(sc):
     sc.profile(0, 1, 0, HARD)
     sc.profile(1, 1, 0, 0)
     sc.profile(2, 1, 0, HARD | SOFT3)
-    tags = Tags(50)
+    return Tags(50)
+
+
+def abort_sweep(sc, tags, slot, weights, short):
+    """Aborts at every cycle of the life of one kind of job, then every ninth cycle up to 600."""
+    for offset in list(range(0, 250)) + list(range(250, 600, 9)):
+        image = sc.decode_image(1, 0, weights)
+        job = sc.command(tags(), slot, image=image, passes=False, send=False)
+        sc.item(job, 0, tlast_at=2 if short else None)
+        sc.send()
+        sc.wait_cmd(job)
+        sc.delay(offset)
+        sc.abort(job.tag)
+        # The tail of a short pass is stray and is taken only once the next job is dispatched
+        if short:
+            sc.decode(tags(), 0, 1, 0, [1])
+        sc.wait_idle()
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def abort_sweep_ok(sc):
+    """Aborts before dispatch, of a pending job, of tags not live, around an admission, and over the
+    life of an OK job."""
+    tags = abort_setup(sc)
     # Aborts that land before anything of the job could be presented
     job = sc.decode(tags(), 0, 1, 0, [1], send=False)
     sc.wait_cmd(job)
@@ -566,23 +594,25 @@ def abort_sweep(sc):
     for delta in (-2, -1, 0, 1, 2, 0, 1, 0):
         sc.abort_in_admission_cycle(0, tags(), sc.decode_image(1, 0, [1]), delta=delta)
         sc.wait_idle()
-    # The sweep, over every cycle of the life of each kind of job: OK, INVALID at dispatch,
-    # UNCORRECTABLE, and FRAMING_ERROR from a short pass
-    kinds = ((0, [1], False), (1, [1], False), (2, [20], False), (0, [1], True))
-    for slot, weights, short in kinds:
-        for offset in list(range(0, 250)) + list(range(250, 600, 9)):
-            image = sc.decode_image(1, 0, weights)
-            job = sc.command(tags(), slot, image=image, passes=False, send=False)
-            sc.item(job, 0, tlast_at=2 if short else None)
-            sc.send()
-            sc.wait_cmd(job)
-            sc.delay(offset)
-            sc.abort(job.tag)
-            # The tail of a short pass is stray and is taken only once the next job is dispatched
-            if short:
-                sc.decode(tags(), 0, 1, 0, [1])
-            sc.wait_idle()
-    sc.read(k.REG_IRQ_STATUS)
+    abort_sweep(sc, tags, 0, [1], False)
+
+
+@test
+def abort_sweep_invalid(sc):
+    """The abort sweep over a job found INVALID at dispatch."""
+    abort_sweep(sc, abort_setup(sc), 1, [1], False)
+
+
+@test
+def abort_sweep_uncorrectable(sc):
+    """The abort sweep over an UNCORRECTABLE job."""
+    abort_sweep(sc, abort_setup(sc), 2, [20], False)
+
+
+@test
+def abort_sweep_framing(sc):
+    """The abort sweep over a FRAMING_ERROR job with a short pass."""
+    abort_sweep(sc, abort_setup(sc), 0, [1], True)
 
 
 # Profiles
@@ -1265,9 +1295,10 @@ AWGN_SLOTS = (
 )
 
 
-def awgn(sc, code, points, count=300, group=128):
+def awgn(sc, code, points, count=300, group=128, half=None):
     """count one-read and count three-read AWGN words over the eight slots of AWGN_SLOTS, with
-    Eb/N0 drawn per word from points[(reads, hard first)]."""
+    Eb/N0 drawn per word from points[(reads, hard first)]. half (0 or 1) sends only that half of
+    the words, which are the same as in the whole run."""
     c = codes.CODES[code]
     sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
     shortenings = (0, odd_shortening(sc, code), int(sc.rng.integers(c.k // 2, c.k - 1)))
@@ -1281,6 +1312,9 @@ def awgn(sc, code, points, count=300, group=128):
     for index, slot in enumerate(plan):
         short, policy, reads, _, _, _, _, thresholds = AWGN_SLOTS[slot]
         ebn0 = float(sc.rng.choice(points[reads, bool(policy & HARD)]))
+        if half is not None and index * 2 // len(plan) != half:
+            sc.skip_awgn_image(code, shortenings[short], ebn0, reads, thresholds)
+            continue
         image = sc.awgn_image(code, shortenings[short], ebn0, reads, thresholds)
         sc.command(tags(), slot, reads=reads, image=image)
         results[reads].append(sc.predict(slot, image, reads))
@@ -1303,14 +1337,29 @@ def awgn_63(sc):
     awgn(sc, 0, {(1, False): (2.5, 3.0), (1, True): (2.0, 2.5), (3, False): (2.0, 2.5), (3, True): (1.5, 2.0)})
 
 
+AWGN_POINTS_255 = {(1, False): (3.5, 4.0), (1, True): (3.0, 3.5), (3, False): (3.0, 3.5), (3, True): (2.5, 3.0)}
+AWGN_POINTS_1023 = {(1, False): (4.0, 4.5), (1, True): (4.0, 4.25), (3, False): (3.5, 4.0), (3, True): (3.5, 3.75)}
+
+
+# The (255,191) and (1023,813) runs are sent in two halves, one test each
 @test
-def awgn_255(sc):
-    awgn(sc, 1, {(1, False): (3.5, 4.0), (1, True): (3.0, 3.5), (3, False): (3.0, 3.5), (3, True): (2.5, 3.0)})
+def awgn_255_first_half(sc):
+    awgn(sc, 1, AWGN_POINTS_255, half=0)
 
 
 @test
-def awgn_1023(sc):
-    awgn(sc, 2, {(1, False): (4.0, 4.5), (1, True): (4.0, 4.25), (3, False): (3.5, 4.0), (3, True): (3.5, 3.75)})
+def awgn_255_second_half(sc):
+    awgn(sc, 1, AWGN_POINTS_255, half=1)
+
+
+@test
+def awgn_1023_first_half(sc):
+    awgn(sc, 2, AWGN_POINTS_1023, half=0)
+
+
+@test
+def awgn_1023_second_half(sc):
+    awgn(sc, 2, AWGN_POINTS_1023, half=1)
 
 
 def iterative_run(sc, contexts, limit, count=200):
@@ -1471,7 +1520,10 @@ def soft_parity(sc):
 # DROP_COUNT clear in the cycle of a stray beat
 COVER = {
     "tag_reuse_cycle": 0x01,
-    "abort_sweep": 0x46,
+    "abort_sweep_ok": 0x46,
+    "abort_sweep_invalid": 0x06,
+    "abort_sweep_uncorrectable": 0x06,
+    "abort_sweep_framing": 0x06,
     "profile_same_cycle": 0x08,
     "counters_irq": 0x30,
     "drop_count": 0xA0,
