@@ -18,7 +18,7 @@ SYNTH_BUILD := build/synth
 
 # Simulation tests, SIM_JOBS of them at once (one per CPU by default)
 .PHONY: sim-test
-# A test gets SIM_TIMEOUT seconds of wall time. The longest test takes about 18 minutes on a loaded machine.
+# A test gets SIM_TIMEOUT seconds of wall time. The longest tests take about two minutes alone on a loaded machine.
 SIM_TIMEOUT ?= 2400
 
 sim-test:
