@@ -12,7 +12,7 @@ include tools/acf_tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables fixed-point-study drift-study throughput \
         iterative-throughput lone-latency \
-        mutants verilator-build verilator-run verilator-test coverage coverage-report formal clean
+        mutants verilator-build verilator-run verilator-test verilator-units coverage coverage-report formal clean
 
 all: lint test elab
 
@@ -104,6 +104,11 @@ verilator-run:
 
 verilator-test: verilator-build
 	@$(MAKE) --no-print-directory verilator-run
+
+# Those unit benches built ahead, beside the Verilator build, so that verilator-run finds them built
+verilator-units:
+	$(PYTHON) dv/tests/run_verilated.py --build $(COVERAGE_BUILD)/test --units $(COVERAGE_BUILD)/units --units-only \
+	  --jobs $(COVERAGE_JOBS)
 
 # Line and branch coverage of the RTL from the passing top-level tests
 coverage-report:

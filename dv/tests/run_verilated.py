@@ -169,13 +169,21 @@ def main():
     parser.add_argument("--units", help="build folder for the unit benches whose entries demand checker cover "
                                         "points, each built with its cover properties counted and run beside "
                                         "the top-level tests")
+    parser.add_argument("--units-only", action="store_true",
+                        help="only build those unit benches, so that a later run finds them built")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     args = parser.parse_args()
 
     tests = load_tests(args.list, args.only, args.units)
+    if args.units_only:
+        tests = [test for test in tests if test["group"] == "unit"]
     binary = Path(args.binary).resolve()
     if not tests:
         print("no tests selected")
+        print("0 passed, 1 failed")
+        return 1
+    if args.units_only and not args.units:
+        print("--units-only needs --units")
         print("0 passed, 1 failed")
         return 1
     if not binary.exists() and any(test["group"] != "unit" for test in tests):
@@ -216,6 +224,9 @@ def main():
                 print(f"FAIL verilator_{test['name']}: does not build (build in {unit_root})", flush=True)
                 count(test, "does not build")
         tests = [test for test in tests if binaries.get(test["name"], binary) is not None]
+        if args.units_only:
+            print(f"{len(tests)} built, {failed} failed")
+            return 1 if failed else 0
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         runs = [pool.submit(run_test, test, binaries.get(test["name"], binary), build_root, args.timeout,
