@@ -106,6 +106,7 @@ OpenROAD-flow-scripts.
 | `make formal` | SymbiYosys proofs of job tracking (hard and soft paths, restarts), bank drain and the tracker's offset rules |
 | `make mutants` | Planted one-line faults, each run against its catching test |
 | `make verilator-test` | The top-level tests on the Verilator build (the coverage build, shared with `make coverage`) |
+| `make verilator-units` | The Verilator builds of the unit benches that `make verilator-run` also runs, made ahead |
 | `make random-long` | The long random run, 4,000 commands by default (`SEED=7 JOBS=10000` to change) |
 | `make pnr` | Layout of every unit in turn under OpenROAD-flow-scripts, then the results table (`make pnr-unit UNIT=acf_enc` for one unit, `make pnr-report` for the table alone) |
 | `make pnr-top` | The whole block with its macros through placement, clock tree and global route, timed at both corners |
@@ -124,9 +125,9 @@ OpenROAD-flow-scripts.
 | Lone (1023,813) codeword at Kmax 5, last input beat to completion, HARD+SOFT1 / SOFT1 / HARD+SOFT3 / SOFT3 | at most 1,000 cycles | 905 / 833 / 841 / 833 | `make lone-latency` |
 | The same at Kmax 8 (reported only) | | 1,337 / 1,265 / 1,273 / 1,265 | `make lone-latency` |
 | Phase length per unit with a ready context waiting, (63,45) / (255,191) / (1023,813) | S + 2 cycles at most (S = 4, 16, 64 groups) | S: 4 / 16 / 64 cycles on both units, the next phase's first group right behind the last group of the phase before; start to done S + 6 for a line phase and S + 10 for a bit phase | `make sim-test TESTS=unit_core` |
-| RTL bit for bit against the fixed-point model, 300 AWGN codewords per code with one read and 300 with three reads, Kmax 5 | equal | equal on every job of all three codes | `make sim-test TESTS="top_awgn_63 top_awgn_255 top_awgn_1023"` |
+| RTL bit for bit against the fixed-point model, 300 AWGN codewords per code with one read and 300 with three reads, Kmax 5 | equal | equal on every job of all three codes | `make sim-test TESTS="top_awgn_63 top_awgn_255_first_half top_awgn_255_second_half top_awgn_1023_first_half top_awgn_1023_second_half"` |
 | Three soft jobs of the three codes iterating at once, four jobs with one waiting loaded, aborts and state parity errors of parked jobs, `CONTEXTS` changes, resets and commits with three contexts busy | every result equal to the model | all ten `top_context_*` tests pass | `make sim-test TESTS="top_context_three_codes ..."` (the `top_context_*` tests) |
-| Three-read jobs with read noise between the reads, every map3 entry in use on every code with no, odd and maximum shortening | equal to the model | equal on all 137 jobs, and each of 68 wrong maps changes the model's result of some job | `make sim-test TESTS=top_soft_map3_entries` |
+| Three-read jobs with read noise between the reads, every map3 entry in use on every code with no, odd and maximum shortening | equal to the model | equal on all 137 jobs, and each of 68 wrong maps changes the model's result of some job on every profile | `make sim-test TESTS="top_soft_map3_entries_63 top_soft_map3_entries_255 top_soft_map3_entries_1023"` |
 | Read-threshold tracking in the reference model's drift study, seed 1, recommended limits (12 for (255,191), 40 for (1023,813)), 3,000 jobs per code with the best threshold moving 12 steps: largest distance of the tracked offset from the threshold of fewest errors after the first 300 jobs | within 2 steps (the design's plan) | 1.97 steps for (255,191) and 1.74 for (1023,813), against 12.00 untracked | `make drift-study` |
 | The same run: read 0's raw errors against those at the best threshold, worst window of 250 jobs | within 20% (the design's plan) | 1.091 and 1.044 times, against 5.797 and 5.763 untracked | `make drift-study` |
 | Closed-loop tracking at the top level: offsets following a drifting channel through HARD and through HARD, SOFT1 and SOFT3, a SOFT3 map whose sign boundary sits at read 1, an upset stored offset bit, steps at both bounds and a lowered bound, a seed with jobs of its slot in flight, an offset write meeting a step and an admission, commits changing L, completions that feed nothing, reset in mid-traffic, and tracking in two slots of the long random run | offsets, port, registers and every `cpl_up` equal to the scoreboard's tracker fed the model's counts | all eleven `top_track_*` tests and `top_random_long` pass | `make sim-test TESTS="top_track_drift_hard ..."` (the `top_track_*` tests) |
@@ -157,6 +158,12 @@ the remainder engine's new `check_up` register out of its matching, gave 525 pas
 3,013 s. It prints that wall time before the closing count. The longest lane is the simulation tests, whose longest
 test (`top_soft_abort_interleaved`) alone took 30 minutes there (1,771 s). The package installation before it is not
 counted.
+
+Since that run the seven longest tests have been split into parts, of which the longest took 114 s when run alone, and
+the lanes have been rebalanced (see `dv/tests/README.rst`). CI has not been run since. From the CPU seconds measured
+per test and each lane's work, its wall time on the 8-core machine with nothing beside it is estimated at about 35
+minutes, which is still over the aim, because the run is bound by the total work of its lanes rather than by its
+longest test.
 
 The fixed-point study ran 8,000 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
