@@ -848,24 +848,61 @@ module acf_tb;
     $display("[%0d] poll of %03h done after %0d cycles", cycle, addr, longint'(cycle) - start);
   endtask
 
-  // Waits until offset cycles after an event of the job, and returns the event's cycle
+  // Waits for the cycle offset cycles after an event of the job, and returns the event's cycle.
+  // We settle after every edge, because the scoreboard takes the event at the same edge as we wake
+  // on, and the simulator may run us first.
   task automatic wait_after_event(input int job, input int event_kind, input int offset,
                                   output longint origin);
+    if (offset < 1) begin
+      $fatal(1, "a timed write %0d cycles after event %0d of job %0d", offset, event_kind, job);
+    end
+    settle();
     case (event_kind)
       AFTER_CLOSE: begin
-        while (!u_sb.s_closed[job]) wait_for_progress($sformatf("the passes of job %0d", job));
+        while (!u_sb.s_closed[job]) begin
+          wait_for_progress($sformatf("the passes of job %0d", job));
+          settle();
+        end
         origin = u_sb.s_close_cycle[job];
       end
       AFTER_OUTPUT: begin
-        while (!u_sb.s_presented[job]) wait_for_progress($sformatf("the output of job %0d", job));
+        while (!u_sb.s_presented[job]) begin
+          wait_for_progress($sformatf("the output of job %0d", job));
+          settle();
+        end
         origin = u_sb.s_present_cycle[job];
       end
       default: begin
-        while (!u_sb.s_completed[job]) wait_for_progress($sformatf("the completion of job %0d", job));
+        while (!u_sb.s_completed[job]) begin
+          wait_for_progress($sformatf("the completion of job %0d", job));
+          settle();
+        end
         origin = u_sb.s_complete_cycle[job];
       end
     endcase
-    while (longint'(cycle) < origin + longint'(offset)) @(posedge clk);
+    while (longint'(cycle) < origin + longint'(offset)) begin
+      @(posedge clk);
+      settle();
+    end
+  endtask
+
+  // The setup phase of a timed write is offset cycles after the event, so its only access cycle,
+  // in which the write acts, is one cycle later
+  task automatic check_timed_access(input int addr, input int data, input int job,
+                                    input int event_kind, input int offset, input longint origin);
+    longint lag;
+    settle();
+    lag = u_sb.last_access_cycle - origin;
+    $display("[%0d] write %08h to %03h, access cycle %0d cycles after event %0d of job %0d", cycle,
+             data, addr, lag, event_kind, job);
+    check(lag == longint'(offset) + 1, $sformatf(
+          "timed write of %03h: access cycle %0d cycles after event %0d of job %0d, not %0d",
+          addr,
+          lag,
+          event_kind,
+          job,
+          offset + 1
+          ));
   endtask
 
   // A STATE_INJECT write whose setup phase starts offset cycles after an event of the job
@@ -874,10 +911,9 @@ module acf_tb;
     longint origin;
     logic   error;
     wait_after_event(job, event_kind, offset, origin);
-    $display("[%0d] STATE_INJECT %08h, %0d cycles after event %0d of job %0d", cycle, value,
-             longint'(cycle) - origin, event_kind, job);
     u_apb.write(REG_STATE_INJECT, 32'(value), 4'hF, 0, error);
     check(!error, $sformatf("timed STATE_INJECT %08h was refused", value));
+    check_timed_access(int'(REG_STATE_INJECT), value, job, event_kind, offset, origin);
   endtask
 
   // A write with no wait states whose setup phase starts offset cycles after an event of the job
@@ -886,10 +922,9 @@ module acf_tb;
     longint origin;
     logic   error;
     wait_after_event(job, event_kind, offset, origin);
-    $display("[%0d] write %08h to %03h, %0d cycles after event %0d of job %0d", cycle, data, addr,
-             longint'(cycle) - origin, event_kind, job);
     u_apb.write(12'(addr), 32'(data), 4'hF, 0, error);
     check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
+    check_timed_access(addr, data, job, event_kind, offset, origin);
   endtask
 
   // Stored offset bits, each forced by a process of its own because a force names a constant bit.
