@@ -1143,10 +1143,14 @@ module acf_tb;
     llr_force_slot = slot;
     llr_force_data = 7'(value);
     llr_force_parity = 1'((value >> 8) & 1);
+    u_dut.u_mem.u_rings.u_chk.upset_note[u_dut.u_mem.u_rings.u_chk.LLR_RING+ring] = 1'b1;
     ->llr_force_start;
     @(llr_force_done);
     check(llr_ring_word(ring, slot) === {llr_force_parity, llr_force_data}, $sformatf(
           "working LLR slot %0d of context %0d does not hold its deposited word", slot, ring));
+    @(posedge clk);
+    settle();
+    u_dut.u_mem.u_rings.u_chk.upset_note[u_dut.u_mem.u_rings.u_chk.LLR_RING+ring] = 1'b0;
 `endif
   endtask
 

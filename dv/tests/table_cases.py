@@ -482,7 +482,7 @@ def table_parity_after_taps(sc):
         second = sc.command(tags(), 1, image=heavy)
         placed = pair_contexts(first, second)
         require(placed[0] is first, "the first job decodes in context 0")
-        sc.state_inject_at(first, parity.AFTER_OUTPUT, 0, parity.LLR, 0, index_of(sc, parity.LLR, LARGE))
+        sc.state_inject_at(first, parity.AFTER_OUTPUT, 1, parity.LLR, 0, index_of(sc, parity.LLR, LARGE))
         sc.command(tags(), 0, image=later)
     quiet(sc)
     sc.read_state(0)

@@ -69,6 +69,11 @@ module acf_mem_rings_chk
   // Failures seen, read by unit testbenches
   int unsigned                                     failures = 0;
 
+  // Upsets that a testbench deposits straight into a ring slot, which no injection announces. The
+  // testbench raises the ring's bit from the deposit until after the next rising edge, so the ring
+  // is no longer taken as clean.
+  logic        [RING_COUNT-1:0]                    upset_note = '0;
+
   // Both units side by side
   logic        [UNIT_COUNT-1:0]                    start;
   logic        [UNIT_COUNT-1:0]                    accepted;
@@ -725,7 +730,7 @@ module acf_mem_rings_chk
     logic touched;
     logic write_good;
 
-    assign touched    = at_once || |invert;
+    assign touched    = at_once || |invert || upset_note[ring];
     assign write_good = !(|producer_odd);
 
     always_ff @(posedge clk) begin
@@ -746,7 +751,7 @@ module acf_mem_rings_chk
       end
     end
 
-    assign ring_clean[ring] = clean_q;
+    assign ring_clean[ring] = clean_q && !upset_note[ring];
 
     c_at_once :
     cover property (@(posedge clk) disable iff (!rst_n) at_once);
