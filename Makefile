@@ -12,7 +12,7 @@ include tools/acf_tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables phi-tables fixed-point-study drift-study throughput \
         iterative-throughput lone-latency \
-        mutants verilator-build verilator-run verilator-test coverage coverage-report formal clean
+        mutants verilator-build verilator-run verilator-test verilator-units coverage coverage-report formal clean
 
 all: lint test elab
 
@@ -115,6 +115,11 @@ verilator-run:
 verilator-test: verilator-build
 	@$(MAKE) --no-print-directory verilator-run
 
+# Those unit benches built ahead, beside the Verilator build, so that verilator-run finds them built
+verilator-units:
+	$(PYTHON) dv/tests/run_verilated.py --build $(COVERAGE_BUILD)/test --units $(COVERAGE_BUILD)/units --units-only \
+	  --jobs $(COVERAGE_JOBS)
+
 # Line and branch coverage of the RTL from the passing top-level tests
 coverage-report:
 	$(PYTHON) dv/coverage/report.py --tests $(COVERAGE_BUILD)/test --out $(COVERAGE_BUILD)
@@ -129,10 +134,12 @@ formal:
 
 # Planted one-line faults (deliberate test bugs), each applied to a copy of the tree. MUTANT_JOBS sets
 # the rows run at once, and CLEAN_LOG names the output of a simulation run of the same list, whose
-# verdicts then stand for the clean runs.
+# verdicts then stand for the clean runs. CLEAN_WAIT gives that run, if still going, so many seconds
+# to print them.
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build build/mutants \
-	  $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(if $(CLEAN_LOG),--clean-log $(CLEAN_LOG))
+	  $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(if $(CLEAN_LOG),--clean-log $(CLEAN_LOG)) \
+	  $(if $(CLEAN_WAIT),--clean-wait $(CLEAN_WAIT))
 
 ci:
 	bash .ci/run
