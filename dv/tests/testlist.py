@@ -233,14 +233,6 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
          extra=["+CHECKER_COVER=acf_syn_chk.c_back_to_back"]),
 ]
 
-# Tests that fail for a reason given in the README's known issues, counted apart by the runners
-KNOWN_ISSUES = {
-    "top_table_parity_between_taps": "the ring checker reports the deposited working LLR as a read of a clean ring",
-}
-for _test in TESTS:
-    if _test["name"] in KNOWN_ISSUES:
-        _test["known_issue"] = KNOWN_ISSUES[_test["name"]]
-
 # make random-long sets these, and the list then holds that long run alone
 if os.environ.get("RANDOM_LONG_JOBS"):
     TESTS = [random_run(int(os.environ.get("RANDOM_LONG_SEED", "1")), int(os.environ["RANDOM_LONG_JOBS"]))]

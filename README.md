@@ -299,5 +299,4 @@ None of these is data corruption or a hang.
 | The review's parked context after a held speculative error on (63,45) is not reproduced at the top level. | The bit phase's verdict comes two cycles after its done, before any report of the speculative line phase after it, so no error is held there. The release of a parked corrupt job is tested through at-once flips of bundle totals (`top_context_parked_parity`) and proved in the formal `soft` task. |
 | The cost of a restart is measured only for an error found in the first line phase (155 cycles on a lone (1023,813) codeword). | An error in a later phase costs more, up to a whole soft stage when it is found in the last bit phase. That case has no measurement. |
 | `m_axis_tdata`, `m_axis_tlast`, `m_axis_tuser` and the `cpl_*` fields other than `cpl_valid` come from registers without reset. | They are X after reset until the first job, while their valid signals are low, as the start from X shows. |
-| `top_table_parity_between_taps` fails. The testbench deposits +32 with the parity of 0 into a working LLR ring slot that holds 0, between two taps of one line phase, and every job restarts once and completes with the model's data, but the bound checker of the rings reports each later tap as an odd word read from a clean ring. | The checker knows only the flips that `STATE_INJECT` makes, so an upset from outside it looks like a design fault. The checker needs a way to be told of the deposit. A corrupt attempt starts no further phase, so at the top level the clamp of t is not reached, and only the bit update's table-mode bench exercises it. |
 | The (63,45) generator is compared with galois's BCH generator built over the same field as the code (`galois.BCH(63, 45, extension_field=GF)`). | `galois.BCH(63, 45)` on its own picks the primitive polynomial x^6 + x + 1, whose code differs from the one built on galois's default GF(2^6). |
