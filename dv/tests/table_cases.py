@@ -70,9 +70,10 @@ TABLE_AWGN_SLOTS = (
 )
 
 
-def table_awgn(sc, code, points, count=300, group=128):
+def table_awgn(sc, code, points, count=300, group=128, half=None):
     """count one-read and count three-read AWGN words in table mode over the eight slots, with Eb/N0
-    drawn per word from points[(reads, hard first)]."""
+    drawn per word from points[(reads, hard first)]. half (0 or 1) sends only that half of the
+    words, which are the same as in the whole run."""
     c = codes.CODES[code]
     sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
     shortenings = (0, odd_shortening(sc, code), int(sc.rng.integers(c.k // 2, c.k - 1)))
@@ -86,6 +87,9 @@ def table_awgn(sc, code, points, count=300, group=128):
     for index, slot in enumerate(plan):
         short, policy, reads, _, _, _, _, thresholds = TABLE_AWGN_SLOTS[slot]
         ebn0 = float(sc.rng.choice(points[reads, bool(policy & HARD)]))
+        if half is not None and index * 2 // len(plan) != half:
+            sc.skip_awgn_image(code, shortenings[short], ebn0, reads, thresholds)
+            continue
         image = sc.awgn_image(code, shortenings[short], ebn0, reads, thresholds)
         sc.command(tags(), slot, reads=reads, image=image)
         results[reads].append(sc.predict(slot, image, reads))
@@ -113,8 +117,13 @@ def table_awgn_255(sc):
     table_awgn(sc, MEDIUM, AWGN_POINTS[MEDIUM])
 
 
-def table_awgn_1023(sc):
-    table_awgn(sc, LARGE, AWGN_POINTS[LARGE])
+# The (1023,813) run is sent in two halves, one test each
+def table_awgn_1023_first_half(sc):
+    table_awgn(sc, LARGE, AWGN_POINTS[LARGE], half=0)
+
+
+def table_awgn_1023_second_half(sc):
+    table_awgn(sc, LARGE, AWGN_POINTS[LARGE], half=1)
 
 
 # Both algorithms in interleaved contexts. Each code has a min-sum and a table slot with SOFT1 at
@@ -436,36 +445,42 @@ def table_kmax_exhaust(sc):
             sc.read(k.histogram_addr(slot, kmax))
 
 
-# An abort of a table-mode codeword while a min-sum one iterates beside it. The (63,45) sweep takes
-# every offset, so that the cycles just before a first output beat are met.
-def table_abort_interleaved(sc):
+# An abort of a table-mode codeword while a min-sum one iterates beside it, in both orders. The
+# (63,45) sweep takes every offset, so that the cycles just before a first output beat are met.
+def abort_beside_minsum(sc, code, offsets, stall):
     tags = Tags()
-    plan = ((SMALL, 0, range(0, 330), 0), (LARGE, 0, range(0, 1250, 10), 20))
-    for code, shortening, offsets, stall in plan:
+    profile(sc, 0, code, 0, SOFT1, TABLE, kmax=5, map1=TABLE_MAP1)
+    profile(sc, 1, code, 0, SOFT1, MINSUM, kmax=5, map1=RESET_MAP1)
+    sc.wait_idle()
+    sc.knobs(in_gap=stall, out_stall=stall, cpl_stall=stall)
+    points = {SMALL: (2.5, 2.0, 3.0), LARGE: (3.5, 4.0, 3.0)}[code]
+
+    def full_run(r):
+        return r.soft and r.iterations == 5
+
+    for count, offset in enumerate(offsets):
+        table_image, _ = awgn_accept(sc, 0, code, 0, points, full_run)
+        minsum_image, _ = awgn_accept(sc, 1, code, 0, points, full_run)
+        order = ((0, table_image), (1, minsum_image))
+        if count % 2:
+            order = order[::-1]
+        jobs = {slot: sc.command(tags(), slot, image=image, passes=False, send=False) for slot, image in order}
+        for slot, _ in order:
+            sc.passes(jobs[slot])
+        sc.send()
+        sc.wait_cmd(jobs[order[1][0]])
+        sc.delay(offset)
+        sc.abort(jobs[0].tag)
         sc.wait_idle()
-        profile(sc, 0, code, shortening, SOFT1, TABLE, kmax=5, map1=TABLE_MAP1)
-        profile(sc, 1, code, shortening, SOFT1, MINSUM, kmax=5, map1=RESET_MAP1)
-        sc.knobs(in_gap=stall, out_stall=stall, cpl_stall=stall)
-        points = {SMALL: (2.5, 2.0, 3.0), LARGE: (3.5, 4.0, 3.0)}[code]
-
-        def full_run(r):
-            return r.soft and r.iterations == 5
-
-        for count, offset in enumerate(offsets):
-            table_image, _ = awgn_accept(sc, 0, code, shortening, points, full_run)
-            minsum_image, _ = awgn_accept(sc, 1, code, shortening, points, full_run)
-            order = ((0, table_image), (1, minsum_image))
-            if count % 2:
-                order = order[::-1]
-            jobs = {slot: sc.command(tags(), slot, image=image, passes=False, send=False) for slot, image in order}
-            for slot, _ in order:
-                sc.passes(jobs[slot])
-            sc.send()
-            sc.wait_cmd(jobs[order[1][0]])
-            sc.delay(offset)
-            sc.abort(jobs[0].tag)
-            sc.wait_idle()
     sc.read(k.REG_IRQ_STATUS)
+
+
+def table_abort_interleaved_63(sc):
+    abort_beside_minsum(sc, SMALL, range(0, 330), 0)
+
+
+def table_abort_interleaved_1023(sc):
+    abort_beside_minsum(sc, LARGE, range(0, 1250, 10), 20)
 
 
 # State parity in table mode. A working LLR flipped after the last line tap of its phase is
@@ -692,7 +707,8 @@ def table_lone_latency(sc):
 CASES = {
     "table_awgn_63": table_awgn_63,
     "table_awgn_255": table_awgn_255,
-    "table_awgn_1023": table_awgn_1023,
+    "table_awgn_1023_first_half": table_awgn_1023_first_half,
+    "table_awgn_1023_second_half": table_awgn_1023_second_half,
     "table_contexts_three": table_contexts_three,
     "table_contexts_two": table_contexts_two,
     "table_commit_traffic": table_commit_traffic,
@@ -700,7 +716,8 @@ CASES = {
     "table_max_shortening": table_max_shortening,
     "table_already_codeword": table_already_codeword,
     "table_kmax_exhaust": table_kmax_exhaust,
-    "table_abort_interleaved": table_abort_interleaved,
+    "table_abort_interleaved_63": table_abort_interleaved_63,
+    "table_abort_interleaved_1023": table_abort_interleaved_1023,
     "table_parity_after_taps": table_parity_after_taps,
     "table_parity_between_taps": table_parity_between_taps,
     "table_mixed_traffic": table_mixed_traffic,
@@ -712,7 +729,7 @@ CASES = {
 }
 
 COVER = {
-    "table_abort_interleaved": 0x06,
+    "table_abort_interleaved_63": 0x06,
     "table_parity_after_taps": parity.COVER_STATE_HEALED,
 }
 
