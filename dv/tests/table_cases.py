@@ -6,7 +6,7 @@ import numpy as np
 
 import acftxn
 from acfmodel import bits, codes, minsum, table
-from acftxn import casefile, parity
+from acftxn import parity
 from acftxn import constants as k
 from acftxn import script as op
 from acftxn.outcome import channel_llrs, job_result
@@ -17,11 +17,6 @@ from corner_cases import (RESET_MAP1, RESET_MAP3, _random_soft_job, _soft_layout
 from gen_cases import HARD, HIGH_FIRST, LOW_FIRST, MINSUM, SOFT1, SOFT3, TABLE, Tags, odd_shortening, print_mix, t_max
 from parity_cases import LARGE, MEDIUM, SMALL, failing, index_of, iterating, pair_contexts, quiet, timed_sweep, word
 from tracking_cases import DriftSlot, drift_demands, drift_run
-
-# The testbench step that deposits a word into a working LLR ring slot (see the case file notes).
-# The step has plain arguments, so the case writer may split a script around it.
-FORCE_LLR = 0x25
-casefile.PLAIN_STEPS.add(FORCE_LLR)
 
 # One channel LLR unit is a nat in table mode, so these maps are on that scale. A one-read word at
 # the AWGN points below has a raw error rate of about 1e-2, about 4.6 nats.
@@ -547,7 +542,7 @@ def between_taps(sc, slot, code, algorithm, tags):
     quiet(sc)
     job = sc.command(tags(), slot, image=image)
     value = 32 | parity_bit(0) << 8
-    sc.steps.append([FORCE_LLR, 0, ring_slot(c.n, position, step), value, steps + step, 0])
+    sc.steps.append([op.FORCE_LLR, 0, ring_slot(c.n, position, step), value, steps + step, 0])
     sc.state_hit(job, parity.Injection(parity.LLR, 0, position, parity.NEXT_WRITE, 0))
     return job
 

@@ -53,6 +53,7 @@ PLAIN_STEPS = {
     op.POLL,
     op.CHECK_OFFSET,
     op.CHECK_STEPS,
+    op.FORCE_LLR,
     op.END,
 }
 
