@@ -38,13 +38,19 @@ The design notes (``doc/design.rst``) describe the units and the pipelines, and 
 
 - Systematic encoder, 32 bits per cycle, for all three codes with any shortening.
 - Two-step majority-logic hard decoder, 32 lines or bits per cycle per step, three codewords in flight.
-- Min-sum two-step iterative decoder with 16 lanes and up to three codewords iterating, one per context, up to
+- Two-step iterative decoder with 16 lanes and up to three codewords iterating, one per context, up to
   eight iterations, and a fourth loaded and waiting. Working LLRs and line messages sit in flop rings with fixed
   taps, one set per context, and the channel LLRs of the next job in one shared channel ring. The line unit and
   the bit unit each have a launcher of their own, which picks the next phase at the next-to-last group, so phases
   of different contexts follow each other with no idle cycle while a context is ready, every group carrying its own
-  code, shortening, tau and lambda. `CONTEXTS` (2 or 3, reset value 3) sets how many contexts
+  code, shortening, algorithm, tau and lambda. `CONTEXTS` (2 or 3, reset value 3) sets how many contexts
   jobs may take.
+- Two decoding algorithms, selected per profile by `ALGORITHM` (bit 31 of the configuration word): the min-sum form of
+  the reference paper's Table II with tau and lambda (the reset value), and its Table I with phi taken from two
+  generated 64-entry tables (`rtl/pkg/acf_phi_tables_pkg.sv`), with lambda. Both run on the same rings, phases and
+  pipelines with the same latencies, so phases of the two algorithms follow each other with no gap, a job decodes
+  every soft stage in the algorithm of the bank it was admitted with, and a commit changes the algorithm under
+  traffic like any other field.
 - One-read and three-read soft decoding through the profile's LLR maps, with escalation from HARD to SOFT1 or SOFT3
   and a three-read retry request.
 - Remainder unit with a 32-bit engine for the hard path and two 16-bit engines for the iterative path.
@@ -67,8 +73,8 @@ The design notes (``doc/design.rst``) describe the units and the pipelines, and 
   the sum reaches the profile's limit L (MAP1 [31:16], 0 turns it off), within a global bound (`TRACK_BOUND`,
   0 to 127). The eight offsets drive the flat `read_offset` port for the flash sequencer and can be read and seeded
   over APB (`TRACK_OFFSET`, `TRACK_ACCUMULATOR`, per-slot `UP` counters, interrupt bit TRACK). Each offset is kept
-  under a single-error-correcting code and rewritten every cycle, and completions of jobs admitted before an offset
-  write are ignored.
+  under a single-error-correcting code and rewritten every cycle. Every job that is live when its slot's offset is
+  written is marked stale, however many writes it meets, and stale completions are ignored.
 - Laid out unit by unit on IHP SG13G2 at 80 MHz with positive setup and hold slack at the slow and fast corners,
   every routed unit proved equal to its RTL, and the whole block placed and timed with its nine SRAM macros.
 
@@ -98,6 +104,7 @@ OpenROAD-flow-scripts.
 | `make synth` | Synthesis of `acf_top` at the slow corner, 80 MHz (`make synth-unit UNIT=acf_line` for one unit) |
 | `make model-check` | Geometry and galois checks of the three codes |
 | `make fixed-point-study` | Fixed-point loss of the min-sum and table decoders against floating point |
+| `make phi-tables` | The table-mode tables F and G written from the model into their package, with their two properties checked |
 | `make drift-study` | The reference model's read-threshold tracking on a drifting flash channel, tracked and untracked |
 | `make throughput` | Hard-path code bits per cycle over 200 back-to-back (1023,813) jobs |
 | `make iterative-throughput` | Cycles per codeword over back-to-back (1023,813) SOFT1 jobs at Kmax 5, at `CONTEXTS` 3 and 2, in min-sum and in table mode |
