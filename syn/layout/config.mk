@@ -69,13 +69,14 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/layout/macro_placement.tcl
 export PDN_TCL = $(PROJECT_DIR)/syn/layout/pdn_macros.tcl
 endif
 
-# acf_mem alone has about 15,000 pins. Its die is set by hand with the macros inside the core, and the
+# acf_mem alone has about 19,000 pins. Its die is set by hand with the macros inside the core, and the
 # pins may sit one track apart, so that they spread over every edge. The third context's rings took
-# its synthesized area from 7.1 to 8.9 mm2, so the die grew by the same ratio in area.
+# its synthesized area from 7.1 to 8.9 mm2 and the wider line message took it on to 10.5 mm2, and
+# each time the die grew by the same ratio in area.
 ifeq ($(UNIT),acf_mem)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 3900 3900
-export CORE_AREA = 25 25 3875 3875
+export DIE_AREA = 0 0 4240 4240
+export CORE_AREA = 25 25 4215 4215
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 # ---------------------------------------------------------------------------
