@@ -1111,7 +1111,7 @@ module acf_tb;
     logic   [7:0] word;
     logic         moved;
     int           seen = 0;
-    longint       quiet = 0;
+    int           quiet = 0;
     if (ring >= LLR_CONTEXTS || slot >= LLR_RING_SLOTS || moves < 1) begin
       $fatal(1, "FORCE_LLR of slot %0d of context %0d after %0d moves", slot, ring, moves);
     end
