@@ -15,7 +15,8 @@ from context_cases import heavy_word, kmax_word, read_counters
 from corner_cases import (RESET_MAP1, RESET_MAP3, _random_soft_job, _soft_layout, awgn_accept, expect, ok_at_load,
                           require, reset_profile_image, shortening_set, three_read_image)
 from gen_cases import HARD, HIGH_FIRST, LOW_FIRST, MINSUM, SOFT1, SOFT3, TABLE, Tags, odd_shortening, print_mix, t_max
-from parity_cases import LARGE, MEDIUM, SMALL, failing, index_of, iterating, pair_contexts, quiet, timed_sweep, word
+from parity_cases import (LARGE, MEDIUM, SMALL, failing, in_turn, index_of, iterating, pair_contexts, quiet,
+                          timed_sweep, word)
 from tracking_cases import DriftSlot, drift_demands, drift_run
 
 # The testbench step that deposits a word into a working LLR ring slot (see the case file notes).
@@ -687,6 +688,25 @@ def table_lone_latency(sc):
     print_mix(sc.name, "lone table", results)
 
 
+# A few (63,45) table-mode jobs, short enough for the synthesized netlist. The middle job is min-sum
+# and loads while the first iterates, so both units switch algorithm between phases, and the last
+# job fails all eight iterations alone.
+def table_short(sc):
+    sc.knobs(in_gap=0, out_stall=10, cpl_stall=10)
+    tags = Tags()
+    profile(sc, 0, SMALL, 0, SOFT1, kmax=8, map1=TABLE_MAP1)
+    profile(sc, 1, SMALL, 0, SOFT1, MINSUM, kmax=8, map1=RESET_MAP1)
+    sc.wait_idle()
+    points = AWGN_POINTS[SMALL][1, False]
+    plan = ((0, iterating(3)), (1, iterating(2)), (0, iterating(1)))
+    images = [awgn_accept(sc, slot, SMALL, 0, points, accept)[0] for slot, accept in plan]
+    in_turn(*[sc.command(tags(), slot, image=image) for (slot, _), image in zip(plan, images)])
+    sc.wait_idle()
+    sc.command(tags(), 0, image=heavy_word(sc, 0, SMALL, 8))
+    sc.wait_idle()
+    read_counters(sc, (0, 1))
+
+
 CASES = {
     "table_awgn_63": table_awgn_63,
     "table_awgn_255": table_awgn_255,
@@ -707,6 +727,7 @@ CASES = {
     "table_iterative_throughput": table_iterative_throughput,
     "table_iterative_throughput_two": table_iterative_throughput_two,
     "table_lone_latency": table_lone_latency,
+    "table_short": table_short,
 }
 
 COVER = {
@@ -732,4 +753,5 @@ CHECKER_COVER = {
                                       "acf_syn_chk.c_back_to_back",
     "table_parity_between_taps": "restart_taken,c_report_llr",
     "table_reset_traffic": "reset_iterate_load",
+    "table_short": "three_iterating",
 }
