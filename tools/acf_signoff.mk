@@ -43,7 +43,7 @@ equiv:
 GATE_BUILD := build/gate
 GATE_NETLIST ?= $(SYNTH_BUILD)/acf_top.v
 GATE_TESTS ?= hard_decode_1023 awgn_short
-GATE_X_TEST ?= hard_decode_63
+GATE_X_TEST ?= hard_decode_63 table_short
 GATE_X_IDLE ?= 2000
 GATE_COMMAND = $(PYTHON) tools/run_gate.py --netlist $(GATE_NETLIST) --cells $(STDCELL_DIR)/verilog \
   --sram-model $(SRAM_MODEL) --build $(GATE_BUILD)

@@ -78,7 +78,8 @@ def main():
     parser.add_argument("--sram-model")
     parser.add_argument("--build", default="build/gate")
     parser.add_argument("--tests", nargs="*", default=[], help="top-level tests to run on the netlist")
-    parser.add_argument("--x-check", help="test that follows the idle cycles of the start-from-X check")
+    parser.add_argument("--x-check", nargs="*", default=[],
+                        help="tests that follow the idle cycles of the start-from-X check, one run each")
     parser.add_argument("--idle", type=int, default=2000, help="idle cycles after reset in the X check")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per run")
     parser.add_argument("--prepend-delay", nargs=2, metavar=("SCRIPT", "CYCLES"), help=argparse.SUPPRESS)
@@ -95,7 +96,7 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     netlist_list = write_netlist_list(args, build)
     tests = load_list(root)
-    wanted = args.tests + ([args.x_check] if args.x_check else [])
+    wanted = args.tests + args.x_check
     unknown = [name for name in wanted if f"top_{name}" not in tests]
     if unknown:
         print(f"not in the test list: {' '.join(unknown)}")
@@ -110,8 +111,7 @@ def main():
         rows.append(f"{name} {'PASS' if passed else 'FAIL'} {seconds:.0f} s {cycles} {reason}".rstrip())
         failed += not passed
 
-    if args.x_check:
-        name = args.x_check
+    for name in args.x_check:
         test = gate_test(tests, name, netlist_list, build, ["dv/gate/acf_gate_x.f"])
         test["name"] = f"x_{name}"
         # The case's script starts with a delay, so the ports stay idle after reset
@@ -124,7 +124,7 @@ def main():
         for line in lines:
             print(line)
         cycles = cycles_run(build / "x" / test["name"] / "sim.log")
-        rows.append(f"x_check {'PASS' if passed else 'FAIL'} {seconds:.0f} s {cycles} {reason}".rstrip())
+        rows.append(f"x_check {name} {'PASS' if passed else 'FAIL'} {seconds:.0f} s {cycles} {reason}".rstrip())
         failed += not passed
 
     for row in rows:
