@@ -164,13 +164,16 @@ CHECKER_COVER.update(dict_literal(TRACKING_FILE, "CHECKER_COVER"))
 CHECKER_COVER.update(dict_literal(TABLE_FILE, "CHECKER_COVER"))
 
 # Checker points of a line phase and of a bit phase of each algorithm starting right behind a phase of
-# the other one. The checkers do not name them yet, so nothing is demanded for them. Each name given
-# here joins the demands of the interleaved table-mode tests.
+# the other one, in the units and in the ring issuers. They join the demands of the interleaved
+# table-mode tests.
 ALGORITHM_SWITCH_COVER = {
-    "line phase in table mode right behind a min-sum line phase": None,
-    "line phase in min-sum right behind a table-mode line phase": None,
-    "bit phase in table mode right behind a min-sum bit phase": None,
-    "bit phase in min-sum right behind a table-mode bit phase": None,
+    "line phase in table mode right behind a min-sum line phase":
+        "c_line_table_after_minsum,c_bund_line_table_after_minsum",
+    "line phase in min-sum right behind a table-mode line phase":
+        "c_line_minsum_after_table,c_bund_line_minsum_after_table",
+    "bit phase in table mode right behind a min-sum bit phase": "c_bund_bit_table_after_minsum,c_table_after_minsum",
+    "bit phase in min-sum right behind a table-mode bit phase": "c_bund_bit_minsum_after_table,c_minsum_after_table",
+    "phase start of the other algorithm taken in the issue_last cycle": "c_algorithm_switch",
 }
 for _name in ("table_contexts_two", "table_contexts_three"):
     _points = [CHECKER_COVER[_name]] + [point for point in ALGORITHM_SWITCH_COVER.values() if point]

@@ -827,7 +827,8 @@ CHECKER_COVER = {
     "track_bounds": "c_step_up,c_step_down,c_clamp_high,c_clamp_low,c_bound_lowered_clamp",
     "track_seed_in_flight": "c_stale_dropped",
     "track_write_meets_step": "c_write_meets_update,c_stale_dropped",
-    "track_rewrite_live": "c_stale_dropped",
+    "track_rewrite_live": "c_stale_dropped,c_stale_two_writes,c_stale_write_at_completion,"
+                          "c_stale_write_at_admission,c_stale_by_handshake_write",
     "track_limit_commit": "c_limit_zero",
     "track_short": "c_step_up,c_step_down",
 }
