@@ -150,8 +150,8 @@ OpenROAD-flow-scripts.
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included, and acf_out's routed netlist keeps every stored code bit of the offsets as a flip-flop of its own | `make equiv-unit UNIT=name` for each unit |
-| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short` and `track_short` | pass | all pass (10,119, 685, 588, 284 and 165 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short"` |
-| Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset, 2,000 idle cycles and `hard_decode_63` (3,389 cycles checked), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
+| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short`, `track_short` and `table_short` | pass | all pass (10,119, 685, 588, 284, 165 and 540 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short table_short"` |
+| Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset in both runs, 2,000 idle cycles and then `hard_decode_63` (3,389 cycles checked) or `table_short` (2,540 cycles), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
 
 CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the final tree before the README's last commits
 and gave 526 passed and 0 failed in 2,809 s (47 minutes) of its own wall time on our 8-core machine while the whole
@@ -256,20 +256,23 @@ The times were taken on a machine shared with other work. acf_out was proved aga
 seven changed units against the RTL before the tracker's lint rewrite, which none of them contains. The routed
 acf_out keeps the offsets' protection: each of the 96 stored code bits and each of the 64 port bits is a flip-flop of
 its own, found by their names among the netlist's flip-flops, and a keep attribute stops synthesis from joining the
-code's data bits with the port register that loads the same value. `make synth` and the gate-level runs below used
-the final RTL. The synthesized netlist of the whole block passes `hard_decode_1023` (10,119 cycles), `awgn_short`
-(685 cycles), `parity_restart_short` (588 cycles, one (63,45) job that restarts once and completes OK),
-`context_short` (284 cycles, three (63,45) jobs iterating in the three contexts) and `track_short` (165 cycles,
-eight (63,45) jobs on a tracked slot whose offset steps up to +2 and then down to -2 through the closed loop) with
-`make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short"`. The
-testbench leaves out its force of a stored offset bit for a netlist, which has no such register name, so
+code's data bits with the port register that loads the same value. The gate-level runs below used a netlist
+that `make synth` made from the RTL with table mode. The synthesized netlist of the whole block passes
+`hard_decode_1023` (10,119 cycles), `awgn_short` (685 cycles), `parity_restart_short` (588 cycles, one (63,45) job
+that restarts once and completes OK), `context_short` (284 cycles, three (63,45) jobs iterating in the three
+contexts), `track_short` (165 cycles, eight (63,45) jobs on a tracked slot whose offset steps up to +2 and then
+down to -2 through the closed loop) and `table_short` (540 cycles, three (63,45) jobs iterating at once with a
+min-sum job between two table-mode ones, then a table-mode word that fails all eight iterations) with
+`make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short table_short"`.
+The testbench leaves out its force of a stored offset bit for a netlist, which has no such register name, so
 `track_offset_upset` runs on the RTL only.
 
 Started from X, every valid and ready, `pready`, `pslverr`, `irq` and `read_offset` are known from the first cycle
 after reset. The payload fields without a reset are X until their first transfer, while their valid is low:
 `m_axis_tdata`, `m_axis_tlast`, `m_axis_tuser`, and every `cpl_*` field other than `cpl_valid`, with `cpl_restarts`
-and `cpl_up` among them. `prdata` is known in every cycle. This was checked with `make gate-x` (`hard_decode_63`
-after 2,000 idle cycles, 3,389 cycles).
+and `cpl_up` among them. `prdata` is known in every cycle. This was checked with `make gate-x`, which starts two
+runs from X: `hard_decode_63` after 2,000 idle cycles (3,389 cycles) and `table_short` after 2,000 idle cycles
+(2,540 cycles), so that table mode also starts from X.
 
 ## Known issues
 
