@@ -146,7 +146,7 @@ OpenROAD-flow-scripts.
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.67% of lines (605 of 607) and 98.41% of branches (869 of 883), every cover point reached by a test that demands it, the eight tracker points (a step up and down, a clamp at each bound, a bound lowered below an offset, a stale completion dropped, an offset write meeting an update, a completion with L = 0) by top-level tests, the nine points of phases with no gap by top-level tests and by unit benches, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
 | Formal properties | proved | 378 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles), the bank-drain tasks and the tracker's task (53: the offsets within the bound, one step per completion, no change without a cause, the port equal to the store, the accumulator and sum ranges, the single-bit correction of the code), covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
-| Planted faults | every row killed or proved, at most two waived | 90 rows: 76 killed by their tests, 13 proved equivalent, 1 waived (M17). Read-threshold tracking added M86 to M102, drawn on its own lines with the tracker first and then the decoders' up counts (six in control logic), and two rows written to swap up and down in the majority-logic decoder and the bit update (M97 and M98), which the closed-loop drift tests kill. M92 left the table because it does not build, M87 to M89 because the tracker's shortened update no longer has their lines, and M100 is proved equivalent on the final tracker | `make mutants` |
+| Planted faults | every row killed or proved, at most two waived | 102 rows: 86 named tests, 15 proved equivalent, 1 waived (M17). Table mode and the exact stale mark added M103 to M116, ten drawn on their own lines (five in control logic) and four written by hand for the line unit's algorithm select, the clamp of t and the algorithm's way through job tracking. Twelve of them are killed by their tests, and M103 and M104 are proved equivalent. The rows before M103 were not run again on the tree with table mode | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included, and acf_out's routed netlist keeps every stored code bit of the offsets as a flip-flop of its own | `make equiv-unit UNIT=name` for each unit |
