@@ -33,8 +33,9 @@ UNIT_ONLY_COVERS = {
                                         "drained, so no report names an old attempt"),
 }
 
-# Points of a phase right behind another with no idle cycle. A top-level test must reach them, and the unit
-# benches that start a phase in the issue_last cycle demand them as well, so each is checked in both places.
+# Points of a phase right behind another with no idle cycle, of another context or of the other algorithm. A
+# top-level test must reach them, and the unit benches that start such phases demand them as well, so each is
+# checked in both places.
 UNIT_ALSO_COVERS = {
     "acf_mem_rings_chk.c_back_to_back": ("unit_line",),
     "c_back_to_back_context": ("unit_line",),
@@ -45,6 +46,10 @@ UNIT_ALSO_COVERS = {
     "c_back_to_back_scale": ("unit_vnu", "unit_core"),
     "c_vnu_pack_next_job": ("unit_mem",),
     "acf_syn_chk.c_back_to_back": ("unit_syn",),
+    "c_line_table_after_minsum": ("unit_line",),
+    "c_line_minsum_after_table": ("unit_line",),
+    "c_table_after_minsum": ("unit_vnu_table", "unit_vnu_table_seed2"),
+    "c_minsum_after_table": ("unit_vnu_table", "unit_vnu_table_seed2"),
 }
 
 OUTCOME_BINS = (
