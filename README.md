@@ -127,17 +127,19 @@ OpenROAD-flow-scripts.
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Hard-path throughput, 200 back-to-back (1023,813) jobs | at least 28 code bits per cycle | 29.43 | `make throughput` |
-| Iterative path, 200 back-to-back (1023,813) SOFT1 jobs at Kmax 5, each running five iterations, `CONTEXTS` = 2 (two codewords interleaved) | at most 400 cycles per codeword | 360.2 | `make iterative-throughput` |
-| The same with `CONTEXTS` = 3 | at most 340 cycles per codeword (the design's own figure for the third context) | 319.0 | `make iterative-throughput` |
-| Lone (1023,813) codeword at Kmax 5, last input beat to completion, HARD+SOFT1 / SOFT1 / HARD+SOFT3 / SOFT3 | at most 1,000 cycles | 905 / 833 / 841 / 833 | `make lone-latency` |
-| The same at Kmax 8 (reported only) | | 1,337 / 1,265 / 1,273 / 1,265 | `make lone-latency` |
+| Iterative path, 200 back-to-back (1023,813) SOFT1 jobs at Kmax 5, each running five iterations, `CONTEXTS` = 2 (two codewords interleaved), min-sum / table mode | at most 400 cycles per codeword | 360.2 / 360.2 | `make iterative-throughput` |
+| The same with `CONTEXTS` = 3, min-sum / table mode | at most 340 cycles per codeword (the design's own figure for the third context) | 319.0 / 319.0 | `make iterative-throughput` |
+| Lone (1023,813) codeword at Kmax 5, last input beat to completion, HARD+SOFT1 / SOFT1 / HARD+SOFT3 / SOFT3, the same in min-sum and in table mode | at most 1,000 cycles | 905 / 833 / 841 / 833 | `make lone-latency` |
+| The same at Kmax 8 (reported only) | | 1,337 / 1,265 / 1,273 / 1,265 in both algorithms | `make lone-latency` |
 | Phase length per unit with a ready context waiting, (63,45) / (255,191) / (1023,813) | S + 2 cycles at most (S = 4, 16, 64 groups) | S: 4 / 16 / 64 cycles on both units, the next phase's first group right behind the last group of the phase before; start to done S + 6 for a line phase and S + 10 for a bit phase | `make sim-test TESTS=unit_core` |
 | RTL bit for bit against the fixed-point model, 300 AWGN codewords per code with one read and 300 with three reads, Kmax 5 | equal | equal on every job of all three codes | `make sim-test TESTS="top_awgn_63 top_awgn_255_first_half top_awgn_255_second_half top_awgn_1023_first_half top_awgn_1023_second_half"` |
+| RTL bit for bit against the table-mode model, 300 AWGN codewords per code with one read and 300 with three reads, Kmax 5 | equal | equal on every job of all three codes | `make sim-test TESTS="top_table_awgn_63 top_table_awgn_255 top_table_awgn_1023_first_half top_table_awgn_1023_second_half"` |
+| Table mode at the top level: both algorithms interleaved at `CONTEXTS` 2 and 3 with phases of one algorithm right behind the other, commits that change `ALGORITHM` under full traffic, a line holding one and two LLRs of 0, maximum shortening with errors only in parity (also against the floating-point Table I), a word that is already a codeword and one that exhausts Kmax, an abort of a table-mode codeword beside a min-sum one, working LLR upsets after the last line tap and between two line taps, tracking of a table-mode slot, reset in mid-traffic, a start from random state, and the long random run with half its profiles in table mode | every result equal to the model, no idle input cycle caused by a commit that flips at once | all 23 `top_table_*` tests and `top_random_long` pass. The commit test loses 0 input cycles to its flips, and the upsets between taps end in one restart each with the model's data | `make sim-test TESTS="top_table_contexts_two ..."` (the `top_table_*` tests) |
 | Three soft jobs of the three codes iterating at once, four jobs with one waiting loaded, aborts and state parity errors of parked jobs, `CONTEXTS` changes, resets and commits with three contexts busy | every result equal to the model | all ten `top_context_*` tests pass | `make sim-test TESTS="top_context_three_codes ..."` (the `top_context_*` tests) |
 | Three-read jobs with read noise between the reads, every map3 entry in use on every code with no, odd and maximum shortening | equal to the model | equal on all 137 jobs, and each of 68 wrong maps changes the model's result of some job on every profile | `make sim-test TESTS="top_soft_map3_entries_63 top_soft_map3_entries_255 top_soft_map3_entries_1023"` |
 | Read-threshold tracking in the reference model's drift study, seed 1, recommended limits (12 for (255,191), 40 for (1023,813)), 3,000 jobs per code with the best threshold moving 12 steps: largest distance of the tracked offset from the threshold of fewest errors after the first 300 jobs | within 2 steps (the design's plan) | 1.97 steps for (255,191) and 1.74 for (1023,813), against 12.00 untracked | `make drift-study` |
 | The same run: read 0's raw errors against those at the best threshold, worst window of 250 jobs | within 20% (the design's plan) | 1.091 and 1.044 times, against 5.797 and 5.763 untracked | `make drift-study` |
-| Closed-loop tracking at the top level: offsets following a drifting channel through HARD and through HARD, SOFT1 and SOFT3, a SOFT3 map whose sign boundary sits at read 1, an upset stored offset bit, steps at both bounds and a lowered bound, a seed with jobs of its slot in flight, an offset write meeting a step and an admission, commits changing L, completions that feed nothing, reset in mid-traffic, and tracking in two slots of the long random run | offsets, port, registers and every `cpl_up` equal to the scoreboard's tracker fed the model's counts | all eleven `top_track_*` tests and `top_random_long` pass | `make sim-test TESTS="top_track_drift_hard ..."` (the `top_track_*` tests) |
+| Closed-loop tracking at the top level: offsets following a drifting channel through HARD and through HARD, SOFT1 and SOFT3, a SOFT3 map whose sign boundary sits at read 1, an upset stored offset bit, steps at both bounds and a lowered bound, a seed with jobs of its slot in flight, two seeds with jobs of the slot live, an offset write meeting a step, an admission and a completion handshake, commits changing L, completions that feed nothing, reset in mid-traffic, and tracking in two slots of the long random run | offsets, port, registers and every `cpl_up` equal to the scoreboard's tracker fed the model's counts | all twelve `top_track_*` tests and `top_random_long` pass, `top_track_rewrite_live` with two offset writes while nine jobs of the slot are live and writes in the cycles of an admission and of a completion handshake, whose completions leave the second seed unchanged | `make sim-test TESTS="top_track_drift_hard ..."` (the `top_track_*` tests) |
 | Fixed-point loss at FER 1e-2, (255,191), 5 iterations | at most 0.15 dB | 0.030 dB | `make fixed-point-study` |
 | Fixed-point loss at FER 1e-2, (1023,813), 5 iterations | at most 0.15 dB | 0.058 dB | `make fixed-point-study` |
 | Fixed-point loss of table mode against the float Table I at FER 1e-2, (255,191), lambda 5/8, 5 iterations | at most 0.15 dB | 0.033 dB | `make fixed-point-study` |
@@ -150,7 +152,7 @@ OpenROAD-flow-scripts.
 | Flip-flops, cells and area of read-threshold tracking, whole block at the slow corner (the tracker, the `UP` counters, the up counts of the decoders and the remainder engines, and the up count, limit and write bit of every job record) | | +1,193 flip-flops, +10,291 cells, +0.12 mm2 (150,388 flip-flops, 933,385 cells, 15.51 mm2) | `make synth` |
 | Slack of the worst paths before repair, whole block, ideal clocks | no path longer than in the last release (-1.083 ns) | met: the bit update's tau products (`tau8_q` to `terms_q`, -1.064 ns, the same path as in the last release, which that run gave -0.672 ns), acf_jobq's soft flags into a job's outcome (-0.367 ns) and a TRACK_BOUND write from the APB pins into the tracker's stored offsets (-0.341 ns). The soft verdict's path into the scheduler's state, the worst of the last release, is no longer among them. The estimate with wires and repair has +0.030 ns for the block | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
-| Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes | `make random-long JOBS=10000` |
+| Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes. This was run on the release before table mode, which it does not contain. The run in the test list (`top_random_long`) now draws half of its profiles in table mode and passes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.67% of lines (605 of 607) and 98.41% of branches (869 of 883), every cover point reached by a test that demands it, the eight tracker points (a step up and down, a clamp at each bound, a bound lowered below an offset, a stale completion dropped, an offset write meeting an update, a completion with L = 0) by top-level tests, the nine points of phases with no gap by top-level tests and by unit benches, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
 | Formal properties | proved | 378 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles), the bank-drain tasks and the tracker's task (53: the offsets within the bound, one step per completion, no change without a cause, the port equal to the store, the accumulator and sum ranges, the single-bit correction of the code), covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
 | Planted faults | every row killed or proved, at most two waived | 102 rows: 86 named tests, 15 proved equivalent, 1 waived (M17). Table mode and the exact stale mark added M103 to M116, ten drawn on their own lines (five in control logic) and four written by hand for the line unit's algorithm select, the clamp of t and the algorithm's way through job tracking. Twelve of them are killed by their tests, and M103 and M104 are proved equivalent. The rows before M103 were not run again on the tree with table mode | `make mutants` |
@@ -292,13 +294,12 @@ None of these is data corruption or a hang.
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
 | Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.148 ns (acf_mem). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.05 ns of clock skew lies between the macros and the flip-flops. acf_vnu's slow-corner hold, under the margin in the last release, is +0.240 ns after its new layout. |
 | Before repair, with ideal clocks, the worst paths of the synthesized block are still negative: the bit update's tau products (`tau8_q` to `terms_q` of acf_vnu, -1.064 ns), acf_jobq's soft flags into a job's outcome (-0.367 ns) and a TRACK_BOUND write from the APB pins into the tracker's stored offsets (-0.341 ns). The estimate with wires and repair has +0.030 ns for the block, and every unit laid out alone has more than +2.9 ns at the slow corner. | The tau path has the same RTL as in the last release, where the same synthesis gave it -0.672 ns, so its figure moves with the rest of the block. A bound write must clamp every offset at the edge where the bound changes, so its path starts at PSEL and PENABLE. The tracker compares every candidate with both the held and the written bound, and the write only picks the outcome, but the path still closes only through upsizing. |
-| acf_bund is laid out alone at 30% utilisation. | Its 22,481 interface pins need a die that large. This only concerns the layout of the unit alone, not the block. |
+| acf_bund is laid out alone at 31% utilisation. | Its 26,355 interface pins, 3,900 more than before table mode, need a die that large (3,351 um). This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
 | The drift study's figures for read-threshold tracking are marginal. At the recommended limits (12 and 40), seed 1 meets both plan figures for both codes, but (255,191) misses the 20% on its seed 2 (1.217 times) and (1023,813) the 2 steps on its seed 3 (2.14 steps). | The study is the reference model's (`make drift-study`), and the plan's figures are model figures: the block's offsets depend on completion timing and are never compared with a timing-free run. Half and twice the limits do worse. A smaller step of the sequencer's DAC, or a limit per code chosen with the customer's channel data, would give margin. |
-| One write bit per slot cannot tell two offset writes apart. A job of the slot that was live across two writes completes with a matching bit and feeds the tracker although it was read at an older offset. | The interface specification asks software to let the slot's live jobs complete (both counts of `LIVE[s]` at zero) between two writes of one offset, and the model refuses a script that breaks this rule. A wider write count would remove the rule. |
-| The tracker's proof (`make formal`, task `acf_out_track_prove`) proves the offsets' bound, one step per completion, no change without a cause and the port against the store, but not the step's direction, the accumulator's value after an update or the timing of the TRACK pulse, and it has no upset in it. | These are checked in simulation by the tracker's bound checker, its unit bench (`unit_track`, which holds each of the 12 stored bits of a slot wrong under traffic) and the `top_track_*` tests. The correction of a flipped stored bit is proved on the decoder alone. |
-| Accumulators and write bits of the tracker are not protected. | An upset accumulator costs at most one wrong step, and an upset write bit makes the completions of the slot's live jobs stale. The offsets, which steer every read, are corrected. |
+| The tracker's proof (`make formal`, task `acf_out_track_prove`) has no upset in it. | The correction of a flipped stored bit is proved on the decoder alone and checked in simulation by the tracker's unit bench (`unit_track`, which holds each of the 12 stored bits of a slot wrong under traffic) and `top_track_offset_upset`. The proof now covers the step's direction, the accumulator's value after every update, the stale rule and the timing of the TRACK pulse. |
+| Accumulators and stale marks of the tracker are not protected. | An upset accumulator costs at most one wrong step, and an upset mark either drops one job's counts or lets one stale job feed the tracker. The offsets, which steer every read, are corrected. |
 | Three branch points of the tracker's clamp and bound-reach functions read zero in the coverage report, so the branch figure counts them as unreached. | Each is the arm of an `if` that ends in a `return`, and the coverage build does not count such an arm although it runs: in `clamp` the select inside the arm's `return` is counted 403,658 times against a count of 0 for the arm itself, and in `reaches_bound` the arm's 3,072 runs are the difference between the function's calls and its other arm. The RTL was left as it is, since the layout and the proofs are of this form. |
 | The formal proofs run on the (63,45) code with host tags limited to 32 values. | The requirements ask for the (63,45) code. |
 | The restart properties are not proved for every reachable state. The induction of the `parity` task does not close at depth 3 and that of `parity_progress` at depth 20. `parity_bmc` holds them for 15 cycles from reset and `parity_late` for 28, which end before the first counted error. The deeper soft and parity covers (two contexts bound, a restart, STATE_ERROR) did not finish at depth 36. | `parity` needs an upper bound on the ring models' done and an invariant that limits the dispatches of one job index while a phase of it runs. `parity_progress` starts from a corrupt job that has waited close to its bound, and no invariant ties that wait to its verdict and drain. `make formal` lists both as known issues. The neighbours now keep the design's verdict bound, so `parity_late` finds no counterexample. |
@@ -310,3 +311,9 @@ None of these is data corruption or a hang.
 | The cost of a restart is measured only for an error found in the first line phase (155 cycles on a lone (1023,813) codeword). | An error in a later phase costs more, up to a whole soft stage when it is found in the last bit phase. That case has no measurement. |
 | `m_axis_tdata`, `m_axis_tlast`, `m_axis_tuser` and the `cpl_*` fields other than `cpl_valid` come from registers without reset. | They are X after reset until the first job, while their valid signals are low, as the start from X shows. |
 | The (63,45) generator is compared with galois's BCH generator built over the same field as the code (`galois.BCH(63, 45, extension_field=GF)`). | `galois.BCH(63, 45)` on its own picks the primitive polynomial x^6 + x + 1, whose code differs from the one built on galois's default GF(2^6). |
+| Table mode needs map entries on a nat scale of a few nats. A one-read map of +-3 on (1023,813), or +-2 on (255,191), gives every line a sum of F of 63 or more, and every line value and term is then 0, so nothing is corrected. The interface specification says so. | F has 4 fractional bits in 6, so F(12) = 2 where phi(3) is 1.6 steps. The floating-point Table I still corrects such words in part. The reset maps are clear of this, and no test uses such a map. |
+| In table mode the largest line value and term is G(0) = 19, 4.75 nats. | The phi value 0 stands for every sum below half a step, and G(0) takes a quarter step. A line whose other points are all reliable would otherwise get G(0) = 63, 15.75 nats, far more than Table I gives it. |
+| The clamp of t at 0 in the bit update is reached only in the bit update's unit bench (`unit_vnu_table`, 207 groups at the clamp), never at the top level, and the top-level checker of S >= own_phi never sees a violation there. | An upset between two line taps is found by the later tap's parity check, and a corrupt attempt starts no further phase, so no table-mode bit phase sees the mismatch. `top_table_parity_between_taps` ends in a restart with the model's data. An upset after the last line tap is never read in table mode either, since the bit phase takes the bit's own F from its line's message (`top_table_parity_after_taps`, no restart). |
+| `top_table_max_shortening` allows one word in ten to differ from the floating-point Table I. | At higher error weights 10 to 15% of maximally shortened words decode differently in fixed point from rounding alone, so the test leaves out words where the fixed-point model and the floating-point Table I disagree, counts them and fails above one in ten. None disagreed at the weights it uses. |
+| The proof that every phase start of a restarted job carries its latched algorithm (`make formal`, task `acf_jobq_parity_algorithm`) takes the other restart assertions as assumptions. | Those are the assertions of the `parity` task, whose induction does not close (see above). The `acf_jobq_soft` task proves the algorithm of every phase start without restarts by induction. |
+| The 10,000-job random run (`make random-long JOBS=10000`) was last run on the release before table mode. | It takes hours on our machine. The random run of the test list draws half of its profiles in table mode and passes in every CI run. |
