@@ -339,22 +339,32 @@ Line unit
   each quad of four taps in min-sum, holds the quad's sum of F (8 bits) and tap 0's F in the same 14 bits, and the
   line stage adds the code's quads into S (11 bits, exact) where min-sum picks its subtree. The message stage looks
   up G(min(S, 63)) for the line value and writes the table-mode message: the line value's magnitude in min1, S in
-  min2 and the index, and F of tap 0 in the new ``own_phi`` field beside ``own_sign``. The latency stays 4 cycles.
+  min2 and the index, and F of tap 0 in the new ``own_phi`` field beside ``own_sign``, with the parity bit formed
+  after G. The latency stays 4 cycles, and the only new flops are the 96 own_phi bits of the message register,
+  while the unit grows from about 46,700 to 74,200 cells in synthesis.
 Messages and bundles
-  The line message ring is 6 bits wider for ``own_phi`` (25 bits and parity a slot). The bit phase needs
+  The line message ring is 6 bits wider for ``own_phi`` (25 bits and parity a slot), which took acf_mem from
+  8.9 to 10.5 mm2 in synthesis. The bit phase needs
   F(``|w_j|``) of its own bit exactly as the line phase added it into each S, and the released bit update reads
   no working LLR, since it takes the bit's sign from its own line's message. F of the own LLR travels the same way,
   which costs about 18,400 flops over three contexts but no read port on the working LLR rings. acf_bund keeps the
   two index bits that min-sum folds into at_minimum in its tap register and forms at_minimum after it, so that a
-  table-mode bit group can hand S on to acf_vnu in the min1 and min2 fields of ``svar_t``. The bundle totals and
-  the super values are formed from min1 in both algorithms.
+  table-mode bit group can hand S on to acf_vnu in the min1 and min2 fields of ``svar_t``. Each tap's own_sign and
+  own_phi are folded into its stored parity bit on the way in, and tap 0's own_phi is kept per lane for the bit
+  update, 2,240 flops more. The bundle totals and the super values are formed from min1 in both algorithms.
 Bit update
-  The term stage forms t = S - own_phi + F(min(``|sigma|``, 63)) clamped to 0 to 63 in the register that holds
-  min-sum's bound, and the product stage looks up G(t) where min-sum takes the minimum of the bound and its tau
-  product, with the algorithm in the last select only, so the lookup stays off the path through the multiplier.
-  Lines at k >= q carry t = 63 in table mode, which G maps to 0, because their all-zero inputs would otherwise add
-  G(63 - own_phi) to U in the smaller codes. The partial sums, the channel term, lambda and the output stages are
-  shared, and the latency stays 6 cycles.
+  The term stage forms S - own_phi from the low seven bits of S, a 9-bit signed value held in the register field
+  that holds min-sum's ``|sigma|``, and min(``|sigma|``, 63) in the field of min-sum's bound. An S of 128 or more,
+  and a line at k >= q, which acf_bund leaves at zero, get 127 instead, because t is then above 63 and G(63) = 0.
+  Without that, the all-zero inputs of the lines past q would add G(63 - own_phi) to U in the smaller codes. The
+  product stage adds F of the capped magnitude, clamps t to 0 to 63 and looks up G beside the tau multiplier, and
+  the algorithm only enters the last select of the term. We first had F and the three-operand sum in the term
+  stage, as planned, but the unit's inputs arrive a quarter period late and that path missed 80 MHz by 3.3 ns
+  before repair in synthesis of the unit alone. Terms are registered as sign and magnitude and the partial sums
+  apply the sign, which also took the negation off min-sum's path from ``tau8_q`` to ``terms_q``. The partial
+  sums, the channel term, lambda and the output stages are shared, and the latency stays 6 cycles. The only new
+  flops are one copy of the algorithm bit per lane, and the unit grows from about 163,500 to 245,500 cells in
+  synthesis, almost all of them the 512 copies of F and of G.
 Checks
   The checkers hold the algorithm bit constant over a phase's groups, equal to the job's latched field at every
   phase start and equal to the phase's field in every issued group. The top-level checker holds S >= own_phi for
