@@ -315,7 +315,10 @@ Fixed point
   fractional bits below the channel LLR's unit (``LLR_FRAC_BITS``), because without them the loss against
   floating point is over 0.4 dB. Products by tau and lambda are taken on magnitudes as (m f + 4) >> 3 with
   the sign restored. The model's study (``make fixed-point-study``) measures a loss of 0.030 dB on (255,191)
-  and 0.058 dB on (1023,813) at a frame error rate of 1e-2 with 5 iterations.
+  and 0.058 dB on (1023,813) at a frame error rate of 1e-2 with 5 iterations. For table mode the study takes
+  the channel LLR in nats, rounded and clipped to 15, with lambda 5/8 on (255,191) and 6/8 on (1023,813), and
+  measures 0.033 dB and 0.054 dB against the floating-point Table I with the same lambda, which itself is 0.06 and
+  0.13 dB ahead of floating-point min-sum at these points.
 
 Table mode
 ----------
