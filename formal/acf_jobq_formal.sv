@@ -720,7 +720,7 @@ module acf_jobq_formal
     dispatch_payload_previous <= dispatch_payload;
     record_waiting <= rst_n && hard_done.valid && !hard_done.ready;
     record_abort_previous <= abort.valid && hard_done.rec.owner && hard_done.rec.tag == abort.tag;
-    record_previous <= hard_done.rec;
+    record_previous <= stale_marked(hard_done.rec, slot_mark);
   end
 
   // Environment rules
@@ -1196,7 +1196,8 @@ module acf_jobq_formal
   assert property (@(posedge clk) !rst_n || !(hard_done.valid && offered.status == STATUS_OK) ||
       (offered.bound && !held_framing[offered.job] && (ok_hard || ok_encode)));
 
-  // Offers hold still until taken, except that an abort may turn a waiting record into ABORTED
+  // Offers hold still until taken, except that an abort may turn a waiting record into ABORTED and an
+  // offset write of its slot may mark it stale
   a_dispatch_stable :
   assert property (@(posedge clk) !rst_n || !dispatch_waiting ||
       (dispatch.valid && dispatch_payload == dispatch_payload_previous));
@@ -1759,7 +1760,7 @@ module acf_jobq_formal
     always_ff @(posedge clk) begin
       soft_waiting <= rst_n && soft_done.valid && !soft_done.ready;
       soft_abort_previous <= abort.valid && soft_offer.owner && soft_offer.tag == abort.tag;
-      soft_previous <= soft_offer;
+      soft_previous <= stale_marked(soft_offer, slot_mark);
     end
 
     a_soft_stable :
