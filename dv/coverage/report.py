@@ -31,6 +31,9 @@ UNIT_ONLY_COVERS = {
                                         "tail record instead of the hold"),
     "stale_flag_dropped": ("unit_jobq", "at the top level a restart waits until its old attempt's reports have "
                                         "drained, so no report names an old attempt"),
+    "c_table_clamp": ("unit_vnu_table", "only a working LLR that changes between two taps of one line phase gives a "
+                                        "line an S below its bit's own phi, and the one test that makes such a "
+                                        "change, table_parity_between_taps, does not reach it"),
 }
 
 # Points of a phase right behind another with no idle cycle, of another context or of the other algorithm. A

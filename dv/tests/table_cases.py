@@ -738,6 +738,8 @@ COVER = {
 # Cover points of the bound checkers that a test must reach. Streams of soft jobs keep a context ready
 # for each unit, so phases follow each other with no gap.
 CHECKER_COVER = {
+    "table_awgn_63": "line_start_table",
+    "table_awgn_255": "line_start_table",
     "table_contexts_three": "three_iterating,line_start_no_gap,bit_start_no_gap,c_vnu_pack_next_job,"
                             "acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,c_back_to_back_code,"
                             "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,c_back_to_back_scale,"
@@ -751,7 +753,7 @@ CHECKER_COVER = {
     "table_iterative_throughput_two": "c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,"
                                       "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,"
                                       "acf_syn_chk.c_back_to_back",
-    "table_parity_between_taps": "restart_taken,c_report_llr",
+    "table_parity_between_taps": "restart_taken,table_restart,c_report_llr",
     "table_reset_traffic": "reset_iterate_load",
     "table_short": "three_iterating",
 }

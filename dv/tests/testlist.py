@@ -173,7 +173,7 @@ ALGORITHM_SWITCH_COVER = {
         "c_line_minsum_after_table,c_bund_line_minsum_after_table",
     "bit phase in table mode right behind a min-sum bit phase": "c_bund_bit_table_after_minsum,c_table_after_minsum",
     "bit phase in min-sum right behind a table-mode bit phase": "c_bund_bit_minsum_after_table,c_minsum_after_table",
-    "phase start of the other algorithm taken in the issue_last cycle": "c_algorithm_switch",
+    "phase start of the other algorithm taken in the issue_last cycle": "c_algorithm_switch,algorithm_switch_no_gap",
 }
 for _name in ("table_contexts_two", "table_contexts_three"):
     _points = [CHECKER_COVER[_name]] + [point for point in ALGORITHM_SWITCH_COVER.values() if point]
