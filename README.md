@@ -150,15 +150,17 @@ OpenROAD-flow-scripts.
 | Flip-flops, cells and area of the bit update's term-stage register, the launchers' changes and the tail record's late write, whole block at the slow corner | | +3,721 flip-flops, +13,128 cells, +0.29 mm2 (149,195 flip-flops, 923,094 cells, 15.39 mm2) | `make synth` |
 | Flip-flops and cells of the tracker in acf_out alone (offsets with their code bits, the port register, accumulators, write bits and the completion event) | a few hundred flip-flops (the design's plan) | 305 flip-flops, 4,327 cells | `make synth-unit UNIT=acf_out_track` |
 | Flip-flops, cells and area of read-threshold tracking, whole block at the slow corner (the tracker, the `UP` counters, the up counts of the decoders and the remainder engines, and the up count, limit and write bit of every job record) | | +1,193 flip-flops, +10,291 cells, +0.12 mm2 (150,388 flip-flops, 933,385 cells, 15.51 mm2) | `make synth` |
-| Slack of the worst paths before repair, whole block, ideal clocks | no path longer than in the last release (-1.083 ns) | met: the bit update's tau products (`tau8_q` to `terms_q`, -1.064 ns, the same path as in the last release, which that run gave -0.672 ns), acf_jobq's soft flags into a job's outcome (-0.367 ns) and a TRACK_BOUND write from the APB pins into the tracker's stored offsets (-0.341 ns). The soft verdict's path into the scheduler's state, the worst of the last release, is no longer among them. The estimate with wires and repair has +0.030 ns for the block | `make synth` |
+| Flip-flops, cells and area of table mode and the exact stale mark, whole block at the slow corner (the lookups of F and G in acf_line and acf_vnu, the own_phi field of the message rings, acf_bund's tap register, the algorithm bit of every group and the stale marks of the job records) | | +20,416 flip-flops, +215,661 cells, +2.83 mm2 (170,804 flip-flops, 1,149,046 cells, 18.34 mm2) | `make synth` |
+| Flip-flops and cells of table mode's units alone, before and after | | acf_line 6,813 to 6,909 flip-flops and 46,735 to 74,223 cells, acf_vnu 14,790 to 14,806 and 163,521 to 245,469, acf_bund 21,553 to 23,793 and 133,398 to 148,384 | `make synth-unit UNIT=name` |
+| Slack of the worst paths before repair, whole block, ideal clocks | no path longer than in the last release (-1.064 ns) | not met: acf_jobq's soft flags into the soft scheduler's state (`u_jobq.u_soft.u_flags.flags[26]` to `soft_state[0]`, -1.948 ns over 34 cells), acf_regs's slot decode into the staging profiles (-0.638 ns) and `pslverr` (-0.144 ns). The bit update's tau products, the worst path of the last release, are at +1.504 ns, and the TRACK_BOUND write at +0.054 ns. The estimate with wires and repair misses by 0.894 ns, on `rst_n` into acf_regs's commit counters, whose reset net the estimate takes unbuffered through six inverter levels (+0.455 ns with ideal clocks). Every unit laid out alone and the whole block through global route meet the clock (see the known issues) | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes. This was run on the release before table mode, which it does not contain. The run in the test list (`top_random_long`) now draws half of its profiles in table mode and passes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.67% of lines (605 of 607) and 98.41% of branches (869 of 883), every cover point reached by a test that demands it, the eight tracker points (a step up and down, a clamp at each bound, a bound lowered below an offset, a stale completion dropped, an offset write meeting an update, a completion with L = 0) by top-level tests, the nine points of phases with no gap by top-level tests and by unit benches, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
 | Formal properties | proved | 378 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles), the bank-drain tasks and the tracker's task (53: the offsets within the bound, one step per completion, no change without a cause, the port equal to the store, the accumulator and sum ranges, the single-bit correction of the code), covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
 | Planted faults | every row killed or proved, at most two waived | 102 rows: 86 named tests, 15 proved equivalent, 1 waived (M17). Table mode and the exact stale mark added M103 to M116, ten drawn on their own lines (five in control logic) and four written by hand for the line unit's algorithm select, the clamp of t and the algorithm's way through job tracking. Twelve of them are killed by their tests, and M103 and M104 are proved equivalent. The rows before M103 were not run again on the tree with table mode | `make mutants` |
-| Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive, see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
-| Every net routed and no router DRC violation, each unit | yes | yes, all eleven units | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
-| Routed netlists equal to their RTL | every unit | all eleven proved directly, acf_vnu included, and acf_out's routed netlist keeps every stored code bit of the offsets as a flip-flop of its own | `make equiv-unit UNIT=name` for each unit |
+| Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive on the final RTL, lowest setup +0.961 ns (acf_mem) and lowest hold +0.156 ns (acf_mem, fast), see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
+| Every net routed and no router DRC violation, each unit | yes | yes, all eleven units on the final RTL | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
+| Routed netlists equal to their RTL | every unit | all eleven proved directly against the final RTL, and acf_out's routed netlist keeps every stored code bit of the offsets as a flip-flop of its own | `make equiv-unit UNIT=name` for each unit |
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short`, `track_short` and `table_short` | pass | all pass (10,119, 685, 588, 284, 165 and 540 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short table_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset in both runs, 2,000 idle cycles and then `hard_decode_63` (3,389 cycles checked) or `table_short` (2,540 cycles), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
 
@@ -182,62 +184,61 @@ without which the loss exceeds 0.4 dB.
 
 ## Layout
 
-Synthesis of the whole block gives 933,385 cells with the nine macros, 150,388 flip-flops and 15.51 mm2 at the slow
-corner (`make synth`). Read-threshold tracking added 1,193 flip-flops and 10,291 cells to the last release (923,094
-cells, 149,195 flip-flops and 15.39 mm2): the tracker and the `UP` counters in acf_out, the up counts beside every
-difference count, and the tracking fields of the job records. The third context had added 118,187 cells, 25,439
-flip-flops and 2.10 mm2 to the state-parity release, most of them the third context's working LLR and message
-rings with their parity, less the second channel ring, and the wider tap and move muxes of acf_mem. That is past
-the size at which the block is laid out whole, so each unit is laid out on its own at full size from one
-configuration (`syn/layout/config.mk`) and the constraints of synthesis (`syn/acf_top.sdc`, with separate minimum
-and maximum delays on every port, a quarter of the period at most and 0.4 ns at least). Interface ports of a unit
-get the same budgets as the pins of the chip. acf_mem carries all nine SRAM macros, the three contexts' rings and
-the channel ring, on a die grown from 3,500 to 3,900 um for them. The flow is OpenROAD-flow-scripts on IHP SG13G2
-with `CORNERS = slow fast` (1.08 V and 1.32 V) and a hold margin of 0.2 ns. The table below comes from
-`make pnr-unit UNIT=name` for each unit and `make pnr-report`, which are the two steps of `make pnr`. Tracking changed
-eight units (acf_regs, acf_jobq, acf_soft, acf_enc, acf_syn, acf_out, acf_mlgd and acf_vnu), and each was laid out
-again and met its timing and routing on its first run. acf_out was laid out again after its tracker's update path
-was shortened and rewritten for lint, and its row is from that run on the final RTL. The other seven ran on the RTL
-before the tracker's change, which none of them contains. acf_line, acf_bund and acf_mem use
-none of the changed definitions and keep their rows from the last release. The changed units ran with four cores
-(`PNR_CORES=4`) and the others with two, on a machine shared with other work, so the run times, which are the sums
-of the flow's step times, compare only within each group.
+Synthesis of the whole block gives 1,149,046 cells with the nine macros, 170,804 flip-flops and 18.34 mm2 at the slow
+corner (`make synth`). Table mode and the exact stale mark added 215,661 cells, 20,416 flip-flops and 2.83 mm2 to
+the last release (933,385 cells, 150,388 flip-flops and 15.51 mm2): the lookups of F and G in acf_line and acf_vnu,
+which grow by about 27,500 and 82,000 cells alone, the six own_phi bits of every line message slot in the three
+contexts' message rings, the index bits and own_phi values in acf_bund's tap register, and the stale marks of the
+job records. That is past the size at which the block is laid out whole, so each unit is laid out on its own at
+full size from one configuration (`syn/layout/config.mk`) and the constraints of synthesis (`syn/acf_top.sdc`, with
+separate minimum and maximum delays on every port, a quarter of the period at most and 0.4 ns at least).
+Interface ports of a unit get the same budgets as the pins of the chip. acf_mem carries all nine SRAM macros, the
+three contexts' rings and the channel ring, on a die grown from 3,900 to 4,240 um for the wider message ring, in
+the ratio of its synthesized area (8.9 to 10.5 mm2). acf_line and acf_vnu take dies sized by their utilization for
+their new cells. The flow is OpenROAD-flow-scripts on IHP SG13G2 with `CORNERS = slow fast` (1.08 V and 1.32 V)
+and a hold margin of 0.2 ns. The table below comes from `make pnr-unit UNIT=name` for each unit and
+`make pnr-report`, which are the two steps of `make pnr`. Every unit was laid out again on the final RTL, and each
+met its timing and routing on its first run on its die. acf_mem ran with four cores (`PNR_CORES=4`) and the others
+with two, on a machine shared with other work, so the run times, which are the sums of the flow's step times,
+compare only roughly with each other and with the last release.
 
 | Unit | Die (um) | Cells | Util. (%) | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Unrouted nets | Router DRC | Run time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|
-| acf_regs | 832 x 832 | 21,586 | 50.6 | +2.930 | +0.277 | +4.917 | +0.186 | 0 | 0 | 0.7 |
-| acf_jobq | 692 x 692 | 15,898 | 50.9 | +3.674 | +0.261 | +5.042 | +0.189 | 0 | 0 | 0.5 |
-| acf_soft | 626 x 626 | 13,361 | 51.7 | +4.389 | +0.229 | +5.336 | +0.189 | 0 | 0 | 0.5 |
-| acf_enc | 489 x 489 | 7,455 | 47.0 | +6.062 | +0.255 | +7.841 | +0.193 | 0 | 0 | 0.4 |
-| acf_syn | 580 x 580 | 10,096 | 48.7 | +8.124 | +0.248 | +8.726 | +0.192 | 0 | 0 | 0.4 |
-| acf_out | 992 x 992 | 29,565 | 48.0 | +3.701 | +0.260 | +5.042 | +0.191 | 0 | 0 | 0.7 |
-| acf_mlgd | 1163 x 1163 | 42,929 | 49.9 | +5.227 | +0.258 | +5.685 | +0.184 | 0 | 0 | 1.1 |
-| acf_line | 1303 x 1303 | 60,967 | 54.5 | +6.400 | +0.211 | +8.369 | +0.171 | 0 | 0 | 9.0 |
-| acf_bund | 3183 x 3183 | 215,237 | 29.6 | +2.825 | +0.433 | +6.599 | +0.188 | 0 | 0 | 21.6 |
-| acf_vnu | 2229 x 2229 | 202,276 | 53.2 | +5.566 | +0.240 | +7.676 | +0.185 | 0 | 0 | 5.7 |
-| acf_mem | 3900 x 3900 | 635,844 | 69.2 | +1.041 | +0.265 | +5.723 | +0.148 | 0 | 0 | 49.9 |
+| acf_regs | 832 x 832 | 21,513 | 50.9 | +3.456 | +0.272 | +5.210 | +0.189 | 0 | 0 | 0.9 |
+| acf_jobq | 702 x 702 | 16,576 | 50.7 | +3.833 | +0.258 | +5.101 | +0.193 | 0 | 0 | 0.7 |
+| acf_soft | 627 x 627 | 13,621 | 51.5 | +4.615 | +0.239 | +5.430 | +0.191 | 0 | 0 | 0.6 |
+| acf_enc | 489 x 489 | 7,455 | 47.0 | +6.062 | +0.255 | +7.841 | +0.193 | 0 | 0 | 0.5 |
+| acf_syn | 580 x 580 | 10,096 | 48.7 | +8.124 | +0.248 | +8.726 | +0.192 | 0 | 0 | 0.7 |
+| acf_out | 992 x 992 | 29,535 | 48.0 | +3.391 | +0.276 | +4.917 | +0.190 | 0 | 0 | 1.4 |
+| acf_mlgd | 1163 x 1163 | 42,929 | 49.9 | +5.227 | +0.258 | +5.685 | +0.184 | 0 | 0 | 1.8 |
+| acf_line | 1518 x 1518 | 92,111 | 54.4 | +6.179 | +0.324 | +8.283 | +0.174 | 0 | 0 | 3.2 |
+| acf_bund | 3351 x 3351 | 242,449 | 30.8 | +1.613 | +0.401 | +6.089 | +0.182 | 0 | 0 | 10.3 |
+| acf_vnu | 2583 x 2583 | 289,443 | 51.2 | +5.661 | +0.220 | +7.736 | +0.158 | 0 | 0 | 10.0 |
+| acf_mem | 4240 x 4240 | 764,494 | 69.2 | +0.961 | +0.410 | +5.697 | +0.156 | 0 | 0 | 36.8 |
 
-acf_mem's clock tree has 2.05 ns of skew after routing and its hold repair inserts 82,248 buffers (72,432 after the
-clock tree and 9,816 after global route). As in the last release the skew lies between the nine macro clock pins, which are reached
-first, and the ring flip-flops, and the hold buffers come from the 0.2 ns margin on ring shifts between neighbouring
-flip-flops. The last release's attempt with the flow's clock-tree variables for acf_mem alone gave no less skew, so
-the configuration keeps its settings.
+acf_mem's clock tree has 2.04 ns of skew after routing and its hold repair inserts 98,752 buffers (92,344 after the
+clock tree and 6,408 after global route). As in the last release the skew lies between the macro clock pins, which
+are reached first, and the ring flip-flops, and the hold buffers come from the 0.2 ns margin on ring shifts between
+neighbouring flip-flops. Its worst setup paths run from the unit's inputs (`line_msg.valid`) into the message ring
+slots, through hold delay cells that pad the 0.4 ns minimum input delay against the ring flip-flops' late clock.
+acf_bund's worst path has the same form. The last release's attempt with the flow's clock-tree variables for
+acf_mem alone gave no less skew, so the configuration keeps its settings.
 
 The whole `acf_top` was taken at full size with its macros through placement, clock tree and global route
-(`make pnr-top`), and timed on the global routes at both corners, on the final RTL. It had 1,174,479 cells after
-global route, 8,150 of them hold buffers, on a 6,263 um square die at 44.8% utilisation, and the flow took 33 minutes
-after synthesis on a machine loaded by CI (19 minutes on the RTL before the tracker's lint rewrite, which gave the
-same cells and slacks). Nothing fails. Its global route leaves 11 gcell edges one track over their adjusted capacity, each with
-free tracks. Its worst paths:
+(`make pnr-top`), and timed on the global routes at both corners, on the final RTL. It had 1,391,952 cells after
+global route, on a 6,807 um square die at 44.2% utilisation, with 91,667 hold buffers after the clock tree and
+9,322 after global route, and the flow took 45 minutes after synthesis on a machine loaded by CI. Nothing fails,
+and 12 antenna violations were repaired with diodes. Its global route leaves 16 gcell edges one track over their
+adjusted capacity, each with free tracks. Its worst paths:
 
 | Corner and check | Path | Slack |
 |---|---|---|
-| slow, setup | `u_regs.target_word[1]` to `pslverr` | +0.682 ns |
-| slow, setup | `rst_n` to the ingress's pass state | +0.697 ns |
-| slow, setup | `rst_n` to `read_offset[32]` | +0.806 ns |
-| slow, hold | message ring slot of context 2 to a later slot | +0.396 ns |
-| fast, setup | `rst_n` to `pslverr` | +3.758 ns |
-| fast, hold | working LLR ring slot of context 0 to a later slot | +0.198 ns |
+| slow, setup | `u_regs.target_slot[2]` to `pslverr` | +0.673 ns |
+| slow, setup | `u_jobq.u_order.done_valid` to an address pin of read buffer bank 0 | +0.699 ns |
+| slow, setup | `rst_n` to `m_axis_tvalid` | +0.789 ns |
+| slow, hold | message ring slot of context 0 to a later slot | +0.300 ns |
+| fast, setup | `rst_n` to `m_axis_tvalid` | +3.783 ns |
+| fast, hold | message ring slot of context 0 to a later slot | +0.198 ns |
 
 ## Netlist checks
 
@@ -249,21 +250,20 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 
 | Unit | Cells | Result | Time (s) |
 |---|---|---|---|
-| acf_regs | 21,586 | equal | 28 |
-| acf_jobq | 15,897 | equal | 11 |
-| acf_soft | 13,361 | equal | 11 |
-| acf_enc | 7,455 | equal | 10 |
-| acf_syn | 10,096 | equal | 6 |
-| acf_mlgd | 42,928 | equal | 335 |
-| acf_out | 29,563 | equal, the 96 code bits of the offsets and the 64 port bits each a flip-flop of its own | 50 |
-| acf_line | 60,536 | equal | 39 |
-| acf_bund | 213,533 | equal | 251 |
-| acf_vnu | 201,251 | equal, proved directly | 132 |
-| acf_mem | 635,710 | equal | 1,285 |
+| acf_regs | 21,513 | equal | 26 |
+| acf_jobq | 16,576 | equal | 12 |
+| acf_soft | 13,621 | equal | 16 |
+| acf_enc | 7,455 | equal | 17 |
+| acf_syn | 10,096 | equal | 7 |
+| acf_mlgd | 42,928 | equal | 360 |
+| acf_out | 29,529 | equal, the 96 code bits of the offsets and the 64 port bits each a flip-flop of its own | 59 |
+| acf_line | 91,582 | equal | 203 |
+| acf_bund | 239,486 | equal | 104 |
+| acf_vnu | 286,616 | equal, proved directly | 366 |
+| acf_mem | 764,360 | equal | 153 |
 
-The times were taken on a machine shared with other work. acf_out was proved against the final RTL, and the other
-seven changed units against the RTL before the tracker's lint rewrite, which none of them contains. The routed
-acf_out keeps the offsets' protection: each of the 96 stored code bits and each of the 64 port bits is a flip-flop of
+The times were taken on a machine shared with other work, every unit against the final RTL, and none needed the
+two-step proof. acf_out keeps the offsets' protection: each of the 96 stored code bits and each of the 64 port bits is a flip-flop of
 its own, found by their names among the netlist's flip-flops, and a keep attribute stops synthesis from joining the
 code's data bits with the port register that loads the same value. The gate-level runs below used a netlist
 that `make synth` made from the RTL with table mode. The synthesized netlist of the whole block passes
@@ -290,10 +290,10 @@ None of these is data corruption or a hang.
 | Issue | Reason |
 |---|---|
 | The iterative figure at `CONTEXTS` = 2 (360.2 cycles per codeword against 400) rests on the present timing of the bit phase and the load. The bit update's sixth stage alone took it from 362.2 to 396.4, and it came back to 360.2 only when the context table took a phase's done into readiness in its own cycle. | With two contexts the two jobs end close together, and the second context waits for the shared channel ring, which turns round in its first line phase and a load, about 145 cycles. The non-speculative first line phase of the loaded job then keeps the two contexts in step. A second channel ring, or a second loaded job waiting, would remove the wait. Any change to the bit path or the loader must be checked with `make iterative-throughput`. |
-| The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 11 gcell edges one track over their adjusted capacity. | Detailed routing of 1.2 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
+| The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 16 gcell edges one track over their adjusted capacity. | Detailed routing of 1.4 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
-| Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.148 ns (acf_mem). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.05 ns of clock skew lies between the macros and the flip-flops. acf_vnu's slow-corner hold, under the margin in the last release, is +0.240 ns after its new layout. |
-| Before repair, with ideal clocks, the worst paths of the synthesized block are still negative: the bit update's tau products (`tau8_q` to `terms_q` of acf_vnu, -1.064 ns), acf_jobq's soft flags into a job's outcome (-0.367 ns) and a TRACK_BOUND write from the APB pins into the tracker's stored offsets (-0.341 ns). The estimate with wires and repair has +0.030 ns for the block, and every unit laid out alone has more than +2.9 ns at the slow corner. | The tau path has the same RTL as in the last release, where the same synthesis gave it -0.672 ns, so its figure moves with the rest of the block. A bound write must clamp every offset at the edge where the bound changes, so its path starts at PSEL and PENABLE. The tracker compares every candidate with both the held and the written bound, and the write only picks the outcome, but the path still closes only through upsizing. |
+| Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.156 ns (acf_mem). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.04 ns of clock skew lies between the macros and the flip-flops. acf_vnu's fast-corner hold is +0.158 ns after its new layout (+0.185 ns before table mode). |
+| Before repair, with ideal clocks, the worst path of the synthesized block is -1.948 ns, longer than the last release's -1.064 ns: acf_jobq's soft flags into the soft scheduler's state (34 cells), then acf_regs's slot decode into the staging profiles (-0.638 ns) and `pslverr` (-0.144 ns). The synthesis estimate with wires and repair misses the clock by 0.894 ns on `rst_n` into acf_regs's commit counters, where the last release's estimate had +0.030 ns. No attempt at either was made in this release. | The flag path has moved between -1.083 and +4.82 ns over the last releases with little change to its RTL, and table mode changed only its record fields. The reset path is +0.455 ns with ideal clocks, and the estimate takes the reset net through six inverter levels before any logic. acf_jobq laid out alone has +3.833 ns, acf_regs +3.456 ns, and the whole block through global route +0.673 ns at the slow corner, with the reset paths at +0.789 ns. A register stage on the flag path, or a buffered copy of the reset for acf_regs, would be the fix. |
 | acf_bund is laid out alone at 31% utilisation. | Its 26,355 interface pins, 3,900 more than before table mode, need a die that large (3,351 um). This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
