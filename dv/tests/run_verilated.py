@@ -16,7 +16,7 @@ CASES_DONE = "cases.done"
 CASES_FAILED = "cases.failed"
 
 # A unit bench's build takes several minutes on a loaded machine
-BUILD_TIMEOUT = 1800
+BUILD_TIMEOUT = 3600
 
 
 def demands_property(test):
@@ -48,7 +48,10 @@ def build_unit(test, obj_root, verilator, jobs, timeout):
     bench = ROOT / test["lists"][0]
     obj = obj_root / bench.stem
     obj.mkdir(parents=True, exist_ok=True)
+    # -O1 as for the top-level build: the table-mode lookups of the line and bit update benches take
+    # -Os past the build time-out on a loaded machine
     command = [verilator, "--binary", "--timing", "--assert", "--coverage-user", "-Wno-fatal", "-j", str(jobs),
+               "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O1",
                "--top-module", test["top"], "-Mdir", str(obj), "-F", bench.name]
     with open(obj / "build.log", "w") as log:
         try:
