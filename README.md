@@ -1,4 +1,4 @@
-# Acanthus-FEC 1.3
+# Acanthus-FEC 1.4
 
 Acanthus-FEC is a codec for the two-fold Euclidean-geometry cyclic codes (63,45), (255,191) and (1023,813), written in
 SystemVerilog for the read path of a NAND mass-memory controller. One instance serves one flash channel on a single
@@ -155,8 +155,8 @@ OpenROAD-flow-scripts.
 | Slack of the worst paths before repair, whole block, ideal clocks | no path longer than in the last release (-1.064 ns) | not met: acf_jobq's soft flags into the soft scheduler's state (`u_jobq.u_soft.u_flags.flags[26]` to `soft_state[0]`, -1.948 ns over 34 cells), acf_regs's slot decode into the staging profiles (-0.638 ns) and `pslverr` (-0.144 ns). The bit update's tau products, the worst path of the last release, are at +1.504 ns, and the TRACK_BOUND write at +0.054 ns. The estimate with wires and repair misses by 0.894 ns, on `rst_n` into acf_regs's commit counters, whose reset net the estimate takes unbuffered through six inverter levels (+0.455 ns with ideal clocks). Every unit laid out alone and the whole block through global route meet the clock (see the known issues) | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes. This was run on the release before table mode, which it does not contain. The run in the test list (`top_random_long`) now draws half of its profiles in table mode and passes | `make random-long JOBS=10000` |
-| Line and branch coverage of the RTL | at least 90% each | 99.67% of lines (605 of 607) and 98.41% of branches (869 of 883), every cover point reached by a test that demands it, the eight tracker points (a step up and down, a clamp at each bound, a bound lowered below an offset, a stale completion dropped, an offset write meeting an update, a completion with L = 0) by top-level tests, the nine points of phases with no gap by top-level tests and by unit benches, two checker points demanded by the job tracking bench alone (see the known issues) | `make coverage` |
-| Formal properties | proved | 378 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles), the bank-drain tasks and the tracker's task (53: the offsets within the bound, one step per completion, no change without a cause, the port equal to the store, the accumulator and sum ranges, the single-bit correction of the code), covers reached at shallow depths, the restart properties checked from reset only (12 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues | `make formal` |
+| Line and branch coverage of the RTL | at least 90% each | 99.68% of lines (626 of 628) and 98.43% of branches (875 of 889), the table-mode arms of acf_line, acf_bund and acf_vnu all reached, every cover point reached by a test that demands it: the algorithm switches of the line unit, acf_bund, the bit update and the ring controller and the job tracking's table-mode points by the interleaved and AWGN table-mode tests, the table-mode restart by `top_table_parity_between_taps`, the stale mark's points by `top_track_rewrite_live`, and three checker points demanded by unit benches alone (the clamp of t, see the known issues, and two job tracking points) | `make coverage` |
+| Formal properties | proved | 424 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles, and the algorithm of every phase start equal to its job's latched field), the bank-drain tasks and the tracker's task (95: the offsets within the bound, one step per completion in the direction of the sum, the accumulator after every update, the stale rule, the TRACK pulse, no change without a cause, the port equal to the store, the ranges, the single-bit correction of the code), the algorithm across restarts under the other restart assertions (2), covers reached at shallow depths, the restart properties checked from reset only (13 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues. 14 tasks passed in the CI run | `make formal` |
 | Planted faults | every row killed or proved, at most two waived | 102 rows: 86 named tests, 15 proved equivalent, 1 waived (M17). Table mode and the exact stale mark added M103 to M116, ten drawn on their own lines (five in control logic) and four written by hand for the line unit's algorithm select, the clamp of t and the algorithm's way through job tracking. Twelve of them are killed by their tests, and M103 and M104 are proved equivalent. The rows before M103 were not run again on the tree with table mode | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive on the final RTL, lowest setup +0.961 ns (acf_mem) and lowest hold +0.156 ns (acf_mem, fast), see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units on the final RTL | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
@@ -164,19 +164,16 @@ OpenROAD-flow-scripts.
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short`, `track_short` and `table_short` | pass | all pass (10,119, 685, 588, 284, 165 and 540 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short table_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset in both runs, 2,000 idle cycles and then `hard_decode_63` (3,389 cycles checked) or `table_short` (2,540 cycles), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
 
-CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the final tree before the README's last commits
-and gave 526 passed and 0 failed in 2,809 s (47 minutes) of its own wall time on our 8-core machine while the whole
-block's layout ran beside it, against an aim of half an hour. An earlier run, before planted fault M52's proof kept
-the remainder engine's new `check_up` register out of its matching, gave 525 passed and 1 failed (that proof) in
-3,013 s. It prints that wall time before the closing count. The longest lane is the simulation tests, whose longest
-test (`top_soft_abort_interleaved`) alone took 30 minutes there (1,771 s). The package installation before it is not
-counted.
-
-Since that run the seven longest tests have been split into parts, of which the longest took 114 s when run alone, and
-the lanes have been rebalanced (see `dv/tests/README.rst`). CI has not been run since. From the CPU seconds measured
-per test and each lane's work, its wall time on the 8-core machine with nothing beside it is estimated at about 35
-minutes, which is still over the aim, because the run is bound by the total work of its lanes rather than by its
-longest test.
+CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the tree before the README's last commits and gave
+660 passed and 6 failed in 3,788 s (63 minutes) of its own wall time on our 8-core machine, against an aim of half
+an hour. The six failures were planted-fault rows (M03, M11, M72, M73, M78 and M79) whose lines the `ALGORITHM`
+field had moved by one or two, so the runner found their old text gone. The next commit points them at their lines
+with their text unchanged, and each was then killed by its test in a run of those rows alone (6 passed). Every
+simulation test (158), every Verilator run (143), coverage, formal (14 tasks), lint, elaboration and the model's
+checks and tests passed. The longest lane is the planted faults (3,233 s), then the simulation tests (3,227 s). The
+seven longest tests had been split into parts, the longest of which takes under 10 minutes on the loaded machine,
+so the run is now bound by the total work of its lanes rather than by one test, and table mode added 25 tests and
+their Verilator runs. The package installation before it is not counted.
 
 The fixed-point study ran 1,750 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
@@ -317,3 +314,4 @@ None of these is data corruption or a hang.
 | `top_table_max_shortening` allows one word in ten to differ from the floating-point Table I. | At higher error weights 10 to 15% of maximally shortened words decode differently in fixed point from rounding alone, so the test leaves out words where the fixed-point model and the floating-point Table I disagree, counts them and fails above one in ten. None disagreed at the weights it uses. |
 | The proof that every phase start of a restarted job carries its latched algorithm (`make formal`, task `acf_jobq_parity_algorithm`) takes the other restart assertions as assumptions. | Those are the assertions of the `parity` task, whose induction does not close (see above). The `acf_jobq_soft` task proves the algorithm of every phase start without restarts by induction. |
 | The 10,000-job random run (`make random-long JOBS=10000`) was last run on the release before table mode. | It takes hours on our machine. The random run of the test list draws half of its profiles in table mode and passes in every CI run. |
+| CI takes 63 minutes on our 8-core machine (3,788 s), against an aim of half an hour. | The seven longest tests were split and the lanes rebalanced, which removed the 30-minute single test, but table mode added 25 tests, and the Verilator lane runs every top-level test again for coverage. Running only the tests that add coverage or demand a cover point on Verilator would need a coverage study to choose them. One attempt was made. |
