@@ -171,9 +171,9 @@ field had moved by one or two, so the runner found their old text gone. The next
 with their text unchanged, and each was then killed by its test in a run of those rows alone (6 passed). Every
 simulation test (158), every Verilator run (143), coverage, formal (14 tasks), lint, elaboration and the model's
 checks and tests passed. The longest lane is the planted faults (3,233 s), then the simulation tests (3,227 s). The
-seven longest tests had been split into parts, the longest of which takes under 10 minutes on the loaded machine,
-so the run is now bound by the total work of its lanes rather than by one test, and table mode added 25 tests and
-their Verilator runs. The package installation before it is not counted.
+seven longest tests had been split into parts, and the longest test is now `top_table_abort_interleaved_1023`
+(968 s in this run), so the run is bound by the total work of its lanes rather than by one test. Table mode added
+25 tests and their Verilator runs. The package installation before it is not counted.
 
 The fixed-point study ran 1,750 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
