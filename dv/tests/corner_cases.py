@@ -922,7 +922,7 @@ def soft_map3_entries_1023(sc):
 # A few AWGN words of each read count, short enough to run on the synthesized netlist
 def awgn_short(sc):
     points = {(1, False): (2.5, 3.0), (1, True): (2.0, 2.5), (3, False): (2.0, 2.5), (3, True): (1.5, 2.0)}
-    gen_cases.awgn(sc, 0, points, count=8)
+    gen_cases.awgn_counters(sc, 0, points, count=8)
 
 
 # Completions of the two paths

@@ -1308,22 +1308,23 @@ AWGN_SLOTS = (
 )
 
 
-def awgn(sc, code, points, count=300, group=128, half=None):
-    """count one-read and count three-read AWGN words over the eight slots of AWGN_SLOTS, with
-    Eb/N0 drawn per word from points[(reads, hard first)]. half (0 or 1) sends only that half of
-    the words, which are the same as in the whole run."""
+def awgn(sc, code, points, count=300, group=128, half=None, slots=AWGN_SLOTS, algorithm=MINSUM):
+    """count one-read and count three-read AWGN words over the eight slots of slots (AWGN_SLOTS by
+    default) in the given algorithm, with Eb/N0 drawn per word from points[(reads, hard first)].
+    half (0 or 1) sends only that half of the words, which are the same as in the whole run."""
     c = codes.CODES[code]
     sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
     shortenings = (0, odd_shortening(sc, code), int(sc.rng.integers(c.k // 2, c.k - 1)))
-    for slot, (short, policy, _, tau, lam, map1, map3, _) in enumerate(AWGN_SLOTS):
-        sc.profile(slot, code, shortenings[short], policy, kmax=5, tau=tau, lam=lam, map1=map1, map3=map3)
+    for slot, (short, policy, _, tau, lam, map1, map3, _) in enumerate(slots):
+        sc.profile(slot, code, shortenings[short], policy, kmax=5, tau=tau, lam=lam, map1=map1, map3=map3,
+                   algorithm=algorithm)
     sc.wait_idle()
-    plan = [slot for slot in range(len(AWGN_SLOTS)) for _ in range(count // 4)]
+    plan = [slot for slot in range(len(slots)) for _ in range(count // 4)]
     plan = [int(slot) for slot in sc.rng.permutation(plan)]
     tags = Tags()
     results = {1: [], 3: []}
     for index, slot in enumerate(plan):
-        short, policy, reads, _, _, _, _, thresholds = AWGN_SLOTS[slot]
+        short, policy, reads, _, _, _, _, thresholds = slots[slot]
         ebn0 = float(sc.rng.choice(points[reads, bool(policy & HARD)]))
         if half is not None and index * 2 // len(plan) != half:
             sc.skip_awgn_image(code, shortenings[short], ebn0, reads, thresholds)
@@ -1334,8 +1335,14 @@ def awgn(sc, code, points, count=300, group=128, half=None):
         if index % group == group - 1:
             sc.wait_idle()
     sc.wait_idle()
-    for slot in range(len(AWGN_SLOTS)):
+    for slot in range(len(slots)):
         sc.read_counters(slot)
+    return results
+
+
+def awgn_counters(sc, code, points, count=300, half=None):
+    """The min-sum AWGN words, then clears of single histogram bins"""
+    results = awgn(sc, code, points, count=count, half=half)
     # A write clears its own bin only
     for slot, index in ((0, 1), (4, 5)):
         sc.write(k.histogram_addr(slot, index), 0xFFFF_FFFF)
@@ -1347,7 +1354,7 @@ def awgn(sc, code, points, count=300, group=128, half=None):
 
 @test
 def awgn_63(sc):
-    awgn(sc, 0, {(1, False): (2.5, 3.0), (1, True): (2.0, 2.5), (3, False): (2.0, 2.5), (3, True): (1.5, 2.0)})
+    awgn_counters(sc, 0, {(1, False): (2.5, 3.0), (1, True): (2.0, 2.5), (3, False): (2.0, 2.5), (3, True): (1.5, 2.0)})
 
 
 AWGN_POINTS_255 = {(1, False): (3.5, 4.0), (1, True): (3.0, 3.5), (3, False): (3.0, 3.5), (3, True): (2.5, 3.0)}
@@ -1357,22 +1364,22 @@ AWGN_POINTS_1023 = {(1, False): (4.0, 4.5), (1, True): (4.0, 4.25), (3, False): 
 # The (255,191) and (1023,813) runs are sent in two halves, one test each
 @test
 def awgn_255_first_half(sc):
-    awgn(sc, 1, AWGN_POINTS_255, half=0)
+    awgn_counters(sc, 1, AWGN_POINTS_255, half=0)
 
 
 @test
 def awgn_255_second_half(sc):
-    awgn(sc, 1, AWGN_POINTS_255, half=1)
+    awgn_counters(sc, 1, AWGN_POINTS_255, half=1)
 
 
 @test
 def awgn_1023_first_half(sc):
-    awgn(sc, 2, AWGN_POINTS_1023, half=0)
+    awgn_counters(sc, 2, AWGN_POINTS_1023, half=0)
 
 
 @test
 def awgn_1023_second_half(sc):
-    awgn(sc, 2, AWGN_POINTS_1023, half=1)
+    awgn_counters(sc, 2, AWGN_POINTS_1023, half=1)
 
 
 def iterative_run(sc, contexts, limit, count=200):

@@ -14,7 +14,8 @@ from acftxn.scenario import Image, Job
 from context_cases import heavy_word, kmax_word, read_counters
 from corner_cases import (RESET_MAP1, RESET_MAP3, _random_soft_job, _soft_layout, awgn_accept, expect, ok_at_load,
                           require, reset_profile_image, shortening_set, three_read_image)
-from gen_cases import HARD, HIGH_FIRST, LOW_FIRST, MINSUM, SOFT1, SOFT3, TABLE, Tags, odd_shortening, print_mix, t_max
+from gen_cases import (HARD, HIGH_FIRST, LOW_FIRST, MINSUM, SOFT1, SOFT3, TABLE, Tags, awgn, odd_shortening, print_mix,
+                       t_max)
 from parity_cases import (LARGE, MEDIUM, SMALL, failing, in_turn, index_of, iterating, pair_contexts, quiet,
                           timed_sweep, word)
 from tracking_cases import DriftSlot, drift_demands, drift_run
@@ -66,34 +67,9 @@ TABLE_AWGN_SLOTS = (
 )
 
 
-def table_awgn(sc, code, points, count=300, group=128, half=None):
-    """count one-read and count three-read AWGN words in table mode over the eight slots, with Eb/N0
-    drawn per word from points[(reads, hard first)]. half (0 or 1) sends only that half of the
-    words, which are the same as in the whole run."""
-    c = codes.CODES[code]
-    sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
-    shortenings = (0, odd_shortening(sc, code), int(sc.rng.integers(c.k // 2, c.k - 1)))
-    for slot, (short, policy, _, tau, lam, map1, map3, _) in enumerate(TABLE_AWGN_SLOTS):
-        profile(sc, slot, code, shortenings[short], policy, kmax=5, tau=tau, lam=lam, map1=map1, map3=map3)
-    sc.wait_idle()
-    plan = [slot for slot in range(len(TABLE_AWGN_SLOTS)) for _ in range(count // 4)]
-    plan = [int(slot) for slot in sc.rng.permutation(plan)]
-    tags = Tags()
-    results = {1: [], 3: []}
-    for index, slot in enumerate(plan):
-        short, policy, reads, _, _, _, _, thresholds = TABLE_AWGN_SLOTS[slot]
-        ebn0 = float(sc.rng.choice(points[reads, bool(policy & HARD)]))
-        if half is not None and index * 2 // len(plan) != half:
-            sc.skip_awgn_image(code, shortenings[short], ebn0, reads, thresholds)
-            continue
-        image = sc.awgn_image(code, shortenings[short], ebn0, reads, thresholds)
-        sc.command(tags(), slot, reads=reads, image=image)
-        results[reads].append(sc.predict(slot, image, reads))
-        if index % group == group - 1:
-            sc.wait_idle()
-    sc.wait_idle()
-    for slot in range(len(TABLE_AWGN_SLOTS)):
-        sc.read_counters(slot)
+def table_awgn(sc, code, points, half=None):
+    """The AWGN words of the min-sum tests in table mode, over the slots of TABLE_AWGN_SLOTS"""
+    results = awgn(sc, code, points, half=half, slots=TABLE_AWGN_SLOTS, algorithm=TABLE)
     print_mix(sc.name, "one read", results[1])
     print_mix(sc.name, "three reads", results[3])
 
