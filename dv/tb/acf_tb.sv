@@ -44,6 +44,7 @@ module acf_tb;
   localparam int STEP_TIMED_WRITE = 'h23;
   localparam int STEP_CHECK_STEPS = 'h24;
   localparam int STEP_FORCE_LLR = 'h25;
+  localparam int STEP_RESTART_COST = 'h26;
   localparam int STEP_END = 'hFF;
 
   // Input windows of the commit measurement
@@ -689,6 +690,65 @@ module acf_tb;
             "lone latency of %0d cycles under %s at Kmax %0d is over %0d", cycles, name, kmax, limit
             ));
     end
+  endfunction
+
+  // Cycles that one restart added to a lone job, against a lone job of the same word without the
+  // error. A restart repeats the stage start, the load and the phases, so it costs at most the
+  // clean job's latency, which holds the whole stage and its output. An error found by phase p
+  // (2i - 1 the line phase of iteration i, 2i its bit phase) runs p - 1 phases of at least S groups
+  // more than one found by the first line phase, and two fewer than one found by phase p + 2, so
+  // the window tells p from its neighbours of the same kind.
+  function automatic void restart_cost(input int clean, input int upset, input int first,
+                                       input int phase, input int groups);
+    longint clean_cycles;
+    longint cycles;
+    longint cost;
+    longint first_cost;
+    longint least;
+    longint later;
+    string  name;
+    for (int index = 0; index < 3; index++) begin
+      int job = index == 0 ? clean : index == 1 ? upset : first;
+      if (job == NONE) continue;
+      if (!(u_sb.s_completed[job] && u_sb.s_closed[job])) begin
+        fail($sformatf("restart cost: job %0d has not completed", job));
+        return;
+      end
+    end
+    clean_cycles = u_sb.s_complete_cycle[clean] - u_sb.s_close_cycle[clean];
+    cycles = u_sb.s_complete_cycle[upset] - u_sb.s_close_cycle[upset];
+    cost = cycles - clean_cycles;
+    name = phase % 2 != 0 ? $sformatf("line%0d", (phase + 1) / 2) : $sformatf("bit%0d", phase / 2);
+    least = longint'(groups);
+    later = clean_cycles + 1;
+    if (first != NONE) begin
+      first_cost = u_sb.s_complete_cycle[first] - u_sb.s_close_cycle[first] - clean_cycles;
+      least = first_cost + longint'(phase - 1) * longint'(groups);
+      later = first_cost + longint'(phase + 1) * longint'(groups);
+    end
+    $display("RESTART_COST found_by=%s cycles=%0d latency=%0d clean=%0d least=%0d", name, cost,
+             cycles, clean_cycles, least);
+    check(u_sb.s_restarts[clean] == 0, $sformatf(
+          "restart cost: the clean job %0d made %0d restarts", clean, u_sb.s_restarts[clean]));
+    check(u_sb.s_restarts[upset] == 1, $sformatf(
+          "restart cost: job %0d made %0d restarts, not 1", upset, u_sb.s_restarts[upset]));
+    if (first != NONE) begin
+      check(u_sb.s_restarts[first] == 1, $sformatf(
+            "restart cost: job %0d made %0d restarts, not 1", first, u_sb.s_restarts[first]));
+    end
+    check(cost <= clean_cycles, $sformatf(
+          "restart cost of %0d cycles (%s) is over the %0d cycles of the job without the error",
+          cost,
+          name,
+          clean_cycles
+          ));
+    check(cost >= least && cost < later, $sformatf(
+          "restart cost of %0d cycles does not place the error in %s (%0d to %0d cycles)",
+          cost,
+          name,
+          least,
+          later - 1
+          ));
   endfunction
 
   // Average completion spacing over the jobs first to last, which all run the same count of
@@ -1376,6 +1436,7 @@ module acf_tb;
       end
       STEP_LATENCY: lone_latency(a, b, c, d, e);
       STEP_ITERATIVE_THROUGHPUT: iterative_throughput(a, b, c, d, e);
+      STEP_RESTART_COST: restart_cost(a, b, c, d, e);
       STEP_POLL: do_poll(a, b, c, d, e);
       STEP_STATE_INJECT_AT: do_state_inject_at(a, b, c, d);
       STEP_WRITE_AT: do_write_at(a, b, c, d, e);

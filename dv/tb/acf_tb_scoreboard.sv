@@ -204,6 +204,7 @@ module acf_tb_scoreboard #(
   longint s_present_cycle[MAX_JOBS];
   longint s_complete_cycle[MAX_JOBS];
   int s_iterations[MAX_JOBS];
+  int s_restarts[MAX_JOBS];
   int s_bank[MAX_JOBS];
   int s_gen[MAX_JOBS];
   logic s_offset_taken[MAX_JOBS];
@@ -1512,6 +1513,7 @@ module acf_tb_scoreboard #(
     u_tracker.complete(job, slot, e.status == OK && e.stage != STAGE_NONE, e.limit, e.corrected,
                        e.up);
     s_iterations[job] = int'(cpl_iterations);
+    s_restarts[job]   = int'(cpl_restarts);
     if (int'(cpl_status) < 8) tally_status[cpl_status]++;
     tally_restarts += int'(cpl_restarts);
     if (has_data(int'(cpl_status))) tally_stage[cpl_stage]++;

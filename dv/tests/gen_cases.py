@@ -45,8 +45,8 @@ class Builder(acftxn.Scenario):
 
     Tests here and in corner_cases.py (``CASES = {name: function(sc)}``) get a Builder. Besides
     the steps of acftxn.Scenario (command, item, passes, send, wait_cmd, wait_cpl, wait_idle,
-    wait_input, delay, knobs, write, read, commit, inject, abort, the timed steps, latency and
-    iterative_throughput) it offers:
+    wait_input, delay, knobs, write, read, commit, inject, abort, the timed steps, latency,
+    restart_cost and iterative_throughput) it offers:
 
     info(count), codeword(code, shortening, info=None)
         Random information bits, and the codeword of given or random information.

@@ -33,6 +33,7 @@ JOB_ARGS = {
     op.WRITE_AT: (3,),
     op.FORCE_OFFSET: (4,),
     op.TIMED_WRITE: (3,),
+    op.RESTART_COST: (1, 2, 3),
 }
 ITEM_ARGS = {op.SEND: (1, 2), op.RESET: (5,), op.STRAY_SYNC: (3,)}
 PLAIN_STEPS = {

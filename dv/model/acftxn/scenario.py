@@ -5,6 +5,8 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
+from acfmodel import codes
+
 from . import constants as k
 from . import parity
 from . import script as op
@@ -20,6 +22,9 @@ ABORT_MAYBE = 2
 INVALID_NONE = 0
 INVALID_COMMAND = 1
 INVALID_TAG = 2
+
+# Positions (or lines) of one group of the iterative path
+GROUP_LANES = 16
 
 
 @dataclass
@@ -889,6 +894,26 @@ class Scenario(Tracking):
             raise ScenarioError("kmax is 1 to 8")
         self.steps.append([op.LATENCY, job.index, policy, kmax, limit, 0])
 
+    def restart_cost(self, clean, upset, phase, first=None):
+        """Print the cycles that a restart added to the lone job upset, against the lone job clean
+        with the same word and no error, and fail above the clean job's latency. phase is the phase
+        of the attempt that found the error, 2i - 1 for the line phase of iteration i and 2i for
+        its bit phase. first is a job whose error the first line phase found. Against it the
+        testbench also checks that the cost fits phase rather than a phase of the same kind an
+        iteration earlier or later."""
+        if (first is None) != (phase == 1):
+            raise ScenarioError("a cost after the first line phase is placed against one found there")
+        jobs = (clean, upset) if first is None else (clean, upset, first)
+        gens = {gen for job in jobs for gen in job.candidates}
+        if len(gens) != 1:
+            raise ScenarioError("the jobs of a restart cost must decode under one profile version")
+        profile = self.gens[gens.pop()]
+        if not 1 <= phase <= 2 * profile.kmax:
+            raise ScenarioError(f"phase {phase} is not a phase of an attempt at Kmax {profile.kmax}")
+        groups = (codes.CODES[profile.code].n + 1) // GROUP_LANES
+        self.steps.append([op.RESTART_COST, clean.index, upset.index, op.NO_JOB if first is None else first.index,
+                           phase, groups])
+
     def iterative_throughput(self, first, last, iterations, limit):
         """Print the average completion spacing of jobs first to last with the CONTEXTS value,
         check that each ran the given iterations, and fail above limit cycles per codeword."""
@@ -1211,7 +1236,8 @@ class Scenario(Tracking):
     def state_inject_at(self, job, event, offset, store, context, index, mode=parity.AT_ONCE):
         """Have the testbench start a STATE_INJECT write offset cycles after an event of job
         (AFTER_CLOSE, AFTER_OUTPUT or AFTER_COMPLETION), so that it acts one cycle later; the outcome
-        is left open with state_maybe."""
+        is left open with state_maybe, or named with state_hit where the test knows which write of
+        the job takes a next-write injection."""
         value = parity.inject_word(store, context, index, mode)
         if parity.inject_refused(value, 0xF):
             raise ScenarioError("a timed injection must be accepted")
@@ -1223,9 +1249,11 @@ class Scenario(Tracking):
         return parity.Injection(store, context, index, mode, value)
 
     def state_hit(self, job, injection, context=None):
-        """The job's next attempt takes a next-write injection armed while its context was idle.
-        context is the context that the attempt's first line phase binds. An error in the
-        channel ring is reported with it, and for the other stores it must be the injection's."""
+        """The job's next attempt takes a next-write injection armed while its context was idle, or
+        timed so that a later write of that attempt takes it, where the store's next read is of the
+        same phase kind. context is the context that the attempt's first line phase binds. An error
+        in the channel ring is reported with it, and for the other stores it must be the
+        injection's."""
         if injection is None or injection.mode != parity.NEXT_WRITE:
             raise ScenarioError("state_hit takes an accepted next-write injection")
         if job.state_flips:
