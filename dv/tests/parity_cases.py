@@ -540,6 +540,62 @@ def parity_restart_latency(sc):
     sc.read_state(0)
 
 
+# Phases of an attempt, as restart_cost counts them
+def line_phase(iteration):
+    return 2 * iteration - 1
+
+
+def bit_phase(iteration):
+    return 2 * iteration
+
+
+# Offsets from the last beat of a lone (1023,813) job of the next-write injections that later phases
+# take. Positions and lines 0 to 15 form the last group of a phase, so the bit phase of iteration i
+# writes such a working LLR, and its line phase such a message, one iteration (144 cycles) after
+# iteration i - 1 did. Each offset sits near the middle of its window, which runs from about 205 to
+# 355 cycles for the second bit phase and from about 565 to 715 for the fifth line phase.
+LLR_BY_SECOND_BIT_PHASE = 290
+MESSAGE_BY_FIFTH_LINE_PHASE = 650
+
+
+# The cost of one restart on a lone (1023,813) codeword at Kmax 5 that decodes OK at its fifth
+# iteration, beside the same word without an error. The channel ring error is found by the first
+# line phase. A working LLR that the second bit phase writes is found by the line phase of
+# iteration 3, and a message that the fifth line phase writes by the bit phase of iteration 5,
+# whose syndrome is zero.
+def parity_restart_cost(sc):
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0)
+    sc.profile(0, LARGE, 0, SOFT1, kmax=5, map1=RESET_MAP1)
+    tags = Tags()
+    quiet(sc)
+    image, _ = sc.pick_awgn(0, LARGE, 0, 4.0, lambda r: r.status == OK and r.iterations == 5)
+    clean = sc.command(tags(), 0, image=image)
+    sc.wait_idle()
+    sc.latency(clean, SOFT1, 5, 1000)
+
+    quiet(sc)
+    injection = sc.state_inject(parity.CHAN, 0, index_of(sc, parity.CHAN, LARGE), parity.NEXT_WRITE)
+    first = sc.command(tags(), 0, image=image)
+    require(lone_context(first) == 0, "a lone job decodes in context 0")
+    sc.state_hit(first, injection, context=0)
+    sc.wait_idle()
+    sc.latency(first, SOFT1, 5)
+    sc.restart_cost(clean, first, line_phase(1))
+
+    for store, offset, phase in ((parity.LLR, LLR_BY_SECOND_BIT_PHASE, line_phase(3)),
+                                 (parity.MSG, MESSAGE_BY_FIFTH_LINE_PHASE, bit_phase(5))):
+        quiet(sc)
+        job = sc.command(tags(), 0, image=image)
+        injection = sc.state_inject_at(job, parity.AFTER_CLOSE, offset, store, 0, int(sc.rng.integers(0, 16)),
+                                       mode=parity.NEXT_WRITE)
+        sc.state_hit(job, injection)
+        sc.wait_idle()
+        sc.latency(job, SOFT1, 5)
+        sc.restart_cost(clean, job, phase, first)
+    quiet(sc)
+    sc.read_state(0)
+
+
 # A short restart for the synthesized netlist: one (63,45) word whose channel ring word is flipped
 def parity_restart_short(sc):
     tags = setup(sc)
@@ -573,6 +629,7 @@ CASES = {
     "parity_four_in_flight": parity_four_in_flight,
     "parity_registers": parity_registers,
     "parity_restart_latency": parity_restart_latency,
+    "parity_restart_cost": parity_restart_cost,
     "parity_restart_short": parity_restart_short,
 }
 
