@@ -1330,3 +1330,6 @@ The requirements ask for 400 cycles per codeword with two codewords interleaved.
 ``CONTEXTS`` = 2, where two codewords iterate while the next one is loaded in the channel ring. The figure of
 340 cycles with three contexts is the design's own target. The iterative and lone figures hold for min-sum and
 for table mode alike, since both algorithms take the same phases at the same rate.
+
+Every figure is for jobs without a state parity error. A restart repeats the job's soft stage from its load (see
+Attempts and restarts), so a restarted job takes longer than a lone codeword's figure, by up to one soft stage.

@@ -145,7 +145,7 @@ OpenROAD-flow-scripts.
 | Fixed-point loss of table mode against the float Table I at FER 1e-2, (255,191), lambda 5/8, 5 iterations | at most 0.15 dB | 0.033 dB | `make fixed-point-study` |
 | The same on (1023,813), lambda 6/8 | at most 0.15 dB | 0.054 dB | `make fixed-point-study` |
 | Cost of one restart on a lone (1023,813) codeword at Kmax 5 that decodes OK at its fifth iteration, against the same word without the error, for an error found by the first line phase (channel ring), the line phase of iteration 3 (working LLR ring) and the bit phase of iteration 5 (line message ring) (reported beside the targets) | no target. The test fails above the latency without the error, which a restart stays within because it repeats the stage start, the load and the phases | 155 / 443 / 803 cycles (988 / 1,276 / 1,636 cycles from the last input beat against 833 without the error), each job OK with one restart and the model's data. A word that fails all five iterations gives the same 155 cycles for the first line phase (`top_parity_restart_latency`) | `make sim-test TESTS=top_parity_restart_cost` |
-| State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts | data equal to the model and the restart count, status and error counters the interface specification allows | all 22 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values | `make sim-test GROUP=top` (the `top_parity_*` tests) |
+| State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts | data equal to the model and the restart count, status and error counters the interface specification allows | all 24 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values | `make sim-test GROUP=top` (the `top_parity_*` tests) |
 | Flip-flops, cells and area of the third context, whole block at the slow corner | | +25,439 flip-flops, +118,187 cells, +2.10 mm2 against state parity's release | `make synth` |
 | Flip-flops, cells and area of the bit update's term-stage register, the launchers' changes and the tail record's late write, whole block at the slow corner | | +3,721 flip-flops, +13,128 cells, +0.29 mm2 (149,195 flip-flops, 923,094 cells, 15.39 mm2) | `make synth` |
 | Flip-flops and cells of the tracker in acf_out alone (offsets with their code bits, the port register, accumulators, write bits and the completion event) | a few hundred flip-flops (the design's plan) | 305 flip-flops, 4,327 cells | `make synth-unit UNIT=acf_out_track` |
@@ -306,7 +306,6 @@ None of these is data corruption or a hang.
 | Review finding 25 asks for a restart when a working LLR slot is upset after its last line tap. The design completes such a job with no error and no restart. | The bit update reads no old working LLR, so the upset word is rewritten unread and the result is correct. `top_parity_llr_after_taps` checks exactly that. |
 | The review's parked context after a held speculative error on (63,45) is not reproduced at the top level. | The bit phase's verdict comes two cycles after its done, before any report of the speculative line phase after it, so no error is held there. The release of a parked corrupt job is tested through at-once flips of bundle totals (`top_context_parked_parity`) and proved in the formal `soft` task. |
 | The cost of a restart is measured on a lone (1023,813) codeword in min-sum mode only, for errors found by the first line phase, the line phase of iteration 3 and the bit phase of iteration 5. | Between these the cost grows by 72 cycles a phase, and the last bit phase costs 803 cycles, 30 under the 833 of the whole run without the error. The test's bound of 833 assumes that the restart's wait for the corrupt attempt's last results and its second bank read take no longer than the 26 output beats and the completion of the run without the error, which the interface specification gives no figure for. The two later injections are timed from the last input beat, 50 cycles or more inside their windows, so a change to the load or phase timing can move them into a neighbouring phase, which the test then reports as a failure. |
-| A lone (1023,813) codeword that restarts after an error found later than its first line phase takes more than 1,000 cycles from its last input beat (1,276 for the line phase of iteration 3, 1,636 for the bit phase of iteration 5). | A restart decodes the whole stage again, so only an error found by the first line phase stays under 1,000 (988 cycles). The interface specification's 1,000 cycles for a lone codeword do not say whether they include a restart, and the restart cost is reported beside the targets. |
 | `m_axis_tdata`, `m_axis_tlast`, `m_axis_tuser` and the `cpl_*` fields other than `cpl_valid` come from registers without reset. | They are X after reset until the first job, while their valid signals are low, as the start from X shows. |
 | The (63,45) generator is compared with galois's BCH generator built over the same field as the code (`galois.BCH(63, 45, extension_field=GF)`). | `galois.BCH(63, 45)` on its own picks the primitive polynomial x^6 + x + 1, whose code differs from the one built on galois's default GF(2^6). |
 | Table mode needs map entries on a nat scale of a few nats. A one-read map of +-3 on (1023,813), or +-2 on (255,191), gives every line a sum of F of 63 or more, and every line value and term is then 0, so nothing is corrected. The interface specification says so. | F has 4 fractional bits in 6, so F(12) = 2 where phi(3) is 1.6 steps. The floating-point Table I still corrects such words in part. The reset maps are clear of this, and no test uses such a map. |
