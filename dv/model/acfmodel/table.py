@@ -56,6 +56,16 @@ F.setflags(write=False)
 G.setflags(write=False)
 
 
+def forward(value):
+    """F of a signed working value, its magnitude saturated at 63."""
+    return F[np.minimum(np.abs(value), MAGNITUDE_MAX)]
+
+
+def inverse(phi_sum):
+    """G of a phi sum saturated at 63."""
+    return G[np.minimum(phi_sum, PHI_MAX)]
+
+
 # Fixed point, Table I with the tables
 
 FIXED = DEFAULT_FIXED
@@ -67,10 +77,9 @@ def table_line_phase(code, llr):
     taps = llr[..., code.line_points]
     negative = taps < 0
     sign_product = (negative.sum(axis=-1) & 1).astype(bool)
-    magnitude = np.minimum(np.abs(taps), MAGNITUDE_MAX)
-    phi_taps = F[magnitude]
+    phi_taps = forward(taps)
     phi_sum = phi_taps.sum(axis=-1)
-    min1 = G[np.minimum(phi_sum, PHI_MAX)]
+    min1 = inverse(phi_sum)
     line_value = _signed(sign_product, min1)
     totals = _saturate(_bundle_totals(code, line_value), FIXED.bundle_max)
     return {
@@ -98,10 +107,10 @@ def table_terms(code, lines):
     # t goes negative only when own_phi does not match the line sums (an upset working LLR), and
     # is clamped at 0 there instead of wrapping
     own_phi = lines["own_phi"][..., None]
-    extrinsic = lines["phi_sum"][..., line_of] - own_phi + F[np.minimum(np.abs(super_value), MAGNITUDE_MAX)]
+    extrinsic = lines["phi_sum"][..., line_of] - own_phi + forward(super_value)
     extrinsic = np.maximum(extrinsic, 0)
 
-    magnitude = G[np.minimum(extrinsic, PHI_MAX)]
+    magnitude = inverse(extrinsic)
     negative = lines["sign_product"][..., line_of] ^ lines["own_sign"][..., None] ^ (super_value < 0)
     return negative, magnitude
 
