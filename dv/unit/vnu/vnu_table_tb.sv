@@ -58,22 +58,7 @@ module vnu_table_tb;
   svar_t       svar_data     [$];
   int unsigned svar_base     [$];
 
-  int unsigned checks;
-  int unsigned errors;
-
-  function automatic void note(input bit ok, input string message);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("%s", message);
-    end
-  endfunction
-
-  task automatic expect_word(input int file, input string word);
-    string got;
-    if ($fscanf(file, "%s", got) != 1 || got != word)
-      $fatal(1, "vectors: expected '%s', got '%s'", word, got);
-  endtask
+  `include "vnu_tb_checks.svh"
 
   task automatic read_vectors(input string path);
     int file;
@@ -143,12 +128,7 @@ module vnu_table_tb;
     group.algorithm    = phase.algorithm;
     group.tau8         = SCALE_WIDTH'(phase.tau8);
     group.lambda8      = SCALE_WIDTH'(phase.lambda8);
-    group.step         = STEP_INDEX_WIDTH'(step);
-    group.first        = step == 0;
-    group.last         = step + 1 == code_steps(phase.code);
-    group.group_base   = step_base(phase.code, STEP_INDEX_WIDTH'(step));
-    group.lane_valid   = step_lanes(STEP_INDEX_WIDTH'(step));
-    return group;
+    return with_step(group, phase.code, step);
   endfunction
 
   // A table-mode term below its clamp, t = S - own_phi + F(min(|sigma|, 63)) < 0
@@ -242,44 +222,8 @@ module vnu_table_tb;
              syn_words.valid && syn_words.first == llr.group.first &&
              syn_words.last == llr.group.last && syn_words.raw == syn_words.data,
             $sformatf("%s: step %0d job fields and word framing", phase.name, entry.step));
-        for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-          logic word_bit;
-          word_bit = syn_words.data[LANE_COUNT-1-lane];
-          note(llr.parity[lane] == ^llr.llr[lane], $sformatf(
-               "%s: lane %0d parity %0b with LLR %0d",
-               phase.name,
-               lane,
-               llr.parity[lane],
-               signed'(llr.llr[lane])
-               ));
-          if (llr.group.lane_valid[lane]) begin
-            int unsigned position;
-            int expected;
-            position = llr.group.group_base + lane;
-            expected = llr_data[phase.base+position];
-            note(
-                signed'(llr.llr[lane]) == expected && llr.hard[lane] == (expected < 0) &&
-                 word_bit == (expected < 0),
-                $sformatf(
-                "%s: position %0d LLR %0d hard %0b word bit %0b, expected %0d",
-                phase.name,
-                position,
-                signed'(llr.llr[lane]),
-                llr.hard[lane],
-                word_bit,
-                expected
-                ));
-          end else begin
-            note(llr.llr[lane] == '0 && !llr.hard[lane] && !word_bit, $sformatf(
-                 "%s: masked lane %0d leaves LLR %0d hard %0b word bit %0b",
-                 phase.name,
-                 lane,
-                 signed'(llr.llr[lane]),
-                 llr.hard[lane],
-                 word_bit
-                 ));
-          end
-        end
+        check_lanes(phase.name, llr.group, llr.llr, llr.hard, llr.parity, syn_words.data, llr_data,
+                    phase.base, 1'b1);
         note(syn_words.count == (llr.group.last ? BIT_COUNT_WIDTH'(phase.count) : '0) &&
              syn_words.up == (llr.group.last ? BIT_COUNT_WIDTH'(phase.up) : '0), $sformatf(
              "%s: step %0d count %0d up %0d, expected %0d and %0d",
@@ -378,8 +322,7 @@ module vnu_table_tb;
              phases_checked, table_phases_checked, table_after_minsum, minsum_after_table,
              clamp_groups);
     $display("vnu_table_tb: %0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED vnu_table checks=%0d", checks);
-    else $error("TEST FAILED vnu_table: %0d errors", errors);
+    report("vnu_table");
     $finish;
   end
 

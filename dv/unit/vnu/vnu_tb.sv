@@ -115,20 +115,11 @@ module vnu_tb;
   line_msg_t   msgs_data    [$];
   int          llr_data     [$];
 
-  int unsigned checks;
-  int unsigned errors;
+  `include "vnu_tb_checks.svh"
 
   function automatic void fail(input string message);
     errors++;
     $error("%s", message);
-  endfunction
-
-  function automatic void note(input bit ok, input string message);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("%s", message);
-    end
   endfunction
 
   function automatic int unsigned base_point(code_e code, int unsigned k);
@@ -138,12 +129,6 @@ module vnu_tb;
       default:      return BASE_LINE_1023[k];
     endcase
   endfunction
-
-  task automatic expect_word(input int file, input string word);
-    string got;
-    if ($fscanf(file, "%s", got) != 1 || got != word)
-      $fatal(1, "vectors: expected '%s', got '%s'", word, got);
-  endtask
 
   task automatic read_vectors(input string path);
     int file;
@@ -290,12 +275,7 @@ module vnu_tb;
       group.tau8 = SCALE_WIDTH'(job.tau8);
       group.lambda8 = SCALE_WIDTH'(job.lambda8);
     end
-    group.step = STEP_INDEX_WIDTH'(step);
-    group.first = step == 0;
-    group.last = step + 1 == steps_of(job.code);
-    group.group_base = step_base(job.code, STEP_INDEX_WIDTH'(step));
-    group.lane_valid = step_lanes(STEP_INDEX_WIDTH'(step));
-    return group;
+    return with_step(group, job.code, step);
   endfunction
 
   function automatic int free_index();
@@ -537,37 +517,8 @@ module vnu_tb;
             soft_words.valid && soft_words.first == vnu_llr.group.first &&
              soft_words.last == vnu_llr.group.last && soft_words.raw == soft_words.data,
             $sformatf("%s: step %0d word framing", job.name, llr_step));
-        for (int unsigned lane = 0; lane < LANE_COUNT; lane++) begin
-          logic hard;
-          hard = soft_words.data[LANE_COUNT-1-lane];
-          note(vnu_llr.parity[lane] == ^vnu_llr.llr[lane], $sformatf(
-               "%s: lane %0d parity %0b with LLR %0d",
-               job.name,
-               lane,
-               vnu_llr.parity[lane],
-               signed'(vnu_llr.llr[lane])
-               ));
-          if (vnu_llr.group.lane_valid[lane]) begin
-            int unsigned position;
-            int expected;
-            position = vnu_llr.group.group_base + lane;
-            expected = llr_data[base+position];
-            note(
-                signed'(vnu_llr.llr[lane]) == expected && vnu_llr.hard[lane] == (expected < 0) &&
-                 hard == (expected < 0),
-                $sformatf(
-                "%s: position %0d llr %0d hard %0b word bit %0b, expected %0d",
-                job.name,
-                position,
-                signed'(vnu_llr.llr[lane]),
-                vnu_llr.hard[lane],
-                hard,
-                expected
-                ));
-          end else begin
-            note(!hard, $sformatf("%s: masked lane %0d set in its word", job.name, lane));
-          end
-        end
+        check_lanes(job.name, vnu_llr.group, vnu_llr.llr, vnu_llr.hard, vnu_llr.parity,
+                    soft_words.data, llr_data, base, 1'b0);
         note(soft_words.count == (vnu_llr.group.last ? BIT_COUNT_WIDTH'(phase_count[phase]) : '0),
              $sformatf(
              "%s: step %0d count %0d, expected %0d",
@@ -954,8 +905,7 @@ module vnu_tb;
 
     $display("vnu_tb: %0d jobs, %0d checks, %0d errors", jobs.size() + again.size(), checks,
              errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED vnu checks=%0d", checks);
-    else $error("TEST FAILED vnu: %0d errors", errors);
+    report("vnu");
     $finish;
   end
 
