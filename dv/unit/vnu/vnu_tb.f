@@ -1,3 +1,4 @@
++incdir+../common
 ../../../rtl/pkg/acf_pkg.sv
 ../../../rtl/pkg/acf_code_tables_pkg.sv
 ../../../rtl/pkg/acf_phi_tables_pkg.sv
