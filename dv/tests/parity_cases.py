@@ -4,7 +4,7 @@ from acfmodel import codes
 from acftxn import constants as k
 from acftxn import parity
 from corner_cases import RESET_MAP1, awgn_accept, require
-from gen_cases import HARD, SOFT1, Tags
+from gen_cases import HARD, MINSUM, SOFT1, Tags
 
 OK = k.OK
 LARGE = 2
@@ -379,12 +379,13 @@ def parity_idle_heal(sc):
         sc.read_state(slot)
 
 
-# A working LLR flipped after the last line phase of its job, then flips swept over a lone job
-def parity_llr_after_taps(sc):
+# A working LLR flipped after the last line phase of its job, then flips swept over a lone job.
+# Table mode runs the same scenario with its own map.
+def llr_after_taps(sc, algorithm, map1):
     sc.knobs(in_gap=0, out_stall=5, cpl_stall=5)
     tags = Tags()
-    sc.profile(0, LARGE, 0, SOFT1, kmax=3, map1=RESET_MAP1)
-    sc.profile(1, LARGE, 0, SOFT1, kmax=8, map1=RESET_MAP1)
+    sc.profile(0, LARGE, 0, SOFT1, kmax=3, map1=map1, algorithm=algorithm)
+    sc.profile(1, LARGE, 0, SOFT1, kmax=8, map1=map1, algorithm=algorithm)
     ending = word(sc, 0, LARGE, lambda r: r.iterations == 3, "three iterations")
     heavy = word(sc, 1, LARGE, failing(8), "eight failed iterations")
     later = word(sc, 0, LARGE, iterating(2, 3), "two or three iterations")
@@ -399,8 +400,12 @@ def parity_llr_after_taps(sc):
     quiet(sc)
     sc.read_state(0)
 
-    sc.profile(0, LARGE, 0, SOFT1, kmax=8, map1=RESET_MAP1)
+    sc.profile(0, LARGE, 0, SOFT1, kmax=8, map1=map1, algorithm=algorithm)
     timed_sweep(sc, tags, parity.LLR, range(60, 700, 40))
+
+
+def parity_llr_after_taps(sc):
+    llr_after_taps(sc, MINSUM, RESET_MAP1)
 
 
 # Bundle totals flipped at once while a line phase adds to them

@@ -16,8 +16,7 @@ from corner_cases import (RESET_MAP1, RESET_MAP3, _random_soft_job, _soft_layout
                           require, reset_profile_image, shortening_set, three_read_image)
 from gen_cases import (HARD, HIGH_FIRST, LOW_FIRST, MINSUM, SOFT1, SOFT3, TABLE, Tags, awgn, odd_shortening, print_mix,
                        t_max)
-from parity_cases import (LARGE, MEDIUM, SMALL, failing, in_turn, index_of, iterating, pair_contexts, quiet,
-                          timed_sweep, word)
+from parity_cases import LARGE, MEDIUM, SMALL, in_turn, iterating, llr_after_taps, quiet, timed_sweep, word
 from tracking_cases import DriftSlot, drift_demands, drift_run
 
 # One channel LLR unit is a nat in table mode, so these maps are on that scale. A one-read word at
@@ -458,26 +457,7 @@ def table_abort_interleaved_1023(sc):
 # State parity in table mode. A working LLR flipped after the last line tap of its phase is
 # rewritten by the bit phase, which reads no working LLR, and is never found.
 def table_parity_after_taps(sc):
-    sc.knobs(in_gap=0, out_stall=5, cpl_stall=5)
-    tags = Tags()
-    profile(sc, 0, LARGE, 0, SOFT1, kmax=3, map1=TABLE_MAP1)
-    profile(sc, 1, LARGE, 0, SOFT1, kmax=8, map1=TABLE_MAP1)
-    ending = word(sc, 0, LARGE, lambda r: r.iterations == 3, "three iterations")
-    heavy = word(sc, 1, LARGE, failing(8), "eight failed iterations")
-    later = word(sc, 0, LARGE, iterating(2, 3), "two or three iterations")
-    for _ in range(3):
-        quiet(sc)
-        first = sc.command(tags(), 0, image=ending)
-        second = sc.command(tags(), 1, image=heavy)
-        placed = pair_contexts(first, second)
-        require(placed[0] is first, "the first job decodes in context 0")
-        sc.state_inject_at(first, parity.AFTER_OUTPUT, 1, parity.LLR, 0, index_of(sc, parity.LLR, LARGE))
-        sc.command(tags(), 0, image=later)
-    quiet(sc)
-    sc.read_state(0)
-
-    profile(sc, 0, LARGE, 0, SOFT1, kmax=8, map1=TABLE_MAP1)
-    timed_sweep(sc, tags, parity.LLR, range(60, 700, 40))
+    llr_after_taps(sc, TABLE, TABLE_MAP1)
 
 
 def ring_step(n, position):
