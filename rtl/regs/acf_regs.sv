@@ -415,8 +415,10 @@ module acf_regs
     end
   end
 
+  // The write enables leave rst_n out, so registers without reset and the outputs to other units
+  // take it back
   always_ff @(posedge clk) begin
-    if (abort_write) begin
+    if (rst_n && abort_write) begin
       abort_tag <= request_wdata[TAG_WIDTH-1:0];
     end
   end
@@ -457,7 +459,7 @@ module acf_regs
   end
 
   assign track.bound       = track_bound;
-  assign track.bound_write = bound_write;
+  assign track.bound_write = rst_n && bound_write;
   assign track.bound_value = request_wdata[BOUND_WIDTH-1:0];
 
   // State parity injection, a pulse in the cycle after the access like an abort
@@ -470,7 +472,7 @@ module acf_regs
   end
 
   always_ff @(posedge clk) begin
-    if (state_inject_write) begin
+    if (rst_n && state_inject_write) begin
       inject_at_once     <= !request_wdata[INJECT_MODE_BIT];
       inject_context     <= state_context;
       inject_state_store <= state_store;
@@ -501,7 +503,7 @@ module acf_regs
   assign stat.addr         = request_addr;
   assign stat.wdata        = request_wdata;
   assign stat.strb         = request_strb;
-  assign stat.event_commit = |flip;
+  assign stat.event_commit = |(flip & (commit_pending |{SLOT_COUNT{rst_n}}));
   assign stat.event_drop   = drop;
 
 endmodule

@@ -33,6 +33,7 @@ module acf_regs_apb
 
   localparam int unsigned OUT_RANGE_LSB = $clog2(REG_OUT_BASE);
 
+  logic transfer;
   logic access;
   logic forwarded;
   logic stat_wait_q;
@@ -47,11 +48,14 @@ module acf_regs_apb
     request_strb  <= pstrb;
   end
 
-  // Access phase
-  assign access = rst_n && psel && penable;
+  // Access phase. The local access leaves out rst_n, because every register it updates has a
+  // reset branch that overrides it, and the reset net arrives late after its buffer tree. The
+  // answer and the request to the output unit keep rst_n, so no transfer completes in reset.
+  assign transfer = psel && penable;
+  assign access = rst_n && transfer;
   assign forwarded = request_addr[APB_ADDR_WIDTH-1:OUT_RANGE_LSB] ==
       REG_OUT_BASE[APB_ADDR_WIDTH-1:OUT_RANGE_LSB];
-  assign local_access = access && !forwarded;
+  assign local_access = transfer && !forwarded;
 
   // One wait state for the output unit
   assign stat_req = access && forwarded && !stat_wait_q;
@@ -65,7 +69,7 @@ module acf_regs_apb
   end
 
   // Answer
-  assign pready  = local_access || (access && stat_wait_q);
+  assign pready  = access && (!forwarded || stat_wait_q);
   assign prdata  = stat_wait_q ? stat_rdata : local_rdata;
   assign pslverr = pready && (stat_wait_q ? stat_error : local_error);
 
