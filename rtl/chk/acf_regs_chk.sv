@@ -24,10 +24,12 @@ module acf_regs_chk
     input logic                  release_bank,
 
     // Commit state and profiles
-    input logic         [SLOT_COUNT-1:0] admission_bank,
-    input logic         [SLOT_COUNT-1:0] commit_pending,
-    input live_counts_t                  live,
-    input bank_store_t                   banks,
+    input logic           [SLOT_COUNT-1:0] admission_bank,
+    input logic           [SLOT_COUNT-1:0] commit_pending,
+    input live_counts_t                    live,
+    input staging_store_t                  staging,
+    input bank_store_t                     banks,
+    input stored_word_t                    addressed,
 
     // Abort and profile port
     input logic                 abort_valid,
@@ -51,49 +53,58 @@ module acf_regs_chk
   localparam int unsigned LIVE_LIMIT = PENDING_DEPTH + FLIGHT_COUNT;
   localparam int unsigned APB_PAYLOAD_WIDTH = APB_ADDR_WIDTH + 1 + WORD_WIDTH + STRB_WIDTH;
 
-  logic                                apb_done;
-  logic                                abort_accepted;
-  logic                                commit_accepted;
-  logic        [       SLOT_WIDTH-1:0] commit_slot;
-  logic        [       SLOT_COUNT-1:0] admission_bank_q;
-  logic        [       SLOT_COUNT-1:0] commit_requested;
-  logic        [                  1:0] reset_history;
-  logic                                abort_expected;
-  logic        [        TAG_WIDTH-1:0] abort_expected_tag;
-  logic        [APB_PAYLOAD_WIDTH-1:0] apb_payload;
-  logic                                settled;
-  logic                                profile_req_q;
-  int unsigned                         failures = 0;
+  logic                                 apb_done;
+  logic                                 abort_accepted;
+  logic                                 commit_accepted;
+  logic         [       SLOT_WIDTH-1:0] commit_slot;
+  logic         [       SLOT_COUNT-1:0] admission_bank_q;
+  logic         [       SLOT_COUNT-1:0] commit_requested;
+  logic         [                  1:0] reset_history;
+  logic                                 abort_expected;
+  logic         [        TAG_WIDTH-1:0] abort_expected_tag;
+  logic         [APB_PAYLOAD_WIDTH-1:0] apb_payload;
+  logic                                 settled;
+  logic                                 profile_req_q;
+  int unsigned                          failures = 0;
 
   // Bus view of RESTART_LIMIT, CONTEXTS and STATE_INJECT
-  logic                                limit_access;
-  logic                                limit_refused;
-  logic                                limit_accepted;
-  logic                                limit_expected;
-  logic        [    RESTART_WIDTH-1:0] limit_expected_value;
-  logic        [       WORD_WIDTH-1:0] written_bytes;
-  logic                                contexts_access;
-  logic                                contexts_refused;
-  logic                                contexts_accepted;
-  logic                                contexts_expected;
-  logic        [   CONTEXTS_WIDTH-1:0] contexts_expected_value;
-  logic                                state_inject_access;
-  logic                                state_inject_refused;
-  logic                                state_inject_accepted;
-  logic        [        POS_WIDTH-1:0] state_inject_index;
-  logic        [    CONTEXT_WIDTH-1:0] state_inject_context;
-  logic                                state_inject_bundle;
-  logic                                inject_expected;
-  logic        [       WORD_WIDTH-1:0] inject_expected_word;
+  logic                                 limit_access;
+  logic                                 limit_refused;
+  logic                                 limit_accepted;
+  logic                                 limit_expected;
+  logic         [    RESTART_WIDTH-1:0] limit_expected_value;
+  logic         [       WORD_WIDTH-1:0] written_bytes;
+  logic                                 contexts_access;
+  logic                                 contexts_refused;
+  logic                                 contexts_accepted;
+  logic                                 contexts_expected;
+  logic         [   CONTEXTS_WIDTH-1:0] contexts_expected_value;
+  logic                                 state_inject_access;
+  logic                                 state_inject_refused;
+  logic                                 state_inject_accepted;
+  logic         [        POS_WIDTH-1:0] state_inject_index;
+  logic         [    CONTEXT_WIDTH-1:0] state_inject_context;
+  logic                                 state_inject_bundle;
+  logic                                 inject_expected;
+  logic         [       WORD_WIDTH-1:0] inject_expected_word;
 
   // Bus view of TRACK_BOUND and of the limit field of the one-read map word
-  logic                                bound_access;
-  logic                                bound_refused;
-  logic                                bound_accepted;
-  logic                                bound_expected;
-  logic        [      BOUND_WIDTH-1:0] bound_expected_value;
-  logic        [   APB_ADDR_WIDTH-1:0] profile_offset;
-  logic                                map1_staging_write;
+  logic                                 bound_access;
+  logic                                 bound_refused;
+  logic                                 bound_accepted;
+  logic                                 bound_expected;
+  logic         [      BOUND_WIDTH-1:0] bound_expected_value;
+  logic         [   APB_ADDR_WIDTH-1:0] profile_offset;
+  logic                                 map1_staging_write;
+
+  // Store word named by the pins in the cycle before
+  logic         [   APB_ADDR_WIDTH-1:0] paddr_q;
+  int unsigned                          named_offset;
+  int unsigned                          named_slot;
+  int unsigned                          named_region;
+  int unsigned                          named_word;
+  logic                                 named_hit;
+  stored_word_t                         named_word_value;
 
   assign apb_done = psel && penable && pready;
   assign abort_accepted = apb_done && pwrite && paddr == REG_ABORT && !pslverr;
@@ -133,6 +144,24 @@ module acf_regs_chk
   assign map1_staging_write = apb_done && pwrite &&
       32'(profile_offset) < SLOT_COUNT * PROFILE_SLOT_STRIDE &&
       32'(profile_offset) % PROFILE_SLOT_STRIDE == PROFILE_STAGING_OFFSET + 4 * PROFILE_MAP1_WORD;
+
+  always_ff @(posedge clk) begin
+    paddr_q <= paddr;
+  end
+
+  always_comb begin
+    named_offset = 32'(paddr_q - REG_PROFILE_BASE);
+    named_slot = named_offset / PROFILE_SLOT_STRIDE;
+    named_region = named_offset % PROFILE_SLOT_STRIDE / 16;
+    named_word = named_offset % 16 / 4;
+    named_hit = named_offset < SLOT_COUNT * PROFILE_SLOT_STRIDE && named_offset % 4 == 0 &&
+        named_region < 3;
+    named_word_value = '0;
+    if (named_hit) begin
+      named_word_value = named_region == 0 ? staging[named_slot][named_word] :
+          banks[named_slot][named_region-1][named_word];
+    end
+  end
 
   // A reset released at a clock edge already reads high when that edge's attempts are judged,
   // and $past looks one cycle further back. We check a cycle only when it and the one before it
@@ -341,6 +370,12 @@ module acf_regs_chk
       inject_context == inject_expected_word[INJECT_CONTEXT_LSB+:CONTEXT_WIDTH] &&
       inject_at_once == !inject_expected_word[INJECT_MODE_BIT])
   else fail("inject_fields_a");
+
+  // The profile word that an access phase reads and merges is the store word its setup phase named,
+  // as the store holds it now. This holds from the first cycle after reset on.
+  profile_word_addressed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) named_hit |-> addressed == named_word_value)
+  else fail("profile_word_addressed_a");
 
   // Profile read port
   profile_rsp_next_a :

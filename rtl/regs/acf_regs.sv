@@ -56,6 +56,7 @@ module acf_regs
   localparam logic [PROFILE_WORD_WIDTH-1:0] CFG_WORD = 2'd0;
   localparam logic [PROFILE_WORD_WIDTH-1:0] MAP1_WORD = 2'd1;
   localparam int unsigned MAP3_WORD_ENTRIES = MAP3_ENTRIES / 2;
+  localparam stored_profile_t RESET_PROFILE = reset_profile();
 
   typedef enum logic [3:0] {
     TARGET_NONE,
@@ -104,11 +105,15 @@ module acf_regs
   logic           [PROFILE_WORD_WIDTH-1:0] decode_word;
   target_e                                 target;
   logic           [        SLOT_WIDTH-1:0] target_slot;
-  logic                                    target_bank;
   logic           [PROFILE_WORD_WIDTH-1:0] target_word;
+  logic           [        SLOT_WIDTH-1:0] read_slot;
+  logic                                    read_bank;
+  stored_word_t                            profile_word_next;
+  stored_word_t                            profile_word;
+  logic                                    reset_before;
+  stored_word_t                            addressed;
   logic                                    write;
   logic                                    strobe_full;
-  stored_word_t                            selected;
   logic           [        WORD_WIDTH-1:0] merged;
   logic                                    merged_valid;
   logic           [        SLOT_WIDTH-1:0] commit_slot;
@@ -238,9 +243,46 @@ module acf_regs
   always_ff @(posedge clk) begin
     target      <= decode_target;
     target_slot <= decode_slot;
-    target_bank <= decode_bank;
     target_word <= decode_word;
   end
+
+  // Profile word read in the setup phase. The pins name a store word by their slot, region and word
+  // bits alone, and we take that word as the store will hold it after this edge, with this cycle's
+  // staging write, commit copy, parity injection and reset applied exactly as the store applies
+  // them. The access phase then starts its checks from a register, without the wide read mux.
+  assign read_slot = profile_offset[PROFILE_SLOT_LSB+:SLOT_WIDTH];
+  assign read_bank = profile_region == PROFILE_BANK1_OFFSET;
+
+  always_comb begin
+    if (profile_region == PROFILE_STAGING_OFFSET) begin
+      profile_word_next = staging[read_slot][decode_word];
+      if (staging_write && target_slot == read_slot && target_word == decode_word) begin
+        profile_word_next = stored_word(merged);
+      end
+      if (inject_write && inject_slot == read_slot && inject_word == decode_word &&
+          inject_store == STORE_STAGING) begin
+        profile_word_next.parity = !staging[read_slot][decode_word].parity;
+      end
+    end else begin
+      profile_word_next = banks[read_slot][read_bank][decode_word];
+      if (flip[read_slot] && admission_bank[read_slot] != read_bank) begin
+        profile_word_next = staging[read_slot][decode_word];
+      end
+      if (inject_write && inject_slot == read_slot && inject_word == decode_word &&
+          inject_store == (read_bank ? STORE_BANK1 : STORE_BANK0)) begin
+        profile_word_next.parity = !profile_word_next.parity;
+      end
+    end
+  end
+
+  // A reset edge loads every store word with the reset profile. We note the reset rather than load
+  // the register with it, which would take rst_n through the read mux.
+  always_ff @(posedge clk) begin
+    profile_word <= profile_word_next;
+    reset_before <= !rst_n;
+  end
+
+  assign addressed = reset_before ? RESET_PROFILE[target_word] : profile_word;
 
   // Request fields
   assign write = local_access && request_write;
@@ -275,13 +317,10 @@ module acf_regs
       32'(state_context) >= CONTEXT_COUNT;
 
   // Profile word access, with strobes merged into the old staging word before the check
-  assign selected = target == TARGET_STAGING ? staging[target_slot][target_word] :
-      banks[target_slot][target_bank][target_word];
-
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < STRB_WIDTH; byte_index++) begin
       merged[byte_index*8+:8] = request_strb[byte_index] ? request_wdata[byte_index*8+:8] :
-          staging[target_slot][target_word].data[byte_index*8+:8];
+          addressed.data[byte_index*8+:8];
     end
     case (target_word)
       CFG_WORD:  merged_valid = cfg_word_valid(merged);
@@ -333,13 +372,13 @@ module acf_regs
         local_error = request_write;
       end
       TARGET_STAGING: begin
-        local_rdata = selected.data;
+        local_rdata = addressed.data;
         local_error = request_write ? commit_pending[target_slot] || !merged_valid :
-            !stored_word_ok(selected);
+            !stored_word_ok(addressed);
       end
       TARGET_BANK: begin
-        local_rdata = selected.data;
-        local_error = request_write || !stored_word_ok(selected);
+        local_rdata = addressed.data;
+        local_error = request_write || !stored_word_ok(addressed);
       end
       default: local_error = 1'b1;
     endcase
