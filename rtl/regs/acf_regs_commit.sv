@@ -32,9 +32,11 @@ module acf_regs_commit
   logic         [SLOT_COUNT-1:0][BANK_COUNT-1:0] decrement;
   logic         [SLOT_COUNT-1:0][BANK_COUNT-1:0] admitted;
   live_counts_t                                  count;
+  logic         [SLOT_COUNT-1:0][BANK_COUNT-1:0] released;
 
-  // Flip decision. The drain check reads live with the registered admission added, because a job
-  // admitted in the cycle of a flip sits in the bank just left and must hold off the next commit.
+  // Flip decision. The drain check reads live with the registered admission added and the
+  // registered release taken off, because a job admitted in the cycle of a flip sits in the bank
+  // just left and must hold off the next commit.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
       commit_request[slot] = commit_valid && commit_slot == SLOT_WIDTH'(slot);
@@ -65,14 +67,17 @@ module acf_regs_commit
     end
   end
 
-  // An admission is decided late in its cycle, behind the tag lookup on the command pins, so we
-  // register it and count it one cycle later. The live output adds it back, which keeps the LIVE
-  // read and the drain check exactly as if it had been counted at once.
+  // An admission is decided late in its cycle, behind the tag lookup on the command pins, and a
+  // release comes late too, from the completion handshake through job tracking. We register both
+  // and count them one cycle later. The live output adds the admission back and takes the release
+  // off, which keeps the LIVE read and the drain check exactly as if both had been counted at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       admitted <= '0;
+      released <= '0;
     end else begin
       admitted <= increment;
+      released <= decrement;
     end
   end
 
@@ -82,9 +87,9 @@ module acf_regs_commit
     end else begin
       for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
         for (int unsigned bank = 0; bank < BANK_COUNT; bank++) begin
-          if (admitted[slot][bank] && !decrement[slot][bank]) begin
+          if (admitted[slot][bank] && !released[slot][bank]) begin
             count[slot][bank] <= count[slot][bank] + 1'b1;
-          end else if (decrement[slot][bank] && !admitted[slot][bank]) begin
+          end else if (released[slot][bank] && !admitted[slot][bank]) begin
             count[slot][bank] <= count[slot][bank] - 1'b1;
           end
         end
@@ -95,7 +100,8 @@ module acf_regs_commit
   always_comb begin
     for (int unsigned slot = 0; slot < SLOT_COUNT; slot++) begin
       for (int unsigned bank = 0; bank < BANK_COUNT; bank++) begin
-        live[slot][bank] = count[slot][bank] + LIVE_COUNT_WIDTH'(admitted[slot][bank]);
+        live[slot][bank] = count[slot][bank] + LIVE_COUNT_WIDTH'(admitted[slot][bank]) -
+            LIVE_COUNT_WIDTH'(released[slot][bank]);
       end
     end
   end
