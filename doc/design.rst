@@ -616,6 +616,14 @@ cycle. Otherwise the commit waits, commands naming the slot are held at the comm
 as soon as the last job of that bank completes. A job reads its bound bank at dispatch and checks its parity, and the
 bank cannot change while the job is live, so every job decodes under the bank it was admitted with.
 
+An APB access to a profile word reads that word in its setup phase, by the slot, store and word bits of the address
+on the pins. The register that holds it follows the word through a staging write, a commit copy, a parity injection
+or a reset in that cycle, so the access phase checks and merges it without the wide read mux. The live counters take
+both admissions and releases a cycle late, because both are decided late in their cycle, and the live count adds
+the one and takes off the other. The write enables leave the reset out, since the reset net arrives late and every
+register they update has its own reset, so a register without reset or an output to another unit that takes a write
+must add ``rst_n`` itself.
+
 Budgets
 =======
 
