@@ -101,7 +101,6 @@ module acf_regs
   int unsigned                             profile_region;
   logic           [    APB_ADDR_WIDTH-1:0] profile_offset;
   logic           [        SLOT_WIDTH-1:0] decode_slot;
-  logic                                    decode_bank;
   logic           [PROFILE_WORD_WIDTH-1:0] decode_word;
   target_e                                 target;
   logic           [        SLOT_WIDTH-1:0] target_slot;
@@ -204,7 +203,6 @@ module acf_regs
   always_comb begin
     decode_target = TARGET_NONE;
     decode_slot   = profile_offset[PROFILE_SLOT_LSB+:SLOT_WIDTH];
-    decode_bank   = 1'b0;
     decode_word   = paddr[WORD_ADDR_LSB+:PROFILE_WORD_WIDTH];
 
     case (paddr)
@@ -234,7 +232,6 @@ module acf_regs
         end else if (profile_region == PROFILE_BANK0_OFFSET ||
                      profile_region == PROFILE_BANK1_OFFSET) begin
           decode_target = TARGET_BANK;
-          decode_bank   = profile_region == PROFILE_BANK1_OFFSET;
         end
       end
     end
