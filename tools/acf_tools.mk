@@ -16,7 +16,8 @@ TECH_LEFS := $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcel
 
 SYNTH_BUILD := build/synth
 
-# Simulation tests, SIM_JOBS of them at once (one per CPU by default)
+# Simulation tests, SIM_JOBS of them at once (one per CPU by default). FIRST_TESTS start ahead of
+# the rest.
 .PHONY: sim-test
 # A test gets SIM_TIMEOUT seconds of wall time. The longest tests take about two minutes alone on a loaded machine.
 SIM_TIMEOUT ?= 2400
@@ -24,7 +25,7 @@ SIM_TIMEOUT ?= 2400
 sim-test:
 	$(PYTHON) tools/run_tests.py --list dv/tests/testlist.py --build build/test $(if $(TESTS),--only $(TESTS)) \
 	  $(if $(GROUP),--group $(GROUP)) $(if $(SIM_JOBS),--jobs $(SIM_JOBS)) --order $(TEST_TIMES) \
-	  --timeout $(SIM_TIMEOUT)
+	  $(if $(FIRST_TESTS),--first $(FIRST_TESTS)) --timeout $(SIM_TIMEOUT)
 
 # Elaboration check: no latch, loop, undriven or multiply driven net. The SRAM macro is declared
 # by its ports only and stays a black box.

@@ -36,6 +36,12 @@ def longest_first(tests, times_path):
     return sorted(tests, key=lambda test: -times.get(test["name"], median))
 
 
+def started_first(tests, first):
+    """The tests named in first ahead of the rest, each group keeping its order."""
+    wanted = set(first or [])
+    return [test for test in tests if test["name"] in wanted] + [test for test in tests if test["name"] not in wanted]
+
+
 def load_tests(list_path):
     spec = importlib.util.spec_from_file_location("testlist", list_path)
     module = importlib.util.module_from_spec(spec)
@@ -111,6 +117,8 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--only", nargs="*", help="test names to run")
     parser.add_argument("--group", help="run only tests of this group")
+    parser.add_argument("--first", nargs="*", help="tests to start ahead of the rest, whose verdicts another "
+                                                   "run is waiting for")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--check-build", action="store_true", help="report a design that does not build apart")
@@ -139,7 +147,7 @@ def main():
     seconds_taken = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, root, test, build_root, args.timeout, args.check_build)
-                   for test in longest_first(tests, args.order)]
+                   for test in started_first(longest_first(tests, args.order), args.first)]
         for future in concurrent.futures.as_completed(futures):
             name, passed, reason, seconds = future.result()
             results[name] = (passed, reason)
