@@ -221,6 +221,8 @@ def main():
     parser.add_argument("--clean-wait", type=int, default=0,
                         help="seconds to wait for the tests' verdicts in the clean log while that run goes on")
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--print-tests", action="store_true",
+                        help="print the tests that the rows name, one a line, and run nothing")
     args = parser.parse_args()
 
     source = Path(".").resolve()
@@ -230,6 +232,9 @@ def main():
     rows = all_rows
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
+    if args.print_tests:
+        print("\n".join(sorted({row["test"] for row in rows if is_test(row)})))
+        return 0
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
