@@ -19,8 +19,10 @@ SYNTH_BUILD := build/synth
 # Simulation tests, SIM_JOBS of them at once (one per CPU by default). FIRST_TESTS start ahead of
 # the rest.
 .PHONY: sim-test
-# A test gets SIM_TIMEOUT seconds of wall time. The longest tests take about two minutes alone on a loaded machine.
-SIM_TIMEOUT ?= 2400
+# A test gets SIM_TIMEOUT seconds of wall time. The longest took 968 s in a CI run on our loaded 8-core
+# machine, and the testbench's cycle watchdog ends a hung run, so the limit only has to stay clear of
+# a slower or busier machine.
+SIM_TIMEOUT ?= 7200
 
 sim-test:
 	$(PYTHON) tools/run_tests.py --list dv/tests/testlist.py --build build/test $(if $(TESTS),--only $(TESTS)) \

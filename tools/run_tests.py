@@ -120,7 +120,7 @@ def main():
     parser.add_argument("--first", nargs="*", help="tests to start ahead of the rest, whose verdicts another "
                                                    "run is waiting for")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=7200, help="seconds per test")
     parser.add_argument("--check-build", action="store_true", help="report a design that does not build apart")
     parser.add_argument("--order", help="run times of an earlier run (name and seconds a line), to start the "
                                         "longest tests first")
