@@ -19,11 +19,18 @@ all: lint test elab
 # Lint of the shipped build (design only) and of the simulation build (design with bound checkers)
 lint: lint-verilator lint-slang
 
+# The two Verilator runs take one core each and run side by side, each run's output kept together
+.PHONY: lint-verilator-design lint-verilator-checkers
+
 lint-verilator:
-	@mkdir -p build/lint
-	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_rtl.f $(SRAM_MODEL)
-	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_sim.f
+	@$(MAKE) --no-print-directory -j 2 --output-sync=target lint-verilator-design lint-verilator-checkers
 	@echo "RESULT lint-verilator PASS"
+
+lint-verilator-design:
+	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_rtl.f $(SRAM_MODEL)
+
+lint-verilator-checkers:
+	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_sim.f
 
 lint-slang:
 	$(SLANG) --top acf_top -Wextra -Werror -F rtl/acf_rtl.f $(SRAM_MODEL)
