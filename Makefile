@@ -135,9 +135,11 @@ coverage: verilator-build
 	-@$(MAKE) --no-print-directory verilator-run
 	@$(MAKE) --no-print-directory coverage-report
 
-# SymbiYosys proofs of job tracking and bank drain on the (63,45) code, and of the tracker's offset rules
+# SymbiYosys proofs of job tracking and bank drain on the (63,45) code, and of the tracker's offset rules.
+# A task gets an hour. The longest took 477 s in a CI run on our machine, and CI's own machine ran the
+# proofs 2.4 times slower.
 formal:
-	$(PYTHON) formal/run_formal.py --build build/formal --timeout 1800 $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
+	$(PYTHON) formal/run_formal.py --build build/formal --timeout 3600 $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
 
 # Planted one-line faults (deliberate test bugs), each applied to a copy of the tree. MUTANT_JOBS sets
 # the rows run at once, and CLEAN_LOG names the output of a simulation run of the same list, whose

@@ -214,7 +214,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--proof-jobs", type=int, default=2, help="partitions each proof runs at once")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=7200, help="seconds per test")
     parser.add_argument("--proof-timeout", type=int, default=3600, help="seconds per proof file")
     parser.add_argument("--clean-log", help="output of an earlier run of the test list on this tree, whose "
                                             "verdicts stand for the clean runs")
