@@ -14,24 +14,24 @@ from pathlib import Path
 
 FORMAL = Path(__file__).resolve().parent
 
-# (sby file, task, kind), longest first. A proof must end in a k-induction proof, a bounded run
-# must hold to its depth, a cover run must reach every cover statement.
+# (sby file, task, kind), longest first by the times of a CI run. A proof must end in a k-induction
+# proof, a bounded run must hold to its depth, a cover run must reach every cover statement.
 TASKS = [
-    ("acf_jobq.sby", "parity_cover", "cover"),
-    ("acf_jobq.sby", "soft_cover", "cover"),
-    ("acf_jobq.sby", "parity_progress", "prove"),
     ("acf_jobq.sby", "soft_progress", "prove"),
+    ("acf_jobq.sby", "parity_progress", "prove"),
     ("acf_jobq.sby", "parity_late", "bmc"),
     ("acf_jobq.sby", "soft", "prove"),
     ("acf_jobq.sby", "safety", "prove"),
     ("acf_jobq.sby", "progress", "prove"),
     ("acf_jobq.sby", "parity", "prove"),
-    ("acf_jobq.sby", "parity_algorithm", "prove"),
-    ("acf_jobq.sby", "parity_bmc", "bmc"),
     ("acf_jobq.sby", "cover", "cover"),
+    ("acf_jobq.sby", "parity_bmc", "bmc"),
+    ("acf_jobq.sby", "parity_algorithm", "prove"),
+    ("acf_jobq.sby", "parity_cover", "cover"),
+    ("acf_out_track.sby", "prove", "prove"),
+    ("acf_jobq.sby", "soft_cover", "cover"),
     ("acf_regs.sby", "prove", "prove"),
     ("acf_regs.sby", "cover", "cover"),
-    ("acf_out_track.sby", "prove", "prove"),
     ("acf_out_track.sby", "cover", "cover"),
 ]
 
