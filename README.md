@@ -122,6 +122,11 @@ OpenROAD-flow-scripts.
 | `make gate-x` | The synthesized netlist started from X, checking that every control output is known after reset |
 | `bash .ci/run` | What CI runs: lint, the model checks and tests, simulation tests, the Verilator tests and coverage, formal proofs, elaboration and the planted faults, in five lanes side by side. Layout, equivalence and the gate-level runs stay outside it. |
 
+CI starts the simulation tests that planted-fault rows name ahead of the rest, so that the planted faults have their
+clean verdicts within minutes, runs one formal task per two cores, and ends with the wall and CPU time of every step.
+A simulation or planted-fault test gets two hours of wall time and a formal task one hour, because the testbench's
+cycle watchdog, not the wall clock, is what ends a hung test.
+
 ## Measured results
 
 | Figure | Requirement | Measured | Make target |
@@ -170,7 +175,9 @@ an hour. The six failures were planted-fault rows (M03, M11, M72, M73, M78 and M
 field had moved by one or two, so the runner found their old text gone. The next commit points them at their lines
 with their text unchanged, and each was then killed by its test in a run of those rows alone (6 passed). Every
 simulation test (158), every Verilator run (143), coverage, formal (14 tasks), lint, elaboration and the model's
-checks and tests passed. The longest lane is the planted faults (3,233 s), then the simulation tests (3,227 s). The
+checks and tests passed. The longest lane was the Verilator lane (3,787 s: 2,772 s for the unit bench builds, then
+1,007 s of tests and the coverage report), then the planted faults (3,233 s, of which about 1,450 s were spent
+waiting for the simulation lane's clean verdicts after the last row) and the simulation tests (3,227 s). The
 seven longest tests had been split into parts, and the longest test is now `top_table_abort_interleaved_1023`
 (968 s in this run), so the run is bound by the total work of its lanes rather than by one test. Table mode added
 25 tests and their Verilator runs. The package installation before it is not counted.
