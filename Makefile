@@ -19,11 +19,18 @@ all: lint test elab
 # Lint of the shipped build (design only) and of the simulation build (design with bound checkers)
 lint: lint-verilator lint-slang
 
+# The two Verilator runs take one core each and run side by side, each run's output kept together
+.PHONY: lint-verilator-design lint-verilator-checkers
+
 lint-verilator:
-	@mkdir -p build/lint
-	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_rtl.f $(SRAM_MODEL)
-	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_sim.f
+	@$(MAKE) --no-print-directory -j 2 --output-sync=target lint-verilator-design lint-verilator-checkers
 	@echo "RESULT lint-verilator PASS"
+
+lint-verilator-design:
+	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_rtl.f $(SRAM_MODEL)
+
+lint-verilator-checkers:
+	$(VERILATOR) --lint-only -Wall --top-module acf_top rtl/lint/waivers.vlt -F rtl/acf_sim.f
 
 lint-slang:
 	$(SLANG) --top acf_top -Wextra -Werror -F rtl/acf_rtl.f $(SRAM_MODEL)
@@ -128,9 +135,11 @@ coverage: verilator-build
 	-@$(MAKE) --no-print-directory verilator-run
 	@$(MAKE) --no-print-directory coverage-report
 
-# SymbiYosys proofs of job tracking and bank drain on the (63,45) code, and of the tracker's offset rules
+# SymbiYosys proofs of job tracking and bank drain on the (63,45) code, and of the tracker's offset rules.
+# A task gets an hour. The longest took 477 s in a CI run on our machine, and CI's own machine ran the
+# proofs 2.4 times slower.
 formal:
-	$(PYTHON) formal/run_formal.py --build build/formal --timeout 1800 $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
+	$(PYTHON) formal/run_formal.py --build build/formal --timeout 3600 $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
 
 # Planted one-line faults (deliberate test bugs), each applied to a copy of the tree. MUTANT_JOBS sets
 # the rows run at once, and CLEAN_LOG names the output of a simulation run of the same list, whose
