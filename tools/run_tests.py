@@ -49,9 +49,11 @@ def load_tests(list_path):
     return module.TESTS
 
 
-def sim_command(root, test, build):
+def sim_command(root, test, build, stop_early=False):
     lists = test.get("lists", ["rtl/acf_sim.f", "dv/tb/acf_tb.f"])
     command = [SIM, "sim"]
+    if stop_early:
+        command += ["--stop-after-errors", "1"]
     for file_list in lists:
         command += ["-F", str(root / file_list)]
     command += ["--top", test["top"], "--seed", str(test["seed"])]
@@ -62,7 +64,7 @@ def sim_command(root, test, build):
     return command
 
 
-def run_one(root, test, build_root, timeout, check_build=False):
+def run_one(root, test, build_root, timeout, check_build=False, stop_early=False):
     name = test["name"]
     build = build_root / name
     build.mkdir(parents=True, exist_ok=True)
@@ -87,7 +89,7 @@ def run_one(root, test, build_root, timeout, check_build=False):
                 return name, False, f"case generation exited {done.returncode}", time.time() - started
         if lines:
             (build / CASES_DONE).write_text("\n".join(lines) + "\n")
-        command = sim_command(root, test, build)
+        command = sim_command(root, test, build, stop_early)
         if check_build:
             lint = command[:2] + ["--lint-only"] + command[2:]
             log.write("# build: " + " ".join(lint) + "\n")
@@ -122,6 +124,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=7200, help="seconds per test")
     parser.add_argument("--check-build", action="store_true", help="report a design that does not build apart")
+    parser.add_argument("--stop-early", action="store_true",
+                        help="end each run at its first error, for planted faults, whose verdict the first error decides")
     parser.add_argument("--order", help="run times of an earlier run (name and seconds a line), to start the "
                                         "longest tests first")
     args = parser.parse_args()
@@ -146,7 +150,7 @@ def main():
     results = {}
     seconds_taken = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, root, test, build_root, args.timeout, args.check_build)
+        futures = [pool.submit(run_one, root, test, build_root, args.timeout, args.check_build, args.stop_early)
                    for test in started_first(longest_first(tests, args.order), args.first)]
         for future in concurrent.futures.as_completed(futures):
             name, passed, reason, seconds = future.result()
