@@ -80,7 +80,7 @@ def run_task(sby, task, kind, build, timeout):
     started = time.time()
     with open(log_path, "w") as log:
         process = subprocess.Popen(["sby", "-d", str(workdir), "-f", sby, task], cwd=FORMAL,
-                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+                                   stdout=log, stderr=subprocess.STDOUT, process_group=0)
         try:
             status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:

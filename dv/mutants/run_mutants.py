@@ -46,10 +46,11 @@ def is_test(row):
     return row["test"] not in (EQUIVALENT, WAIVED)
 
 
-def run_tests(root, tests, build, jobs, timeout, check_build=False):
+def run_tests(root, tests, build, jobs, timeout, check_build=False, stop_early=False):
     command = [sys.executable, str(root / "tools" / "run_tests.py"), "--root", str(root), "--build", str(build),
                "--list", str(root / "dv" / "tests" / "testlist.py"), "--jobs", str(jobs), "--timeout",
-               str(timeout), "--only", *tests] + (["--check-build"] if check_build else [])
+               str(timeout), "--only", *tests] + (["--check-build"] if check_build else []) + \
+        (["--stop-early"] if stop_early else [])
     return subprocess.run(command, cwd=root, capture_output=True, text=True)
 
 
@@ -80,7 +81,8 @@ def make_tree(source, row, build_root):
 
 
 def run_test(row, tree, build_root, timeout):
-    done = run_tests(tree, [row["test"]], build_root / row["id"] / "test", 1, timeout, check_build=True)
+    done = run_tests(tree, [row["test"]], build_root / row["id"] / "test", 1, timeout, check_build=True,
+                     stop_early=True)
     log = build_root / row["id"] / "test" / row["test"] / "sim.log"
     text = log.read_text(errors="replace") if log.exists() else ""
     verdict = test_verdicts(done.stdout).get(row["test"])
@@ -124,7 +126,7 @@ def run_proof(path, work, jobs, timeout):
         command[1:1] = ["-j", str(jobs)]
     try:
         process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                   start_new_session=True)
+                                   process_group=0)
     except FileNotFoundError:
         return False, f"{tool} not found"
     try:
