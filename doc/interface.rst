@@ -987,6 +987,13 @@ Software writes only the staging profile, and a bank changes only by a commit, w
 profile into the slot's other bank and makes it the admission bank. Writes to a bank word always get
 PSLVERR. A write to the staging profile while the slot's commit is pending gets PSLVERR.
 
+Profile words have no wait state. A read returns the word as it stands in the cycle of its access phase, after
+every staging write, copy, parity injection or reset of the cycle before. A staging write is judged in that same
+cycle: it gets PSLVERR if the slot's commit is still pending then, and otherwise changes the staging profile only,
+never the bank that a copy in that cycle fills. For example, when a pending commit copies and flips in cycle t, a
+read of the new bank whose access phase is in cycle t returns the old bank word, a read in cycle t + 1 returns the
+copied one, and a staging write in cycle t gets PSLVERR while one in cycle t + 1 changes staging alone.
+
 Writing a slot number to ``COMMIT`` works as follows.
 
 .. list-table::
