@@ -45,6 +45,10 @@ module acf_tb;
   localparam int STEP_CHECK_STEPS = 'h24;
   localparam int STEP_FORCE_LLR = 'h25;
   localparam int STEP_RESTART_COST = 'h26;
+  localparam int STEP_FLIP_ACCESS = 'h27;
+  localparam int STEP_IRQ_LAG = 'h28;
+  localparam int STEP_FLIP_LAG = 'h29;
+  localparam int STEP_FIRST_ACCESS = 'h2A;
   localparam int STEP_END = 'hFF;
 
   // Input windows of the commit measurement
@@ -543,6 +547,16 @@ module acf_tb;
     return addr >= 'h400 && addr < 'h800 ? 1 : 0;
   endfunction
 
+  // Profile access of the next reset, armed by a FIRST_ACCESS step
+  logic        first_armed = 1'b0;
+  logic [11:0] first_addr;
+  logic        first_write;
+  logic [ 3:0] first_strb;
+  logic        first_late;
+  logic [31:0] first_data;
+  logic [31:0] first_value;
+  int          first_error;
+
   task automatic do_reset(input int cycles, input int job, input int read_addr,
                           input int read_value, input int first_item);
     logic [31:0] data;
@@ -560,6 +574,7 @@ module acf_tb;
       u_sb.expect_first_cycle_beat(first_item);
     end
     if (read_addr != 'hFFF) u_apb.setup(12'(read_addr), 1'b0, '0, '0);
+    else if (first_armed && !first_late) u_apb.setup(first_addr, first_write, first_data, first_strb);
     @(posedge clk);
     u_clock.end_reset();
     if (read_addr != 'hFFF) begin
@@ -568,9 +583,38 @@ module acf_tb;
       check(!error && data == 32'(read_value), $sformatf(
             "read of %03h in the first cycle after reset: %08h, PSLVERR %0d", read_addr, data, error
             ));
+    end else if (first_armed) begin
+      first_profile_access();
     end else begin
       @(posedge clk);
     end
+  endtask
+
+  // Runs right after the last reset edge. A late access has its setup phase in the first cycle
+  // after reset and its access phase in the second.
+  task automatic first_profile_access();
+    logic   [31:0] data;
+    logic          error;
+    longint        access_cycle;
+    string         what;
+    first_armed = 1'b0;
+    if (first_late) begin
+      u_apb.setup(first_addr, first_write, first_data, first_strb);
+      @(posedge clk);
+    end
+    u_apb.access(0, data, error);
+    settle();
+    access_cycle = u_sb.last_reset_cycle + (first_late ? 2 : 1);
+    what = $sformatf("%s %03h with setup phase in the %s", first_write ? "write of" : "read of",
+                     first_addr, first_late ? "first cycle after reset" : "last reset cycle");
+    check(u_sb.last_access_cycle == access_cycle, $sformatf(
+          "%s: access cycle %0d, expected %0d", what, u_sb.last_access_cycle, access_cycle));
+    void'(check_error(first_error, error, what));
+    if (!first_write) begin
+      check(data == first_value, $sformatf("%s: %08h, expected %08h", what, data, first_value));
+    end
+    $display("[%0d] %s, %s %08h, PSLVERR %0d", cycle, what, first_write ? "data" : "read", first_write ?
+             first_data : data, error);
   endtask
 
   // Timed steps change their signals one time step after an edge, so nothing races the edge
@@ -1000,6 +1044,133 @@ module acf_tb;
     u_apb.write(12'(addr), 32'(data), 4'hF, 0, error);
     check(!error, $sformatf("timed write of %08h to %03h was refused", data, addr));
     check_timed_access(addr, data, job, event_kind, offset, origin);
+  endtask
+
+  // Rising edges of irq. A pending commit's flip shows on irq only, and we find it there with
+  // COMMIT enabled alone, from the lag that a DONE event gives.
+  longint irq_rise = -1;
+  logic   irq_before = 1'b0;
+  int     irq_lag = -1;
+  int     flip_lag = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && irq && !irq_before) irq_rise = longint'(cycle);
+    irq_before = rst_n && irq;
+  end
+
+  // The held completion of job, with irq low before it is released
+  task automatic wait_held(input int job, input string what);
+    do wait_for_progress("a held completion"); while (!cpl_valid);
+    settle();
+    check(int'(cpl_tag) == u_sb.j_tag[job], $sformatf(
+          "%s: the held completion has tag %0d, not the tag %0d of job %0d",
+          what,
+          cpl_tag,
+          u_sb.j_tag[job],
+          job
+          ));
+    repeat (2) @(posedge clk);
+    settle();
+    check(!irq, $sformatf("%s: irq is high before the completion of job %0d", what, job));
+    irq_rise = -1;
+  endtask
+
+  task automatic release_held(input int event_at);
+    repeat (event_at) @(posedge clk);
+    #1;
+    cpl_force = 1'b1;
+    @(posedge clk);
+    #1;
+    cpl_force = 1'b0;
+  endtask
+
+  // Cycles from the handshake cycle of job's completion to the first cycle of irq high
+  task automatic irq_after_completion(input int job, input string what, output int lag);
+    longint handshake = u_sb.s_complete_cycle[job];
+    repeat (16) begin
+      if (irq_rise >= 0) break;
+      @(posedge clk);
+      settle();
+    end
+    lag = irq_rise >= 0 ? int'(irq_rise - handshake) : -1;
+    check(lag >= 0, $sformatf("%s: irq stays low for 16 cycles after the completion of job %0d", what,
+                              job));
+  endtask
+
+  // An event sets its IRQ_STATUS bit for reads from the next cycle, and the registered irq follows
+  // the register one cycle later, so a DONE event puts irq high two cycles after the handshake
+  task automatic do_irq_lag(input int job);
+    wait_held(job, "irq lag");
+    release_held(0);
+    settle();
+    irq_after_completion(job, "irq lag", irq_lag);
+    $display("[%0d] IRQ_LAG cycles=%0d from the completion handshake of job %0d", cycle, irq_lag, job);
+    check(irq_lag == 2, $sformatf("DONE at a completion handshake raised irq %0d cycles later, not 2",
+                                  irq_lag));
+  endtask
+
+  task automatic do_flip_lag(input int job);
+    int lag;
+    check(irq_lag >= 0, "FLIP_LAG before IRQ_LAG");
+    wait_held(job, "flip lag");
+    release_held(0);
+    settle();
+    irq_after_completion(job, "flip lag", lag);
+    flip_lag = lag - irq_lag;
+    $display("[%0d] FLIP_LAG cycles=%0d from the completion handshake of job %0d to the flip", cycle,
+             flip_lag, job);
+    check(flip_lag >= 0 && flip_lag <= 2, $sformatf(
+          "the pending commit flipped %0d cycles after the completion handshake of job %0d", flip_lag,
+          job));
+  endtask
+
+  // A profile access whose setup phase is offset cycles after the flip, which the release of the
+  // held completion brings flip_lag cycles after its handshake. The flip is found again from irq
+  // and must be where we aimed.
+  task automatic do_flip_access(input int kind, input int data, input int job, input int value,
+                                input int expect_code);
+    logic   [11:0] addr = kind[11:0];
+    logic          write = kind[12];
+    logic   [ 3:0] strb = kind[19:16];
+    int            offset = (expect_code & 'hFF) - DELTA_BIAS;
+    int            expected_error = (expect_code >> 8) & 3;
+    int            access_after;
+    int            event_at;
+    int            setup_at;
+    int            lag;
+    logic   [31:0] seen;
+    logic          error;
+    longint        setup_cycle;
+    longint        flip_cycle;
+    string         what;
+    check(flip_lag >= 0, "FLIP_ACCESS before FLIP_LAG");
+    wait_held(job, "access at a flip");
+    access_after = flip_lag + offset + 1;
+    event_at = access_after >= 1 ? 0 : 1 - access_after;
+    setup_at = event_at + access_after - 1;
+    fork
+      begin
+        repeat (setup_at) @(posedge clk);
+        if (write) u_apb.write(addr, 32'(data), strb, 0, error);
+        else u_apb.read(addr, 0, seen, error);
+      end
+      release_held(event_at);
+    join
+    settle();
+    setup_cycle = u_sb.last_access_cycle - 1;
+    irq_after_completion(job, "access at a flip", lag);
+    flip_cycle = u_sb.s_complete_cycle[job] + longint'(lag - irq_lag);
+    what = write ? $sformatf("write of %08h to %03h with strobes %0h", data, addr, strb) :
+        $sformatf("read of %03h", addr);
+    $display("[%0d] %s, setup phase %0d cycles after the flip, %s %08h, PSLVERR %0d", cycle, what,
+             setup_cycle - flip_cycle, write ? "data" : "read", write ? 32'(data) : seen, error);
+    check(setup_cycle - flip_cycle == longint'(offset), $sformatf(
+          "%s: setup phase %0d cycles after the flip, not %0d", what, setup_cycle - flip_cycle,
+          offset));
+    void'(check_error(expected_error, error, $sformatf("%s at the flip", what)));
+    if (!write) begin
+      check(seen == 32'(value), $sformatf("%s at the flip: %08h, expected %08h", what, seen, value));
+    end
   endtask
 
   // Stored offset bits, each forced by a process of its own because a force names a constant bit.
@@ -1448,6 +1619,19 @@ module acf_tb;
         check_offset(a, b, c);
       end
       STEP_TIMED_WRITE: do_timed_write(a, b, c, d, e - DELTA_BIAS);
+      STEP_FLIP_ACCESS: do_flip_access(a, b, c, d, e);
+      STEP_IRQ_LAG: do_irq_lag(a);
+      STEP_FLIP_LAG: do_flip_lag(a);
+      STEP_FIRST_ACCESS: begin
+        first_armed = 1'b1;
+        first_addr  = a[11:0];
+        first_write = a[12];
+        first_strb  = a[19:16];
+        first_late  = a[20];
+        first_data  = 32'(b);
+        first_value = 32'(c);
+        first_error = d;
+      end
       STEP_CHECK_STEPS: begin
         settle();
         check_steps(a, b, c, d, e);

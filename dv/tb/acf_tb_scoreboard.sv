@@ -254,6 +254,7 @@ module acf_tb_scoreboard #(
   longint beats_accepted;
   longint last_stray_cycle;
   longint last_access_cycle;
+  longint last_reset_cycle;
   longint recent_completions[$];
 
   // APB access phase in progress, and what a read of a tracker register or counter must return,
@@ -793,6 +794,7 @@ module acf_tb_scoreboard #(
     beats_accepted = 0;
     last_stray_cycle = -1;
     last_access_cycle = -1;
+    last_reset_cycle = -1;
     wait_start = 0;
     first_cmd_after_mark = -1;
     marking = 1'b0;
@@ -971,6 +973,7 @@ module acf_tb_scoreboard #(
 
     if (!rst_n) begin
       reset_view();
+      last_reset_cycle = longint'(cycle);
       first_after_reset = 1'b1;
       last_progress = longint'(cycle);
     end else begin

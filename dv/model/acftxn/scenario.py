@@ -696,6 +696,72 @@ class Scenario(Tracking):
         self.send()
         return job
 
+    # Accesses timed against the flip of a pending commit
+    def _held_alone(self, job, what):
+        if not self.pinned or not self._known_live(job):
+            raise ScenarioError(f"{what}: job {job.index} must be live with its completion held")
+        others = [other for other in self._epoch_jobs() if not other.done_known and other is not job]
+        if others:
+            raise ScenarioError(f"{what}: job {job.index} must be the only job in the block")
+
+    def irq_lag(self, job):
+        """Release the held completion of job, the only job in the block, and measure the cycles
+        from its handshake to irq high. IRQ_ENABLE must hold DONE alone and IRQ_STATUS be clear."""
+        self._held_alone(job, "irq lag")
+        if self.irq_enable != k.IRQ_DONE:
+            raise ScenarioError("the irq lag is measured with DONE enabled alone")
+        self.steps.append([op.IRQ_LAG, job.index, 0, 0, 0, 0])
+        self.wait_cpl(job)
+
+    def _flip_holder(self, job, what):
+        self._held_alone(job, what)
+        if self.irq_enable != k.IRQ_COMMIT:
+            raise ScenarioError(f"{what}: the flip is found with COMMIT enabled alone")
+        slot = job.slot
+        if self.pending[slot] is None or self._maybe_bound(slot, self.pending[slot][1]) != [job]:
+            raise ScenarioError(f"{what}: job {job.index} must hold the pending commit of slot {slot} alone")
+
+    def flip_lag(self, job):
+        """Release the held completion of job, whose bank a pending commit waits for, and measure
+        the cycles from that handshake to the flip, found from irq with COMMIT enabled alone."""
+        self._flip_holder(job, "flip lag")
+        self.steps.append([op.FLIP_LAG, job.index, 0, 0, 0, 0])
+        self.wait_cpl(job)
+
+    def access_at_flip(self, job, addr, offset=0, data=None, strb=0xF):
+        """An access to a profile word of job's slot whose setup phase is offset cycles after the
+        flip of the slot's pending commit, which job holds. The access phase acts on the state of
+        its own cycle, so from offset 0 on a read returns the copied word and a staging write is
+        accepted, and before it the commit is still pending. A flip_lag step must come first."""
+        self._flip_holder(job, "access at a flip")
+        decoded = self.decode_addr(addr)
+        if decoded is None or decoded[0] not in ("staging", "bank0", "bank1") or decoded[1] != job.slot:
+            raise ScenarioError("an access at a flip names a profile word of the committed slot")
+        if not -1 <= offset <= 1:
+            raise ScenarioError("an access at a flip lies one cycle around it at most")
+        step = [op.FLIP_ACCESS, addr | int(data is not None) << 12 | strb << 16, data or 0, job.index, 0, 0]
+        if offset < 0:
+            value, err = self._flip_access_effect(decoded, addr, data, strb)
+            self.steps.append(step)
+            self.wait_cpl(job)
+        else:
+            self.steps.append(step)
+            self.wait_cpl(job)
+            value, err = self._flip_access_effect(decoded, addr, data, strb)
+        step[4] = value
+        step[5] = offset + 8 | err << 8
+        return err
+
+    def _flip_access_effect(self, decoded, addr, data, strb):
+        name, slot, word = decoded
+        if data is not None:
+            return 0, self._write_effect(decoded, addr, data, strb)
+        if name == "staging":
+            profile = self.staging[slot]
+        else:
+            profile = self.gens[self.bank_gen[slot][0 if name == "bank0" else 1]]
+        return profile.words[word], op.ERR_YES if profile.corrupt[word] else op.ERR_NO
+
     def inject(self, slot, store, word, strb=0xF, after_last_stage=()):
         """Flip the parity of one word. A job that has read its bank at dispatch sees the flip
         at its next stage start. Jobs in after_last_stage are ones the test knows to have
@@ -922,15 +988,23 @@ class Scenario(Tracking):
         self.steps.append([op.ITERATIVE_THROUGHPUT, first.index, last.index, iterations, limit,
                            self.contexts_value])
 
-    def reset(self, cycles=3, first_job_args=None, first_read=None, first_beat=False):
+    def reset(self, cycles=3, first_job_args=None, first_read=None, first_beat=False, first_access=None):
         """Reset in mid-traffic; optionally a command (the arguments of command()) and an APB
         read in the first cycle after. With first_beat the first beat of that command's pass 0
-        is presented in the same cycle and held until it is accepted."""
+        is presented in the same cycle and held until it is accepted.
+
+        first_access, in place of first_read, is an access to a profile word given as
+        dict(addr, data=None, strb=0xF, late=False): a read, or a write of data. Its setup phase
+        is in the last reset cycle, or with late in the first cycle after reset."""
         if first_beat and first_job_args is None:
             raise ScenarioError("a first beat after reset needs the command it belongs to")
+        if first_access is not None and first_read is not None:
+            raise ScenarioError("one APB access after reset, a read or a profile access")
         self.epoch += 1
         self._power_on()
         self.live_claims.clear()
+        if first_access is not None:
+            self._first_access(**first_access)
         step = [op.RESET, cycles, op.NO_JOB, 0xFFF, 0, op.NO_ITEM]
         self.steps.append(step)
         job = None
@@ -949,6 +1023,17 @@ class Scenario(Tracking):
                 step[5] = job.items[0].index
             self.send()
         return job
+
+    def _first_access(self, addr, data=None, strb=0xF, late=False):
+        decoded = self.decode_addr(addr)
+        if decoded is None or decoded[0] not in ("staging", "bank0", "bank1"):
+            raise ScenarioError("the profile access after reset must name a profile word")
+        if data is None:
+            value, err = self._reset_value(addr), op.ERR_NO
+        else:
+            value, err = 0, self._write_effect(decoded, addr, data, strb)
+        kind = addr | int(data is not None) << 12 | strb << 16 | int(late) << 20
+        self.steps.append([op.FIRST_ACCESS, kind, 0 if data is None else data, value, err, 0])
 
     def _reset_value(self, addr):
         decoded = self.decode_addr(addr)
