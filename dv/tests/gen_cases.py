@@ -888,6 +888,178 @@ def profile_bank_select(sc):
     sc.read(k.REG_IRQ_STATUS)
 
 
+
+# Profile words at a pending commit's flip and after reset
+def random_profile_word(sc, word):
+    """A legal profile word: a (63,45) HARD CFG, or maps drawn at random with tracking off."""
+    if word == 0:
+        return cfg_word(0, int(sc.rng.integers(0, 45)), int(sc.rng.integers(1, 9)), int(sc.rng.integers(1, 9)),
+                        int(sc.rng.integers(1, 9)), HARD)
+    entries = [int(value) for value in sc.rng.integers(-15, 16, 8)]
+    if word == 1:
+        return map1_word(entries[:2])
+    return map3_words(entries)[word - 2]
+
+
+def fresh_profile(sc, avoid):
+    """Four profile words, each unlike the same word of every profile in avoid."""
+    words = []
+    for word in range(4):
+        value = random_profile_word(sc, word)
+        while any(value == profile.words[word] for profile in avoid):
+            value = random_profile_word(sc, word)
+        words.append(value)
+    return words
+
+
+def write_staging(sc, slot, words):
+    for word, value in enumerate(words):
+        sc.write(k.staging_addr(slot, word), value, expect=0)
+
+
+def admission_profile(sc, slot):
+    return sc.gens[sc.bank_gen[slot][sc.admission[slot]]]
+
+
+def flip_round(sc, tags, slot, word, kind, offset):
+    """Hold a job on the admission bank, commit twice so that the second commit waits for that job,
+    and make one access to the slot's word around the flip that the job's completion brings."""
+    sc.wait_idle()
+    sc.pin_completions(True)
+    old = admission_profile(sc, slot)
+    holder = sc.decode(tags(), slot, old.code, old.shortening, [1])
+    sc.wait_cmd(holder)
+    target = 1 - sc.admission[slot]
+    write_staging(sc, slot, fresh_profile(sc, [old, sc.staging[slot], sc.gens[sc.bank_gen[slot][target]]]))
+    sc.commit(slot)
+    committed = fresh_profile(sc, [old, sc.staging[slot], admission_profile(sc, slot)])
+    write_staging(sc, slot, committed)
+    sc.commit(slot)
+    sc.check_pending(slot, True)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+    if kind == "staging":
+        sc.access_at_flip(holder, k.staging_addr(slot, word), offset)
+    elif kind == "bank":
+        sc.access_at_flip(holder, k.bank_addr(slot, target, word), offset)
+    else:
+        value = random_profile_word(sc, word)
+        while value == committed[word]:
+            value = random_profile_word(sc, word)
+        sc.access_at_flip(holder, k.staging_addr(slot, word), offset, data=value)
+    sc.pin_completions(False)
+
+    # The next job of the slot binds the bank that the commit wrote, which keeps the staging
+    # profile as it stood at the flip
+    new = admission_profile(sc, slot)
+    sc.decode(tags(), slot, new.code, new.shortening, [int(sc.rng.integers(0, t_max(0) + 1))])
+    sc.wait_idle()
+    sc.read(k.REG_COMMIT_STATUS)
+    for index in range(4):
+        sc.read(k.staging_addr(slot, index))
+        sc.read(k.bank_addr(slot, target, index))
+    sc.read(k.bank_addr(slot, 1 - target, word))
+
+
+@test
+def profile_flip_access(sc):
+    """Reads of a staging and a bank word and staging writes whose setup phase is one cycle before,
+    in and one cycle after the flip of a pending commit of their slot, on every word."""
+    tags = Tags(20)
+    slot = 5
+    sc.profile(slot, 0, 12, HARD)
+    sc.wait_idle()
+
+    # Lag of irq behind a DONE event, and of the flip behind the drain
+    sc.write(k.REG_IRQ_ENABLE, k.IRQ_DONE)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+    sc.pin_completions(True)
+    first = sc.decode(tags(), slot, 0, 12, [2])
+    sc.wait_cmd(first)
+    sc.irq_lag(first)
+    sc.pin_completions(False)
+    sc.wait_idle()
+    sc.write(k.REG_IRQ_ENABLE, k.IRQ_COMMIT)
+    sc.pin_completions(True)
+    old = admission_profile(sc, slot)
+    holder = sc.decode(tags(), slot, old.code, old.shortening, [1])
+    sc.wait_cmd(holder)
+    sc.profile(slot, 0, 30, HARD)
+    sc.profile(slot, 0, 7, HARD)
+    sc.check_pending(slot, True)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+    sc.flip_lag(holder)
+    sc.pin_completions(False)
+
+    for word in range(4):
+        for kind in ("staging", "bank", "write"):
+            for offset in (-1, 0, 1):
+                flip_round(sc, tags, slot, word, kind, offset)
+    sc.read(k.REG_IRQ_STATUS)
+
+
+# Partial writes after reset, each merged with the reset word into a legal one
+RESET_PARTIAL_WRITES = ((0x0000_0001, 0x1), (0x0000_0003, 0x1), (0x0000_0F00, 0x2), (0x0500_0000, 0x8))
+
+
+@test
+def profile_reset_access(sc):
+    """Profile word reads and writes in the first cycle after a reset with every store of the slot
+    away from the reset profile, with the setup phase in the last reset cycle and in the first
+    cycle after it."""
+    sc.knobs(in_gap=10, out_stall=20, cpl_stall=20)
+    tags = Tags(0)
+    slot = 3
+    kinds = ("staging", "bank0", "bank1", "write", "partial", "bank_write")
+    for late in (False, True):
+        for word in range(4):
+            for index, kind in enumerate(kinds):
+                sc.wait_idle()
+                write_staging(sc, slot, fresh_profile(sc, [RESET, sc.staging[slot]]))
+                sc.commit(slot)
+                write_staging(sc, slot, fresh_profile(sc, [RESET, sc.staging[slot]]))
+                sc.commit(slot)
+                write_staging(sc, slot, fresh_profile(sc, [RESET, sc.staging[slot]] +
+                                                      [sc.gens[gen] for gen in sc.bank_gen[slot]]))
+                if (word + index) % 4:
+                    profile = admission_profile(sc, slot)
+                    for _ in range(int(sc.rng.integers(3, 8))):
+                        weight = int(sc.rng.integers(0, t_max(0) + 1))
+                        sc.decode(tags(), slot, profile.code, profile.shortening, [weight])
+                    good_jobs(sc, tags, 2, slot=1, code=2)
+                    sc.delay(int(sc.rng.integers(5, 400)))
+
+                access = dict(addr=k.staging_addr(slot, word), late=late)
+                if kind in ("bank0", "bank1"):
+                    access["addr"] = k.bank_addr(slot, int(kind[-1]), word)
+                elif kind == "write":
+                    value = random_profile_word(sc, word)
+                    if word == 0:
+                        value = cfg_word(1, int(sc.rng.integers(0, 191)), 5, 4, 4, HARD)
+                    access["data"] = value
+                elif kind == "partial":
+                    access["data"], access["strb"] = RESET_PARTIAL_WRITES[word]
+                elif kind == "bank_write":
+                    access.update(addr=k.bank_addr(slot, word % 2, word), data=0)
+                image = sc.decode_image(2, 0, [int(sc.rng.integers(0, t_max(2) + 1))])
+                cycles = 1 if index % 2 == 0 else int(sc.rng.integers(2, 6))
+                sc.reset(cycles=cycles, first_access=access,
+                         first_job_args=dict(tag=tags(), slot=slot, reads=1, opcode=k.OP_DECODE, image=image))
+                sc.wait_idle()
+                for store in range(4):
+                    sc.read(k.staging_addr(slot, store))
+                sc.read(k.bank_addr(slot, 0, word))
+                sc.read(k.bank_addr(slot, 1, word))
+                sc.read(k.REG_COMMIT_STATUS)
+
+                # A job under the staging profile as the access left it
+                sc.commit(slot)
+                profile = admission_profile(sc, slot)
+                sc.decode(tags(), slot, profile.code, profile.shortening,
+                          [int(sc.rng.integers(0, t_max(profile.code) + 1))])
+    sc.wait_idle()
+    sc.read(k.REG_IRQ_STATUS)
+
+
 # Traffic
 def program_mixed_slots(sc):
     layout = []

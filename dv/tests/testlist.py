@@ -63,6 +63,8 @@ TOP_TESTS = [
     "profile_registers",
     "profile_parity",
     "profile_bank_select",
+    "profile_flip_access",
+    "profile_reset_access",
     "mixed_traffic",
     "reset_traffic",
     "throughput",
