@@ -1159,7 +1159,7 @@ module acf_tb;
     settle();
     setup_cycle = u_sb.last_access_cycle - 1;
     irq_after_completion(job, "access at a flip", lag);
-    flip_cycle = u_sb.s_complete_cycle[job] + longint'(lag - irq_lag);
+    flip_cycle = u_sb.s_complete_cycle[job] + longint'(lag) - longint'(irq_lag);
     what = write ? $sformatf("write of %08h to %03h with strobes %0h", data, addr, strb) :
         $sformatf("read of %03h", addr);
     $display("[%0d] %s, setup phase %0d cycles after the flip, %s %08h, PSLVERR %0d", cycle, what,
