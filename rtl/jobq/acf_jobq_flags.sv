@@ -4,7 +4,9 @@
 // they arrive and match them in the next cycle against the current attempt of their job, so a
 // flag of an attempt that has since been restarted or replaced finds nothing. Line-phase flags
 // that belong to the tail of a speculative line phase whose job already ended go to that
-// context's tail record instead of the job.
+// context's tail record instead of the job. The attempt and tail compares are made on arrival
+// against the next-state attempts and tails and registered beside the reports, which keeps them
+// off the scheduler's paths from the matched flags.
 module acf_jobq_flags
   import acf_pkg::*;
   import acf_jobq_pkg::*;
@@ -16,12 +18,11 @@ module acf_jobq_flags
     input parity_flag_t acc_flag,
     input parity_flag_t bit_flag,
 
-    input logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt,
-
-    // Tails of speculative line phases, per context
-    input logic [CONTEXT_COUNT-1:0]                      tail_armed,
-    input logic [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_job,
-    input logic [CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] tail_attempt,
+    // Attempts and tails of speculative line phases, as registered next cycle
+    input logic [ FLIGHT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] job_attempt_next,
+    input logic [CONTEXT_COUNT-1:0]                      tail_armed_next,
+    input logic [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_job_next,
+    input logic [CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] tail_attempt_next,
 
     // Matches of the registered flags
     output logic        [ FLIGHT_COUNT-1:0] line_hit,
@@ -32,14 +33,40 @@ module acf_jobq_flags
     output store_e      [CONTEXT_COUNT-1:0] tail_store
 );
 
-  parity_flag_t [FLAG_SOURCES-1:0] flags;
+  parity_flag_t [FLAG_SOURCES-1:0]                    flags_next;
+  parity_flag_t [FLAG_SOURCES-1:0]                    flags;
+  logic         [FLAG_SOURCES-1:0]                    attempt_match_next;
+  logic         [FLAG_SOURCES-1:0]                    attempt_match;
+  logic         [FLAG_SOURCES-1:0][CONTEXT_COUNT-1:0] tail_select_next;
+  logic         [FLAG_SOURCES-1:0][CONTEXT_COUNT-1:0] tail_select;
+
+  assign flags_next = {bit_flag, acc_flag, line_flag};
+
+  // Compares on arrival. Context 3 selects no tail.
+  always_comb begin
+    for (int unsigned source = 0; source < FLAG_SOURCES; source++) begin
+      attempt_match_next[source] = flags_next[source].valid &&
+          job_attempt_next[flags_next[source].job] == flags_next[source].attempt;
+      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+        tail_select_next[source][index] = flags_next[source].valid &&
+            !flags_next[source].bit_phase &&
+            flags_next[source].context_id == CONTEXT_WIDTH'(index) && tail_armed_next[index] &&
+            tail_job_next[index] == flags_next[source].job &&
+            tail_attempt_next[index] == flags_next[source].attempt;
+      end
+    end
+  end
 
   // Input registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flags <= '0;
+      attempt_match <= '0;
+      tail_select <= '0;
     end else begin
-      flags <= {bit_flag, acc_flag, line_flag};
+      flags <= flags_next;
+      attempt_match <= attempt_match_next;
+      tail_select <= tail_select_next;
     end
   end
 
@@ -53,28 +80,19 @@ module acf_jobq_flags
     tail_store = '{default: STORE_CHAN};
 
     for (int unsigned source = 0; source < FLAG_SOURCES; source++) begin
-      logic        [CONTEXT_COUNT-1:0] context_select;
-      logic        [CONTEXT_COUNT-1:0] tail_select;
-      logic                            tail_match;
-      logic                            job_match;
-      error_info_t                     info;
+      logic        tail_match;
+      logic        job_match;
+      error_info_t info;
 
       info.context_id = flags[source].context_id;
       info.store = flags[source].store;
       info.bit_phase = flags[source].bit_phase;
 
-      // Context 3 selects no tail
-      for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        context_select[index] = flags[source].context_id == CONTEXT_WIDTH'(index);
-        tail_select[index] = context_select[index] && tail_armed[index] &&
-            tail_job[index] == flags[source].job && tail_attempt[index] == flags[source].attempt;
-      end
-      tail_match = flags[source].valid && !flags[source].bit_phase && tail_select != '0;
-      job_match = flags[source].valid && !tail_match &&
-          job_attempt[flags[source].job] == flags[source].attempt;
+      tail_match = tail_select[source] != '0;
+      job_match = attempt_match[source] && !tail_match;
 
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        if (tail_match && context_select[index]) begin
+        if (tail_select[source][index]) begin
           if (!tail_hit[index] || flags[source].store < tail_store[index]) begin
             tail_store[index] = flags[source].store;
           end

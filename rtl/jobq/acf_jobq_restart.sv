@@ -31,14 +31,15 @@ module acf_jobq_restart
     input  error_info_t [ FLIGHT_COUNT-1:0]                      bit_info,
     input  logic        [CONTEXT_COUNT-1:0]                      tail_hit,
     input  store_e      [CONTEXT_COUNT-1:0]                      tail_store,
-    output logic        [CONTEXT_COUNT-1:0]                      tail_armed,
-    output logic        [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_job,
-    output logic        [CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] tail_attempt,
+    output logic        [CONTEXT_COUNT-1:0]                      tail_armed_next,
+    output logic        [CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_job_next,
+    output logic        [CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] tail_attempt_next,
 
     // Accepted bit phase verdict
     input logic                       verdict_take,
     input logic [JOB_INDEX_WIDTH-1:0] verdict_job,
     input logic                       verdict_zero,
+    input logic [   FLIGHT_COUNT-1:0] verdict_take_job,
 
     // Line phases
     input logic                       line_launch,
@@ -64,6 +65,7 @@ module acf_jobq_restart
 
     // Per job
     output logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt,
+    output logic [FLIGHT_COUNT-1:0][ATTEMPT_WIDTH-1:0] job_attempt_next,
     output logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_restarts,
     output logic [FLIGHT_COUNT-1:0][RESTART_WIDTH-1:0] job_limit,
     output logic [FLIGHT_COUNT-1:0]                    job_corrupt,
@@ -96,7 +98,6 @@ module acf_jobq_restart
   error_info_t [   FLIGHT_COUNT-1:0]                      held_info;
   error_info_t [   FLIGHT_COUNT-1:0]                      pending_info;
 
-  logic        [   FLIGHT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] attempt_next;
   logic        [   FLIGHT_COUNT-1:0][  RESTART_WIDTH-1:0] restarts_next;
   logic        [   FLIGHT_COUNT-1:0]                      corrupt_next;
   logic        [   FLIGHT_COUNT-1:0]                      held_next;
@@ -110,10 +111,14 @@ module acf_jobq_restart
 
   // Tails of speculative line phases whose job ended on a zero verdict
   logic        [  CONTEXT_COUNT-1:0]                      tail_valid;
+  logic        [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_job;
+  logic        [  CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] tail_attempt;
   logic        [  CONTEXT_COUNT-1:0][      TAG_WIDTH-1:0] tail_tag;
   logic        [  CONTEXT_COUNT-1:0][     SLOT_WIDTH-1:0] tail_slot;
   logic        [  CONTEXT_COUNT-1:0]                      tail_counted;
   logic        [  CONTEXT_COUNT-1:0][    DRAIN_WIDTH-1:0] tail_prior;
+  logic        [  CONTEXT_COUNT-1:0]                      tail_valid_next;
+  logic        [  CONTEXT_COUNT-1:0][    DRAIN_WIDTH-1:0] tail_prior_next;
   logic        [  CONTEXT_COUNT-1:0]                      tail_live;
   logic        [  CONTEXT_COUNT-1:0][    DRAIN_WIDTH-1:0] tail_count;
   logic        [  CONTEXT_COUNT-1:0]                      tail_pending;
@@ -152,10 +157,6 @@ module acf_jobq_restart
   logic        [     SLOT_WIDTH-1:0]                      event_tail_slot;
   store_e                                                 event_tail_store;
 
-  for (genvar index = 0; index < CONTEXT_COUNT; index++) begin : g_tail_out
-    assign tail_armed[index] = tail_valid[index] && tail_prior[index] == '0;
-  end
-
   for (genvar job = 0; job < FLIGHT_COUNT; job++) begin : g_job_out
     assign restart_owned[job] = station != STATION_IDLE && restart_job == JOB_INDEX_WIDTH'(job);
     assign job_draining[job]  = drain[job] != '0;
@@ -163,13 +164,15 @@ module acf_jobq_restart
 
   // Errors found this cycle. A line flag is held only once the line phase before the
   // speculative one has drained, because until then we cannot tell which of the two found it.
+  // The error takes the verdict from the per-job copy, which equals verdict_now and is shorter
+  // on the way to the launchers.
   always_comb begin
     for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
       verdict_now[job] = verdict_take && verdict_job == JOB_INDEX_WIDTH'(job);
       line_spec[job] = line_hit[job] && spec_line[job] && verdict_due[job] && drain[job] == '0;
       held_any[job] = job_held[job] || line_spec[job];
       error[job] = bit_hit[job] || (line_hit[job] && !line_spec[job]) ||
-          (verdict_now[job] && !verdict_zero && held_any[job]);
+          (verdict_take_job[job] && !verdict_zero && held_any[job]);
       count[job] = soft_state[job] != SOFT_IDLE && !job_counted[job] &&
           (error[job] || (verdict_now[job] && verdict_zero && held_any[job]));
       job_corrupt_now[job] = error[job] && soft_state[job] != SOFT_IDLE && !job_corrupt[job];
@@ -187,7 +190,7 @@ module acf_jobq_restart
 
   // Attempts, held errors and counting
   always_comb begin
-    attempt_next = job_attempt;
+    job_attempt_next = job_attempt;
     restarts_next = job_restarts;
     corrupt_next = job_corrupt | job_corrupt_now;
     held_next = job_held;
@@ -249,7 +252,7 @@ module acf_jobq_restart
 
       // Restart pick and dispatch start a fresh attempt
       if (restart_pick && pick_job == JOB_INDEX_WIDTH'(job)) begin
-        attempt_next[job] = job_attempt[job] + 1'b1;
+        job_attempt_next[job] = job_attempt[job] + 1'b1;
         restarts_next[job] = job_restarts[job] + 1'b1;
         corrupt_next[job] = 1'b0;
         held_next[job] = 1'b0;
@@ -257,7 +260,7 @@ module acf_jobq_restart
         spec_line_next[job] = 1'b0;
       end
       if (job_write && job_write_index == JOB_INDEX_WIDTH'(job)) begin
-        attempt_next[job] = job_attempt[job] + 1'b1;
+        job_attempt_next[job] = job_attempt[job] + 1'b1;
         restarts_next[job] = '0;
         corrupt_next[job] = 1'b0;
         held_next[job] = 1'b0;
@@ -299,7 +302,7 @@ module acf_jobq_restart
       drain <= '0;
       event_pending <= '0;
     end else begin
-      job_attempt <= attempt_next;
+      job_attempt <= job_attempt_next;
       job_restarts <= restarts_next;
       job_corrupt <= corrupt_next;
       job_held <= held_next;
@@ -334,6 +337,25 @@ module acf_jobq_restart
     late_tail_context <= line_launch_context;
   end
 
+  // Tail records of the next cycle, which the flag match takes as well. The prior count keeps
+  // its own register update below, and this copy of its next value only arms the tail.
+  always_comb begin
+    for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
+      tail_valid_next[index] = tail_valid[index];
+      tail_prior_next[index] = tail_prior[index] == '0 ? '0 : tail_prior[index] - 1'b1;
+      tail_job_next[index] = tail_job[index];
+      tail_attempt_next[index] = tail_attempt[index];
+      if (!tail_live[index] && tail_count[index] == '0) tail_valid_next[index] = 1'b0;
+      if (tail_create[index]) begin
+        tail_valid_next[index] = 1'b1;
+        tail_prior_next[index] = drain_next[tail_create_job[index]];
+        tail_job_next[index] = tail_create_job[index];
+        tail_attempt_next[index] = job_attempt[tail_create_job[index]];
+      end
+      tail_armed_next[index] = tail_valid_next[index] && tail_prior_next[index] == '0;
+    end
+  end
+
   // Tails
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -344,14 +366,15 @@ module acf_jobq_restart
       tail_counted <= '0;
       tail_pending <= '0;
     end else begin
+      tail_valid <= tail_valid_next;
+      tail_job <= tail_job_next;
+      tail_attempt <= tail_attempt_next;
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
         if (tail_prior[index] != '0) tail_prior[index] <= tail_prior[index] - 1'b1;
         if (tail_live[index]) begin
           if (line_done[index]) tail_live[index] <= 1'b0;
         end else if (tail_count[index] != '0) begin
           tail_count[index] <= tail_count[index] - 1'b1;
-        end else begin
-          tail_valid[index] <= 1'b0;
         end
 
         if (tail_hit[index] && !tail_counted[index]) begin
@@ -366,9 +389,6 @@ module acf_jobq_restart
         end
 
         if (tail_create[index]) begin
-          tail_valid[index] <= 1'b1;
-          tail_job[index] <= tail_create_job[index];
-          tail_attempt[index] <= job_attempt[tail_create_job[index]];
           tail_tag[index] <= job_info[tail_create_job[index]].tag;
           tail_slot[index] <= job_info[tail_create_job[index]].slot;
           tail_counted[index] <= tail_create_counted[index];

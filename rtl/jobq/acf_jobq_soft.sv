@@ -170,6 +170,7 @@ module acf_jobq_soft
   logic                                                     load_verdict_take;
   logic                                                     load_verdict_end;
   logic                                                     verdict_take;
+  logic          [   FLIGHT_COUNT-1:0]                      verdict_take_job;
 
   // Soft order stations
   logic                                                     start_valid;
@@ -219,9 +220,10 @@ module acf_jobq_soft
   error_info_t   [   FLIGHT_COUNT-1:0]                      bit_info;
   logic          [  CONTEXT_COUNT-1:0]                      tail_hit;
   store_e        [  CONTEXT_COUNT-1:0]                      tail_store;
-  logic          [  CONTEXT_COUNT-1:0]                      tail_armed;
-  logic          [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_job;
-  logic          [  CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] tail_attempt;
+  logic          [  CONTEXT_COUNT-1:0]                      tail_armed_next;
+  logic          [  CONTEXT_COUNT-1:0][JOB_INDEX_WIDTH-1:0] tail_job_next;
+  logic          [  CONTEXT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] tail_attempt_next;
+  logic          [   FLIGHT_COUNT-1:0][  ATTEMPT_WIDTH-1:0] job_attempt_next;
   logic                                                     restart_read;
   logic                                                     restart_read_pending;
   logic                                                     restart_load_ready;
@@ -268,6 +270,7 @@ module acf_jobq_soft
       .soft_state              (soft_state),
       .verdict_due             (verdict_due),
       .job_attempt             (job_attempt),
+      .job_attempt_next        (job_attempt_next),
       .aborted                 (aborted),
       .load_verdict_job_q      (load_verdict_job_q),
       .load_verdict_zero_q     (load_verdict_zero_q),
@@ -279,7 +282,8 @@ module acf_jobq_soft
       .soft_verdict_up_q       (soft_verdict_up_q),
       .load_verdict_take       (load_verdict_take),
       .load_verdict_end        (load_verdict_end),
-      .verdict_take            (verdict_take)
+      .verdict_take            (verdict_take),
+      .verdict_take_job        (verdict_take_job)
   );
 
   acf_jobq_soft_order u_order (
@@ -487,21 +491,21 @@ module acf_jobq_soft
   end
 
   acf_jobq_flags u_flags (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .line_flag   (line_flag),
-      .acc_flag    (acc_flag),
-      .bit_flag    (bit_flag),
-      .job_attempt (job_attempt),
-      .tail_armed  (tail_armed),
-      .tail_job    (tail_job),
-      .tail_attempt(tail_attempt),
-      .line_hit    (line_hit),
-      .line_info   (line_info),
-      .bit_hit     (bit_hit),
-      .bit_info    (bit_info),
-      .tail_hit    (tail_hit),
-      .tail_store  (tail_store)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .line_flag        (line_flag),
+      .acc_flag         (acc_flag),
+      .bit_flag         (bit_flag),
+      .job_attempt_next (job_attempt_next),
+      .tail_armed_next  (tail_armed_next),
+      .tail_job_next    (tail_job_next),
+      .tail_attempt_next(tail_attempt_next),
+      .line_hit         (line_hit),
+      .line_info        (line_info),
+      .bit_hit          (bit_hit),
+      .bit_info         (bit_info),
+      .tail_hit         (tail_hit),
+      .tail_store       (tail_store)
   );
 
   acf_jobq_restart u_restart (
@@ -520,12 +524,13 @@ module acf_jobq_soft
       .bit_info             (bit_info),
       .tail_hit             (tail_hit),
       .tail_store           (tail_store),
-      .tail_armed           (tail_armed),
-      .tail_job             (tail_job),
-      .tail_attempt         (tail_attempt),
+      .tail_armed_next      (tail_armed_next),
+      .tail_job_next        (tail_job_next),
+      .tail_attempt_next    (tail_attempt_next),
       .verdict_take         (verdict_take),
       .verdict_job          (soft_verdict_job_q),
       .verdict_zero         (soft_verdict_zero_q),
+      .verdict_take_job     (verdict_take_job),
       .line_launch          (line_launch),
       .line_launch_job      (line_launch_job),
       .line_launch_context  (line_launch_context),
@@ -545,6 +550,7 @@ module acf_jobq_soft
       .restart_owned        (restart_owned),
       .expire               (expire),
       .job_attempt          (job_attempt),
+      .job_attempt_next     (job_attempt_next),
       .job_restarts         (job_restarts),
       .job_limit            (job_limit),
       .job_corrupt          (job_corrupt),
