@@ -70,6 +70,8 @@ module acf_jobq_soft_update
   logic          [FLIGHT_COUNT-1:0]                 verdict_due_next;
   logic          [FLIGHT_COUNT-1:0][ITER_WIDTH-1:0] iteration_next;
   soft_outcome_t [FLIGHT_COUNT-1:0]                 outcome_next;
+  logic          [FLIGHT_COUNT-1:0]                 verdict_kept;
+  logic          [FLIGHT_COUNT-1:0][ITER_WIDTH-1:0] iteration_kept;
 
   // Job updates. The steps below run in this order within a cycle: dispatch and entry, stage
   // start, bit launch, load verdict, bit phase verdict, context release, restarts, load request.
@@ -117,10 +119,19 @@ module acf_jobq_soft_update
     end
 
     // A bit phase counts its iteration and expects its verdict from its launch, because its
-    // verdict may come before its done
+    // verdict may come before its done. No job takes a verdict or leaves its context in the cycle
+    // of its own bit launch, so those steps read the values without the launch, which keeps the
+    // launcher's pick off their paths.
+    iteration_kept = iteration_next;
     if (bit_launch) begin
       iteration_next[bit_launch_job]   = iteration[bit_launch_job] + 1'b1;
       verdict_due_next[bit_launch_job] = 1'b1;
+    end
+
+    for (int unsigned index = 0; index < FLIGHT_COUNT; index++) begin
+      verdict_kept[index] = verdict_due[index] &&
+          !(job_write && job_write_index == JOB_INDEX_WIDTH'(index)) &&
+          !(verdict_take && soft_verdict_job_q == JOB_INDEX_WIDTH'(index));
     end
 
     // Load verdict
@@ -150,14 +161,14 @@ module acf_jobq_soft_update
       if (soft_verdict_zero_q) begin
         state_next[job] = SOFT_DONE;
         outcome_next[job].ok = 1'b1;
-        outcome_next[job].iterations = iteration_next[job];
+        outcome_next[job].iterations = iteration_kept[job];
         outcome_next[job].corrected = soft_verdict_corrected_q;
         outcome_next[job].up = soft_verdict_up_q;
       end else if (soft_state[job] == SOFT_FINAL) begin
         state_next[job] = SOFT_DONE;
-        outcome_next[job].iterations = iteration_next[job];
+        outcome_next[job].iterations = iteration_kept[job];
       end else if (!job_more[job]) begin
-        outcome_next[job].iterations = iteration_next[job];
+        outcome_next[job].iterations = iteration_kept[job];
       end
     end
 
@@ -168,7 +179,7 @@ module acf_jobq_soft_update
         if (job_corrupt[job] && !aborted[job]) begin
           state_next[job] = SOFT_RESTART;
         end else if (soft_state[job] == SOFT_HELD && !job_finish[job]) begin
-          state_next[job] = verdict_due_next[job] ? SOFT_FINAL : SOFT_DONE;
+          state_next[job] = verdict_kept[job] ? SOFT_FINAL : SOFT_DONE;
         end
       end
     end
