@@ -4,6 +4,7 @@ acf_jobq_chk_phases.sv
 acf_jobq_chk.sv
 acf_jobq_soft_chk.sv
 acf_jobq_parity_chk.sv
+acf_jobq_terms_chk.sv
 acf_soft_chk.sv
 acf_enc_chk.sv
 acf_syn_chk.sv

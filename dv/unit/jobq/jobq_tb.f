@@ -17,4 +17,5 @@
 ../../../rtl/chk/acf_jobq_chk.sv
 ../../../rtl/chk/acf_jobq_soft_chk.sv
 ../../../rtl/chk/acf_jobq_parity_chk.sv
+../../../rtl/chk/acf_jobq_terms_chk.sv
 jobq_tb.sv
