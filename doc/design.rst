@@ -455,10 +455,13 @@ Injection
 Restarts in the scheduler
   The attempt number of a job index advances at every dispatch into the index and at every restart, and only reset
   clears it, so a late flag of the job that used the index before can never match its successor. The three report
-  streams are registered on arrival and matched against the attempt of their job in the next cycle, the lowest
-  store winning. A matching flag makes the attempt corrupt, which from then on is handled like an abort: no phase
-  starts for it, its context is released as soon as none of its phases is in flight, and its verdicts only clear
-  the wait for them.
+  streams are registered on arrival and matched against the attempt of their job in the next cycle, the lowest store
+  winning. The attempt and tail compares are made on arrival against the values that those registers take next and are
+  registered beside the reports, as is the job that a bit phase verdict names, because the matched flags and verdicts
+  feed the launchers' pick and the compares after the registers took that path past the clock in synthesis of the
+  whole block. A matching flag makes the attempt corrupt, which from then on is handled like an abort: no phase starts
+  for it, its context is released as soon as none of its phases is in flight, and its verdicts only clear the wait for
+  them.
   Once it has left, its last verdict is in and ``PARITY_DRAIN`` cycles have passed since its last line phase ended,
   the job either completes as STATE_ERROR (restarts at least the limit latched at dispatch) or goes to the restart
   station. The station reads the bound bank again through the stage-start port, completes the job as
