@@ -88,11 +88,13 @@ module acf_jobq_flags
       info.store = flags[source].store;
       info.bit_phase = flags[source].bit_phase;
 
-      tail_match = tail_select[source] != '0;
-      job_match = attempt_match[source] && !tail_match;
+      // The valid bit is taken again, although both compares hold it, so that an unset report
+      // alone shows that nothing matches
+      tail_match = flags[source].valid && tail_select[source] != '0;
+      job_match = flags[source].valid && attempt_match[source] && !tail_match;
 
       for (int unsigned index = 0; index < CONTEXT_COUNT; index++) begin
-        if (tail_select[source][index]) begin
+        if (tail_match && tail_select[source][index]) begin
           if (!tail_hit[index] || flags[source].store < tail_store[index]) begin
             tail_store[index] = flags[source].store;
           end
