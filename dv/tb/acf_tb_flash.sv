@@ -60,8 +60,9 @@ module acf_tb_flash #(
   int record_offset[MAX_RECORDS];
   int record_image[MAX_RECORDS];
 
-  // Offset each job is read at, taken at the first beat of its pass 0
+  // Offset each job is read at, taken at the first beat of its first pass
   logic job_sampled[MAX_JOBS];
+  int job_last_item[MAX_JOBS];
   int job_image[MAX_JOBS];
   logic sample_pending;
   int sample_job;
@@ -132,6 +133,7 @@ module acf_tb_flash #(
       job_checked[job] = 1'b0;
       job_records[job] = 0;
       job_sampled[job] = 1'b0;
+      job_last_item[job] = -1;
     end
   endfunction
 
@@ -249,22 +251,28 @@ module acf_tb_flash #(
     tdata <= pass_word(sample_item, item_offset[sample_item] + sample_beat);
   endtask
 
-  // The offset is taken at the flagged first beat of a pass that the block takes as the job's
+  // The offset is taken at the flagged first beat of the first pass that the block takes as the
+  // job's. That is read 0 unless the case leaves read 0 out, as a framing fault may, and the
+  // sequencer then starts the job's reads at read 1.
   task automatic present_beat();
     int job = item_job[next_item];
     logic pass_start = next_beat == 0 && item_first[next_item] != 0 &&
         item_stray_from[next_item] != 0;
-    if (job != NONE && job_checked[job] && !job_sampled[job] && pass_start) begin
-      if (item_read[next_item] == 0) begin
+    // A beat held over reset edges is presented again as the same pass
+    if (job != NONE && job_checked[job] && pass_start && next_item != job_last_item[job]) begin
+      if (job_records[job] != 0 && job_last_item[job] >= 0 &&
+          item_read[next_item] <= item_read[job_last_item[job]]) begin
+        errors++;
+        $error("read %0d of tracked job %0d is presented after its read %0d",
+               item_read[next_item], job, item_read[job_last_item[job]]);
+      end
+      if (job_last_item[job] < 0) begin
         sample_pending = 1'b1;
         sample_job = job;
         sample_item = next_item;
         sample_beat = next_beat;
-      end else if (job_records[job] != 0) begin
-        errors++;
-        $error("read %0d of tracked job %0d is presented before its read 0", item_read[next_item],
-               job);
       end
+      job_last_item[job] = next_item;
     end
     tvalid <= 1'b1;
     tdata  <= pass_word(next_item, item_offset[next_item] + next_beat);
