@@ -810,12 +810,16 @@ class RandomRun:
         lead_slot = None
         index = self.state_index(code, store)
         if store == parity.CHAN and context:
-            leads = [s for s in slots if self.layout[s]["code"] < code and self.bound_profile(s).kmax >= 4]
+            # A job whose first stage is HARD enters the soft path only when HARD fails, behind a job
+            # that starts soft and was commanded after it, so the jobs ahead start soft when this one does
+            soft_first = not self.layout[slot]["policy"] & HARD
+            leads = [s for s in slots if self.layout[s]["code"] < code and self.bound_profile(s).kmax >= 4
+                     and not (soft_first and self.layout[s]["policy"] & HARD)]
             if not leads and code > 0:
                 # A slot of a shorter code for the jobs ahead, set up at this quiet point
                 lead_slot = self.other_slot(slot)
                 lead_code = int(self.rng.integers(0, code))
-                policy = SOFT1 | (HARD if self.rng.random() < 0.5 else 0)
+                policy = SOFT1 | (HARD if self.rng.random() < 0.5 and not soft_first else 0)
                 shortening = self.shortening(lead_code)
                 self.program(lead_slot, lead_code, shortening, policy, kmax=int(self.rng.integers(4, 9)))
                 leads = [lead_slot]
