@@ -977,8 +977,15 @@ class RandomRun:
             jobs.append(self.job(slot, encode=False if slot is not None else None))
             if self.rng.random() < 0.3:
                 self.contexts_write()
+                jobs = []
             if self.rng.random() < 0.1:
                 sc.delay(int(self.rng.integers(0, 600)))
+                jobs = []
+
+        # The timed write names a job commanded after the last register access or delay, because
+        # the script reaches it only after those, and an earlier job's event may be over by then
+        if not jobs:
+            jobs.append(self.job(int(self.rng.choice(slots)), encode=False))
         valid = [job for job in jobs if job.invalid == model.INVALID_NONE]
         if valid and self.rng.random() < 0.6:
             job = valid[int(self.rng.integers(0, len(valid)))]
