@@ -923,11 +923,15 @@ module acf_tb;
     $display("[%0d] poll of %03h done after %0d cycles", cycle, addr, longint'(cycle) - start);
   endtask
 
+  // Cycle in which the script reached the last timed write
+  longint timed_step_reached;
+
   // Waits for the cycle offset cycles after an event of the job, and returns the event's cycle.
   // We settle after every edge, because the scoreboard takes the event at the same edge as we wake
   // on, and the simulator may run us first.
   task automatic wait_after_event(input int job, input int event_kind, input int offset,
                                   output longint origin);
+    timed_step_reached = longint'(cycle);
     if (offset < 1) begin
       $fatal(1, "a timed write %0d cycles after event %0d of job %0d", offset, event_kind, job);
     end
@@ -971,12 +975,14 @@ module acf_tb;
     $display("[%0d] write %08h to %03h, access cycle %0d cycles after event %0d of job %0d", cycle,
              data, addr, lag, event_kind, job);
     check(lag == longint'(offset) + 1, $sformatf(
-          "timed write of %03h: access cycle %0d cycles after event %0d of job %0d, not %0d",
+          {"timed write of %03h: access cycle %0d cycles after event %0d of job %0d, not %0d ",
+           "(the script reached the step %0d cycles after the event)"},
           addr,
           lag,
           event_kind,
           job,
-          offset + 1
+          offset + 1,
+          timed_step_reached - origin
           ));
   endtask
 
