@@ -686,6 +686,14 @@ def track_no_feed(sc):
     sc.decode(tags(), 0, SMALL, 0, [1])
     unchanged()
 
+    # FRAMING_ERROR of a three-read job whose pass 0 is left out, read at the offset of its pass 1
+    image = sc.same_at_every_offset(sc.decode_image(MEDIUM, 0, [2, 1, 1]), reach)
+    job = sc.command(tags(), slot, reads=3, image=image, passes=False, send=False)
+    sc.item(job, 1)
+    sc.item(job, 2)
+    sc.send()
+    unchanged()
+
     # PROFILE_ERROR: the bound bank's parity flipped before the job dispatches
     bank = sc.admission[slot]
     sc.inject(slot, bank, 1)
