@@ -154,7 +154,7 @@ OpenROAD-flow-scripts.
 | Flip-flops and cells of table mode's units alone, before and after | | acf_line 6,813 to 6,909 flip-flops and 46,735 to 74,223 cells, acf_vnu 14,790 to 14,806 and 163,521 to 245,469, acf_bund 21,553 to 23,793 and 133,398 to 148,384 | `make synth-unit UNIT=name` |
 | Slack of the worst paths before repair, whole block, ideal clocks | no path longer than in the last release (-1.064 ns) | not met: acf_jobq's soft flags into the soft scheduler's state (`u_jobq.u_soft.u_flags.flags[26]` to `soft_state[0]`, -1.948 ns over 34 cells), acf_regs's slot decode into the staging profiles (-0.638 ns) and `pslverr` (-0.144 ns). The bit update's tau products, the worst path of the last release, are at +1.504 ns, and the TRACK_BOUND write at +0.054 ns. The estimate with wires and repair misses by 0.894 ns, on `rst_n` into acf_regs's commit counters, whose reset net the estimate takes unbuffered through six inverter levels (+0.455 ns with ideal clocks). Every unit laid out alone and the whole block through global route meet the clock (see the known issues) | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
-| Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,004 jobs in three parts over 762,539 cycles, 354,952 checks, no error: 36 restarts, 5 STATE_ERROR completions, 220 accepted and 100 refused `CONTEXTS` writes. This was run on the release before table mode, which it does not contain. The run in the test list (`top_random_long`) now draws half of its profiles in table mode and passes | `make random-long JOBS=10000` |
+| Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,000 jobs in six parts over 833,225 cycles, 1,222,557 checks, no error: 4,479 table-mode and 4,285 min-sum decodes, 31 restarts, 5 STATE_ERROR completions, 17 `CONTEXTS` writes timed against an event of a job, all on time, and 91 refused `CONTEXTS` writes. The run in the test list (`top_random_long`, 508 jobs) passes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.68% of lines (626 of 628) and 98.43% of branches (875 of 889), the table-mode arms of acf_line, acf_bund and acf_vnu all reached, every cover point reached by a test that demands it: the algorithm switches of the line unit, acf_bund, the bit update and the ring controller and the job tracking's table-mode points by the interleaved and AWGN table-mode tests, the table-mode restart by `top_table_parity_between_taps`, the stale mark's points by `top_track_rewrite_live`, and three checker points demanded by unit benches alone (the clamp of t, see the known issues, and two job tracking points) | `make coverage` |
 | Formal properties | proved | 424 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles, and the algorithm of every phase start equal to its job's latched field), the bank-drain tasks and the tracker's task (95: the offsets within the bound, one step per completion in the direction of the sum, the accumulator after every update, the stale rule, the TRACK pulse, no change without a cause, the port equal to the store, the ranges, the single-bit correction of the code), the algorithm across restarts under the other restart assertions (2), covers reached at shallow depths, the restart properties checked from reset only (13 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues. 14 tasks passed in the CI run | `make formal` |
 | Planted faults | every row killed or proved, at most two waived | 102 rows: 86 named tests, 15 proved equivalent, 1 waived (M17). Table mode and the exact stale mark added M103 to M116, ten drawn on their own lines (five in control logic) and four written by hand for the line unit's algorithm select, the clamp of t and the algorithm's way through job tracking. Twelve of them are killed by their tests, and M103 and M104 are proved equivalent. The rows before M103 were not run again on the tree with table mode | `make mutants` |
@@ -313,5 +313,5 @@ None of these is data corruption or a hang.
 | The clamp of t at 0 in the bit update is reached only in the bit update's unit bench (`unit_vnu_table`, 207 groups at the clamp), never at the top level, and the top-level checker of S >= own_phi never sees a violation there. | An upset between two line taps is found by the later tap's parity check, and a corrupt attempt starts no further phase, so no table-mode bit phase sees the mismatch. `top_table_parity_between_taps` ends in a restart with the model's data. An upset after the last line tap is never read in table mode either, since the bit phase takes the bit's own F from its line's message (`top_table_parity_after_taps`, no restart). |
 | `top_table_max_shortening` allows one word in ten to differ from the floating-point Table I. | At higher error weights 10 to 15% of maximally shortened words decode differently in fixed point from rounding alone, so the test leaves out words where the fixed-point model and the floating-point Table I disagree, counts them and fails above one in ten. None disagreed at the weights it uses. |
 | The proof that every phase start of a restarted job carries its latched algorithm (`make formal`, task `acf_jobq_parity_algorithm`) takes the other restart assertions as assumptions. | Those are the assertions of the `parity` task, whose induction does not close (see above). The `acf_jobq_soft` task proves the algorithm of every phase start without restarts by induction. |
-| The 10,000-job random run (`make random-long JOBS=10000`) was last run on the release before table mode. | It takes hours on our machine. The random run of the test list draws half of its profiles in table mode and passes in every CI run. |
+| The 10,000-job random run (`make random-long JOBS=10000`) has passed on seed 1 only. The test list runs the first 500 jobs of the same seed, which is the same case in every CI run. | A run takes 10 to 35 minutes on our machine, depending on its load. The three faults of the testbench and the case writer that the first 10,000-job run on the tree with table mode found also showed at 600 jobs on seeds 6 and 10, so short runs on other seeds are a cheap way to look for more. |
 | CI takes 63 minutes on our 8-core machine (3,788 s), against an aim of half an hour. | The seven longest tests were split and the lanes rebalanced, which removed the 30-minute single test, but table mode added 25 tests, and the Verilator lane runs every top-level test again for coverage. Running only the tests that add coverage or demand a cover point on Verilator would need a coverage study to choose them. One attempt was made. |
