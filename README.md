@@ -157,7 +157,7 @@ cycle watchdog, not the wall clock, is what ends a hung test.
 | Flip-flops, cells and area of read-threshold tracking, whole block at the slow corner (the tracker, the `UP` counters, the up counts of the decoders and the remainder engines, and the up count, limit and write bit of every job record) | | +1,193 flip-flops, +10,291 cells, +0.12 mm2 (150,388 flip-flops, 933,385 cells, 15.51 mm2) | `make synth` |
 | Flip-flops, cells and area of table mode and the exact stale mark, whole block at the slow corner (the lookups of F and G in acf_line and acf_vnu, the own_phi field of the message rings, acf_bund's tap register, the algorithm bit of every group and the stale marks of the job records) | | +20,416 flip-flops, +215,661 cells, +2.83 mm2 (170,804 flip-flops, 1,149,046 cells, 18.34 mm2) | `make synth` |
 | Flip-flops and cells of table mode's units alone, before and after | | acf_line 6,813 to 6,909 flip-flops and 46,735 to 74,223 cells, acf_vnu 14,790 to 14,806 and 163,521 to 245,469, acf_bund 21,553 to 23,793 and 133,398 to 148,384 | `make synth-unit UNIT=name` |
-| Slack of the worst paths before repair, whole block, ideal clocks | no path longer than in the last release (-1.064 ns) | not met: acf_jobq's soft flags into the soft scheduler's state (`u_jobq.u_soft.u_flags.flags[26]` to `soft_state[0]`, -1.948 ns over 34 cells), acf_regs's slot decode into the staging profiles (-0.638 ns) and `pslverr` (-0.144 ns). The bit update's tau products, the worst path of the last release, are at +1.504 ns, and the TRACK_BOUND write at +0.054 ns. The estimate with wires and repair misses by 0.894 ns, on `rst_n` into acf_regs's commit counters, whose reset net the estimate takes unbuffered through six inverter levels (+0.455 ns with ideal clocks). Every unit laid out alone and the whole block through global route meet the clock (see the known issues) | `make synth` |
+| Slack of the worst paths before repair, whole block, ideal clocks, and the estimate with wires and repair | no negative slack | met: +0.238 ns before repair (acf_bund's bit select into a super-variable register, 43 cells), total negative slack 0. The estimate with wires, clock tree and repair is +0.009 ns, on acf_line's valid delay into a message ring slot of acf_mem. The last release's misses, acf_jobq's soft flags into the soft scheduler's state (-1.948 ns), acf_regs's slot decode into the staging profiles (-0.638 ns) and `pslverr` (-0.144 ns), and the estimate's -0.894 ns on `rst_n` into acf_regs's live counters, were fixed in the RTL without a change in any port's cycle behaviour, which the unit benches, the top-level tests and the proofs of both units check (see the design notes) | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,000 jobs in six parts over 833,225 cycles, 1,222,557 checks, no error: 4,479 table-mode and 4,285 min-sum decodes, 31 restarts, 5 STATE_ERROR completions, 17 `CONTEXTS` writes timed against an event of a job, all on time, and 91 refused `CONTEXTS` writes. The run in the test list (`top_random_long`, 508 jobs) passes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.68% of lines (626 of 628) and 98.43% of branches (875 of 889), the table-mode arms of acf_line, acf_bund and acf_vnu all reached, every cover point reached by a test that demands it: the algorithm switches of the line unit, acf_bund, the bit update and the ring controller and the job tracking's table-mode points by the interleaved and AWGN table-mode tests, the table-mode restart by `top_table_parity_between_taps`, the stale mark's points by `top_track_rewrite_live`, and three checker points demanded by unit benches alone (the clamp of t, see the known issues, and two job tracking points) | `make coverage` |
@@ -188,8 +188,9 @@ without which the loss exceeds 0.4 dB.
 
 ## Layout
 
-Synthesis of the whole block gives 1,149,046 cells with the nine macros, 170,804 flip-flops and 18.34 mm2 at the slow
-corner (`make synth`). Table mode and the exact stale mark added 215,661 cells, 20,416 flip-flops and 2.83 mm2 to
+Synthesis of the whole block gives 1,148,403 cells with the nine macros, 170,860 flip-flops and 18.33 mm2 at the slow
+corner (`make synth`), after the timing repairs of acf_regs and acf_jobq, which took 643 cells and 0.01 mm2 off and
+added 56 flip-flops. Table mode and the exact stale mark added 215,661 cells, 20,416 flip-flops and 2.83 mm2 to
 the last release (933,385 cells, 150,388 flip-flops and 15.51 mm2): the lookups of F and G in acf_line and acf_vnu,
 which grow by about 27,500 and 82,000 cells alone, the six own_phi bits of every line message slot in the three
 contexts' message rings, the index bits and own_phi values in acf_bund's tap register, and the stale marks of the
@@ -201,15 +202,15 @@ three contexts' rings and the channel ring, on a die grown from 3,900 to 4,240 u
 the ratio of its synthesized area (8.9 to 10.5 mm2). acf_line and acf_vnu take dies sized by their utilization for
 their new cells. The flow is OpenROAD-flow-scripts on IHP SG13G2 with `CORNERS = slow fast` (1.08 V and 1.32 V)
 and a hold margin of 0.2 ns. The table below comes from `make pnr-unit UNIT=name` for each unit and
-`make pnr-report`, which are the two steps of `make pnr`. Every unit was laid out again on the final RTL, and each
-met its timing and routing on its first run on its die. acf_mem ran with four cores (`PNR_CORES=4`) and the others
+`make pnr-report`, which are the two steps of `make pnr`. Every unit was laid out on the final RTL, acf_regs and
+acf_jobq again after their timing repairs, and each met its timing and routing on its first run on its die. acf_mem ran with four cores (`PNR_CORES=4`) and the others
 with two, on a machine shared with other work, so the run times, which are the sums of the flow's step times,
 compare only roughly with each other and with the last release.
 
 | Unit | Die (um) | Cells | Util. (%) | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Unrouted nets | Router DRC | Run time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|
-| acf_regs | 832 x 832 | 21,513 | 50.9 | +3.456 | +0.272 | +5.210 | +0.189 | 0 | 0 | 0.9 |
-| acf_jobq | 702 x 702 | 16,576 | 50.7 | +3.833 | +0.258 | +5.101 | +0.193 | 0 | 0 | 0.7 |
+| acf_regs | 747 x 747 | 17,465 | 49.8 | +4.280 | +0.260 | +5.283 | +0.191 | 0 | 0 | 0.7 |
+| acf_jobq | 703 x 703 | 16,457 | 50.5 | +3.685 | +0.231 | +5.044 | +0.193 | 0 | 0 | 0.7 |
 | acf_soft | 627 x 627 | 13,621 | 51.5 | +4.615 | +0.239 | +5.430 | +0.191 | 0 | 0 | 0.6 |
 | acf_enc | 489 x 489 | 7,455 | 47.0 | +6.062 | +0.255 | +7.841 | +0.193 | 0 | 0 | 0.5 |
 | acf_syn | 580 x 580 | 10,096 | 48.7 | +8.124 | +0.248 | +8.726 | +0.192 | 0 | 0 | 0.7 |
@@ -254,8 +255,8 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 
 | Unit | Cells | Result | Time (s) |
 |---|---|---|---|
-| acf_regs | 21,513 | equal | 26 |
-| acf_jobq | 16,576 | equal | 12 |
+| acf_regs | 17,465 | equal | 12 |
+| acf_jobq | 16,456 | equal | 13 |
 | acf_soft | 13,621 | equal | 16 |
 | acf_enc | 7,455 | equal | 17 |
 | acf_syn | 10,096 | equal | 7 |
@@ -297,7 +298,7 @@ None of these is data corruption or a hang.
 | The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 16 gcell edges one track over their adjusted capacity. | Detailed routing of 1.4 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
 | Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.156 ns (acf_mem). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.04 ns of clock skew lies between the macros and the flip-flops. acf_vnu's fast-corner hold is +0.158 ns after its new layout (+0.185 ns before table mode). |
-| Before repair, with ideal clocks, the worst path of the synthesized block is -1.948 ns, longer than the last release's -1.064 ns: acf_jobq's soft flags into the soft scheduler's state (34 cells), then acf_regs's slot decode into the staging profiles (-0.638 ns) and `pslverr` (-0.144 ns). The synthesis estimate with wires and repair misses the clock by 0.894 ns on `rst_n` into acf_regs's commit counters, where the last release's estimate had +0.030 ns. No attempt at either was made in this release. | The flag path has moved between -1.083 and +4.82 ns over the last releases with little change to its RTL, and table mode changed only its record fields. The reset path is +0.455 ns with ideal clocks, and the estimate takes the reset net through six inverter levels before any logic. acf_jobq laid out alone has +3.833 ns, acf_regs +3.456 ns, and the whole block through global route +0.673 ns at the slow corner, with the reset paths at +0.789 ns. A register stage on the flag path, or a buffered copy of the reset for acf_regs, would be the fix. |
+| The synthesis estimate with wires and repair meets the clock by only +0.009 ns, on acf_line's valid delay into a message ring slot of acf_mem. | The path crosses from acf_line into the rings over the block's longest wires. acf_mem laid out alone has +0.961 ns and the whole block through global route has its worst setup paths elsewhere (see Layout), so the estimate is the tighter figure. No attempt at more margin was made. |
 | acf_bund is laid out alone at 31% utilisation. | Its 26,355 interface pins, 3,900 more than before table mode, need a die that large (3,351 um). This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
