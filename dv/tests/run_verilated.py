@@ -158,7 +158,9 @@ def main():
     parser.add_argument("--binary", default="build/verilator/obj/Vacf_tb")
     parser.add_argument("--list", default="dv/tests/testlist.py")
     parser.add_argument("--build", default="build/verilator/test")
-    parser.add_argument("--timeout", type=int, default=600)
+    # A hang is caught by the testbench's cycle watchdog. This limit only has to stay clear of the
+    # longest test on a loaded machine, which took 581 s at eight runs at once.
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=1, help="tests run at once (0 for one per CPU)")
     parser.add_argument("--coverage", action="store_true",
                         help="write coverage.dat beside each passing test's log (needs a coverage build)")
