@@ -237,11 +237,17 @@ def main():
         runs = [pool.submit(run_test, test, binaries.get(test["name"], binary), build_root, args.timeout,
                             args.coverage, None if test["group"] == "unit" else cases_root, deadline)
                 for test in longest_first(tests, args.order)]
+        seconds_taken = {}
         for run in as_completed(runs):
             test, reason, seconds, log_path = run.result()
             note = f" {seconds:.0f} s" + (f": {reason} ({log_path})" if reason else "")
             print(f"{'FAIL' if reason else 'PASS'} verilator_{test['name']}{note}", flush=True)
             count(test, reason)
+            if not reason:
+                seconds_taken[test["name"]] = seconds
+    ranked = sorted(seconds_taken.items(), key=lambda item: -item[1])
+    build_root.mkdir(parents=True, exist_ok=True)
+    (build_root / "times.txt").write_text("".join(f"{name} {seconds:.0f}\n" for name, seconds in ranked))
     for test in known:
         print(f"KNOWN ISSUE verilator_{test['name']}: {test['known_issue']}")
     if known:
