@@ -12,7 +12,8 @@ include tools/acf_tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test model-test model-check tables phi-tables fixed-point-study drift-study throughput \
         iterative-throughput lone-latency \
-        mutants verilator-build verilator-run verilator-test verilator-units coverage coverage-report formal clean
+        mutants verilator-build verilator-run verilator-run-all verilator-test verilator-test-all verilator-units \
+        coverage coverage-report coverage-rank formal clean
 
 all: lint test elab
 
@@ -101,19 +102,35 @@ verilator-build:
 	  { tail -n 30 $(COVERAGE_BUILD)/build.log; echo "RESULT verilator-build FAIL"; exit 1; }
 	@echo "RESULT verilator-build PASS"
 
-# The top-level tests on that build, each leaving its coverage beside its log. CASES=build/test takes
-# the cases that a simulator run of the same list writes, waiting up to CASES_WAIT seconds for those
-# it has not finished. The unit benches that demand a checker cover property build and run there too.
+# The top-level tests of VERILATOR_TESTS on that build, each leaving its coverage beside its log.
+# CASES=build/test takes the cases that a simulator run of the same list writes, waiting up to
+# CASES_WAIT seconds for those it has not finished. The unit benches that demand a checker cover
+# property build and run there too. verilator-run-all runs every top-level test instead.
 CASES_WAIT ?= 0
+VERILATOR_TESTS := dv/coverage/verilator_tests.txt
+VERILATOR_RUN = $(PYTHON) dv/tests/run_verilated.py --binary $(COVERAGE_BUILD)/obj/Vacf_tb \
+  --build $(COVERAGE_BUILD)/test --coverage --jobs $(COVERAGE_JOBS) --order $(TEST_TIMES) \
+  --units $(COVERAGE_BUILD)/units $(if $(CASES),--cases $(CASES) --cases-wait $(CASES_WAIT))
 
 verilator-run:
 	rm -rf $(COVERAGE_BUILD)/test
-	$(PYTHON) dv/tests/run_verilated.py --binary $(COVERAGE_BUILD)/obj/Vacf_tb --build $(COVERAGE_BUILD)/test \
-	  --coverage --jobs $(COVERAGE_JOBS) --order $(TEST_TIMES) --units $(COVERAGE_BUILD)/units \
-	  $(if $(CASES),--cases $(CASES) --cases-wait $(CASES_WAIT))
+	$(VERILATOR_RUN) --select $(VERILATOR_TESTS)
+
+verilator-run-all:
+	rm -rf $(COVERAGE_BUILD)/test
+	$(VERILATOR_RUN)
 
 verilator-test: verilator-build
 	@$(MAKE) --no-print-directory verilator-run
+
+verilator-test-all: verilator-build
+	@$(MAKE) --no-print-directory verilator-run-all
+
+# Remakes VERILATOR_TESTS from a run of every top-level test, after a change to the RTL or to the
+# tests. The list is kept as it was when a top-level test failed, since its points would be missing.
+coverage-rank: verilator-build
+	@$(MAKE) --no-print-directory verilator-run-all; status=$$?; \
+	  $(PYTHON) dv/coverage/rank.py --tests $(COVERAGE_BUILD)/test --out $(VERILATOR_TESTS) || exit 1; exit $$status
 
 # Those unit benches built ahead, beside the Verilator build, so that verilator-run finds them built
 verilator-units:

@@ -30,11 +30,19 @@ def demands_property(test):
     return False
 
 
-def load_tests(list_path, only, units):
+def read_selection(path):
+    """Test names of a list such as dv/coverage/verilator_tests.txt, the first word of each line."""
+    lines = Path(path).read_text().splitlines()
+    return [line.split()[0] for line in lines if line.strip() and not line.startswith("#")]
+
+
+def load_tests(list_path, only, units, selection=None):
     spec = importlib.util.spec_from_file_location("testlist", list_path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     tests = [test for test in module.TESTS if test.get("group") == "top" and not test.get("two_state")]
+    if selection is not None:
+        tests = [test for test in tests if test["name"] in selection]
     if units:
         tests += [test for test in module.TESTS if test.get("group") == "unit" and demands_property(test)]
     if only:
@@ -165,6 +173,8 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="write coverage.dat beside each passing test's log (needs a coverage build)")
     parser.add_argument("--only", nargs="*", help="run only these tests (names as in the test list)")
+    parser.add_argument("--select", help="file that names the top-level tests to run, one a line (the unit "
+                                         "benches are not affected)")
     parser.add_argument("--cases", help="build folder of a simulator run of the same list, whose cases are used "
                                         "instead of generating them again")
     parser.add_argument("--cases-wait", type=int, default=0,
@@ -179,7 +189,16 @@ def main():
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     args = parser.parse_args()
 
-    tests = load_tests(args.list, args.only, args.units)
+    selection = None
+    if args.select:
+        selection = read_selection(args.select)
+        known_names = {test["name"] for test in load_tests(args.list, None, False)}
+        unknown = sorted(set(selection) - known_names)
+        if unknown:
+            print(f"{args.select} names tests that are not top-level tests of the list: {' '.join(unknown)}")
+            print("0 passed, 1 failed")
+            return 1
+    tests = load_tests(args.list, args.only, args.units, selection)
     if args.units_only:
         tests = [test for test in tests if test["group"] == "unit"]
     binary = Path(args.binary).resolve()
