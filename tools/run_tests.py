@@ -13,6 +13,10 @@ from pathlib import Path
 
 SIM = os.environ.get("POPPY", "poppy")
 
+# Written into a test's folder once the whole run has ended, PASS or FAIL with the reason, so that
+# the coverage report can credit what a passing run printed
+VERDICT = "verdict.txt"
+
 # Written into a test's folder once its cases are complete, with the generation commands, so
 # that the Verilator runs can take the same cases. A failed generation leaves the other file.
 CASES_DONE = "cases.done"
@@ -62,7 +66,7 @@ def run_one(root, test, build_root, timeout, check_build=False):
     build.mkdir(parents=True, exist_ok=True)
     log_path = build / "sim.log"
     started = time.time()
-    for marker in (CASES_DONE, CASES_FAILED):
+    for marker in (CASES_DONE, CASES_FAILED, VERDICT):
         if (build / marker).exists():
             (build / marker).unlink()
     lines = [step.format(build=build, root=root) for step in test.get("gen", [])]
@@ -151,6 +155,7 @@ def main():
     passed = failed = known = 0
     for test in tests:
         ok, reason = results[test["name"]]
+        (build_root / test["name"] / VERDICT).write_text("PASS\n" if ok else f"FAIL {reason}\n")
         if ok:
             passed += 1
         elif test.get("known_issue"):
