@@ -137,9 +137,15 @@ verilator-units:
 	$(PYTHON) dv/tests/run_verilated.py --build $(COVERAGE_BUILD)/test --units $(COVERAGE_BUILD)/units --units-only \
 	  --jobs $(COVERAGE_JOBS)
 
-# Line and branch coverage of the RTL from the passing top-level tests
+# Line and branch coverage of the RTL from the passing Verilator runs, and the cover points from
+# those and from the simulator's run of the whole list in SIM_RESULTS, whose verdicts the report
+# waits for up to SIM_WAIT seconds
+SIM_RESULTS ?= build/test
+SIM_WAIT ?= 0
+
 coverage-report:
-	$(PYTHON) dv/coverage/report.py --tests $(COVERAGE_BUILD)/test --out $(COVERAGE_BUILD)
+	$(PYTHON) dv/coverage/report.py --tests $(COVERAGE_BUILD)/test --out $(COVERAGE_BUILD) \
+	  --sim-tests $(SIM_RESULTS) --sim-wait $(SIM_WAIT)
 
 coverage: verilator-build
 	-@$(MAKE) --no-print-directory verilator-run

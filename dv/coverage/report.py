@@ -6,6 +6,7 @@ import importlib.util
 import re
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -290,6 +291,58 @@ def run_outcomes(log_text):
     return bins
 
 
+# Simulator runs
+SIM_LOG = "sim.log"
+SIM_VERDICT = "verdict.txt"
+
+
+class SimulatorRuns:
+    """The simulator's run of the test list: one folder per test with its log, its cases and the
+    verdict that the runner writes once the whole run has ended."""
+
+    def __init__(self, folder, tests, wait):
+        self.folder = Path(folder) if folder else None
+        self.tests = tests
+        self.passed = set()
+        self.failed = {}
+        self.missing = []
+        if self.folder is None:
+            self.missing = [test["name"] for test in tests]
+            return
+        deadline = time.monotonic() + wait
+        while self._unfinished() and time.monotonic() < deadline:
+            time.sleep(10)
+        for test in tests:
+            name = test["name"]
+            verdict = self.folder / name / SIM_VERDICT
+            log = self.folder / name / SIM_LOG
+            if not verdict.exists() or not log.exists():
+                self.missing.append(name)
+                continue
+            text = verdict.read_text().strip()
+            marker = f"TEST PASSED {test.get('marker', name)}"
+            if text == "PASS" and marker in log.read_text(errors="replace"):
+                self.passed.add(name)
+            else:
+                self.failed[name] = text if text != "PASS" else f"no '{marker}' line"
+
+    def _unfinished(self):
+        return any(not (self.folder / test["name"] / SIM_VERDICT).exists() for test in self.tests)
+
+    def log_text(self, name):
+        return (self.folder / name / SIM_LOG).read_text(errors="replace")
+
+    def end_mask(self, name):
+        return end_mask(self.folder / name)
+
+
+def credits(simulator, verilator):
+    """Where a point was credited, for the report's cover lines."""
+    places = [f"{tool}: {', '.join(sorted(runs))}" for tool, runs in (("simulator", simulator),
+                                                                       ("Verilator", verilator)) if runs]
+    return "credited in " + "; ".join(places) if places else "credited nowhere"
+
+
 # Report
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
@@ -316,11 +369,33 @@ def main():
                         default=["dv/tb/acf_tb_scoreboard.sv", "dv/model/acftxn/parity.py"],
                         help="files that name the cover bits of the END step")
     parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--sim-tests", help="folder of the simulator's run of the test list, with each test's "
+                                            "sim.log and verdict.txt")
+    parser.add_argument("--sim-wait", type=int, default=0,
+                        help="seconds to wait for that run to write the verdicts it has not written yet")
     args = parser.parse_args()
 
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
     failures = []
+    test_list = load_list(ROOT / args.list)
+
+    # The simulator's verdicts. Its runs credit the END step's bits, the job tracking points and the
+    # outcome bins, which both simulators print. A test of the list without a result may demand any
+    # of them, so it fails the step.
+    sim = SimulatorRuns(args.sim_tests, test_list.TESTS, args.sim_wait)
+    print(f"simulator runs: {len(test_list.TESTS)} listed, passed: {len(sim.passed)}, failed: {len(sim.failed)}, "
+          f"without a result: {len(sim.missing)}")
+    for name, reason in sorted(sim.failed.items()):
+        print(f"not credited: {name} (simulator: {reason})")
+    if sim.missing:
+        shown = ", ".join(sim.missing[:10]) + (f" and {len(sim.missing) - 10} more" if len(sim.missing) > 10 else "")
+        failures.append(f"no simulator result of {len(sim.missing)} tests of the list "
+                        f"({args.sim_tests or 'no --sim-tests given'}): {shown}")
+    sim_hits = {}
+    for name in sim.passed:
+        hits = checker_hits(sim.log_text(name))
+        sim_hits[name] = {point: count for point, count in hits.items() if not point.split(".")[-1].startswith("c_")}
 
     # Runs: only a passing run that left its coverage file is credited
     tests = Path(args.tests)
@@ -331,7 +406,7 @@ def main():
               and "TEST PASSED" in (run / "run.log").read_text(errors="replace")}
     # Line and branch points come from the top-level runs, cover properties also from the unit benches
     data = [run / "coverage.dat" for run in runs if run.name in passed and not run.name.startswith("unit_")]
-    print(f"test runs: {len(runs)}, credited: {len(passed)}, of which top-level: {len(data)}")
+    print(f"Verilator runs: {len(runs)}, credited: {len(passed)}, of which top-level: {len(data)}")
     for run in runs:
         if run.name not in passed:
             print(f"not credited: {run.name} (failed, or run without coverage)")
@@ -429,18 +504,26 @@ def main():
     # whose END step fails the run when a demanded bit was not hit
     names = scoreboard_points([ROOT / source for source in args.cover_names])
     masks = {run.name: end_mask(run) for run in runs}
+    sim_masks = {name: sim.end_mask(name) for name in sim.passed | set(sim.failed)}
     for bit, name in sorted(names.items()):
-        demanding = sorted(run for run, mask in masks.items() if mask >> bit & 1)
-        reached = [run for run in demanding if run in passed]
-        state = "hit" if reached else "MISSED"
-        print(f"cover {name:<24} {state:<7} demanded by {', '.join(demanding) or 'no test'}")
-        if not reached:
-            failures.append(f"cover point {name} is not reached by a passing test that demands it")
+        by_verilator = sorted(run for run, mask in masks.items() if mask >> bit & 1 and run in passed)
+        by_sim = sorted(run for run, mask in sim_masks.items() if mask >> bit & 1 and run in sim.passed)
+        demanding = sorted({run for source in (masks, sim_masks) for run, mask in source.items() if mask >> bit & 1})
+        state = "hit" if by_sim or by_verilator else "MISSED"
+        print(f"cover {name:<24} {state:<7} demanded by {', '.join(demanding) or 'no test'}, "
+              f"{credits(by_sim, by_verilator)}")
+        if state != "hit":
+            unknown = [run for run in sim.missing if run not in masks]
+            if unknown:
+                failures.append(f"cover point {name} is not reached by a passing test that demands it, and the "
+                                f"END steps of {', '.join(unknown[:10])} are unknown, since they left no simulator "
+                                f"result")
+            else:
+                failures.append(f"cover point {name} is not reached by a passing test that demands it")
 
     # Cover points of the bound checkers: those of the job tracking checkers from the CHECKER_COVER
     # lines of the runs, and the cover properties of the others from each run's coverage file. Each
     # must be named in the CHECKER_COVER entry of some test and reached in a passing run of such a test.
-    test_list = load_list(ROOT / args.list)
     checker_demands = defaultdict(list)
     for test, listed in test_list.CHECKER_COVER.items():
         for name in listed.split(","):
@@ -473,34 +556,49 @@ def main():
     for name in set().union(*run_hits.values()) - set(instances):
         instances[name] = {""}
 
+    measured = set(property_name.values())
+
     def unit_check(name, bench):
-        """State of a point in the unit bench that demands it, and the failure, if any. The job tracking
-        checkers fail the bench's own run on a missed demand. A cover property must be reached in every
-        instance that the bench binds, in its passing run here."""
+        """State of a point in the unit bench that demands it, where it was credited, and the failure, if
+        any. A job tracking point is credited from a passing run of the bench in either simulator, whose
+        checker fails the run on a missed demand. A cover property must be reached in every instance that
+        the bench binds, in its passing run here."""
         places = run_hits.get(bench, {}).get(name, {}) if bench in passed else {}
-        measured = name in set(property_name.values())
-        state = "unit" if not measured or (places and all(places.values())) else "MISSED"
+        if name in measured:
+            state = "unit" if places and all(places.values()) else "MISSED"
+            where = credits([], [bench] if state == "unit" else [])
+        else:
+            by_sim = [bench] if sim_hits.get(bench, {}).get(name, 0) > 0 else []
+            by_verilator = [bench] if any(places.values()) else []
+            state = "unit" if by_sim or by_verilator else "MISSED"
+            where = credits(by_sim, by_verilator)
         if name not in unit_demands.get(bench, set()):
-            return state, f"checker cover point {name} is listed as reached by {bench}, whose entry in the test " \
-                          f"list does not demand it"
-        if measured and bench not in passed:
-            return state, f"checker cover point {name} is listed as reached by {bench}, which has no passing run here"
-        if measured and state != "unit":
-            return state, f"checker cover point {name} is not reached in every instance by {bench}, which demands it"
-        return state, None
+            return state, where, f"checker cover point {name} is listed as reached by {bench}, whose entry in " \
+                                 f"the test list does not demand it"
+        if name in measured and bench not in passed:
+            return state, where, f"checker cover point {name} is listed as reached by {bench}, which has no " \
+                                 f"passing Verilator run here"
+        if state != "unit" and name in measured:
+            return state, where, f"checker cover point {name} is not reached in every instance by {bench}, " \
+                                 f"which demands it"
+        if state != "unit":
+            result = "no result" if bench in sim.missing else sim.failed.get(bench, "passed without reaching it")
+            return state, where, f"checker cover point {name} is listed as reached by {bench}, which has no " \
+                                 f"passing run that reached it (simulator: {result})"
+        return state, where, None
 
     for name in sorted(set(instances) | set(checker_demands) | set(UNIT_ALSO_COVERS)):
         if name in UNIT_ONLY_COVERS:
             bench, reason = UNIT_ONLY_COVERS[name]
-            state, failure = unit_check(name, bench)
-            print(f"cover {name:<24} {state:<7} demanded by {bench}: {reason} (checker)")
+            state, where, failure = unit_check(name, bench)
+            print(f"cover {name:<24} {state:<7} demanded by {bench}: {reason} (checker), {where}")
             if failure:
                 failures.append(failure)
             continue
         for bench in UNIT_ALSO_COVERS.get(name, ()):
-            state, failure = unit_check(name, bench)
+            state, where, failure = unit_check(name, bench)
             shown = "hit" if state == "unit" else state
-            print(f"cover {name:<24} {shown:<7} demanded by {bench} (checker, unit bench)")
+            print(f"cover {name:<24} {shown:<7} demanded by {bench} (checker, unit bench), {where}")
             if failure:
                 failures.append(failure)
         demanding = sorted(checker_demands.get(name, []))
@@ -510,31 +608,45 @@ def main():
             continue
         reached = [run for run in demanding if run in passed
                    and any(count > 0 for count in run_hits.get(run, {}).get(name, {}).values())]
+        by_sim = [] if name in measured else [run for run in demanding if sim_hits.get(run, {}).get(name, 0) > 0]
         # A point of a checker bound to several units counts once every unit's instance is reached
         places = {place for run in reached for place, count in run_hits[run][name].items() if count > 0}
+        if by_sim:
+            places.add("")
         missing = instances.get(name, {""}) - places
         others = sum(any(count > 0 for count in run_hits[run].get(name, {}).values()) for run in passed)
-        state = "hit" if reached and not missing else "MISSED"
+        others_sim = sum(hits.get(name, 0) > 0 for hits in sim_hits.values())
+        state = "hit" if (reached or by_sim) and not missing else "MISSED"
         print(f"cover {name:<24} {state:<7} demanded by {', '.join(demanding) or 'no test'}, "
-              f"reached in {others} runs (checker)")
-        if not reached:
-            failures.append(f"checker cover point {name} is not reached by a passing test that demands it")
+              f"reached in {others_sim} simulator and {others} Verilator runs (checker), {credits(by_sim, reached)}")
+        if not reached and not by_sim:
+            unknown = [run for run in demanding if run in sim.missing and run not in passed]
+            if unknown:
+                failures.append(f"checker cover point {name} is not reached by a passing test that demands it, "
+                                f"and {', '.join(unknown)} left no simulator result")
+            else:
+                failures.append(f"checker cover point {name} is not reached by a passing test that demands it")
         elif missing:
             failures.append(f"checker cover point {name} is not reached in {', '.join(sorted(missing))} "
                             f"by a passing test that demands it")
 
-    # Outcome bins of the completion port over every passing run
-    outcomes = defaultdict(int)
+    # Outcome bins of the completion port over every passing run of either simulator
+    outcomes = {"simulator": defaultdict(int), "Verilator": defaultdict(int)}
     for run in runs:
         if run.name in passed:
             for key, value in run_outcomes((run / "run.log").read_text(errors="replace")).items():
-                outcomes[key] += value
+                outcomes["Verilator"][key] += value
+    for name in sim.passed:
+        for key, value in run_outcomes(sim.log_text(name)).items():
+            outcomes["simulator"][key] += value
     for key in OUTCOME_BINS:
-        if key not in outcomes:
+        if all(key not in bins for bins in outcomes.values()):
             failures.append(f"no run printed the outcome bin {key[0]} {key[1]}")
-        elif not outcomes[key]:
+        elif not any(bins.get(key) for bins in outcomes.values()):
             failures.append(f"outcome bin {key[0]} {key[1]} was never seen")
-    print("outcomes " + " ".join(f"{line}.{name}={outcomes.get((line, name), 0)}" for line, name in OUTCOME_BINS))
+    for tool, bins in outcomes.items():
+        print(f"outcomes in the {tool} " + " ".join(f"{line}.{name}={bins.get((line, name), 0)}"
+                                                    for line, name in OUTCOME_BINS))
 
     for failure in failures:
         print(f"coverage: {failure}")
