@@ -41,8 +41,9 @@ def load_tests(list_path, only, units, selection=None):
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     tests = [test for test in module.TESTS if test.get("group") == "top" and not test.get("two_state")]
+    # A test that demands a cover property runs whether it is listed or not, since only this run counts it
     if selection is not None:
-        tests = [test for test in tests if test["name"] in selection]
+        tests = [test for test in tests if test["name"] in selection or demands_property(test)]
     if units:
         tests += [test for test in module.TESTS if test.get("group") == "unit" and demands_property(test)]
     if only:
