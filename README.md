@@ -109,10 +109,11 @@ OpenROAD-flow-scripts.
 | `make throughput` | Hard-path code bits per cycle over 200 back-to-back (1023,813) jobs |
 | `make iterative-throughput` | Cycles per codeword over back-to-back (1023,813) SOFT1 jobs at Kmax 5, at `CONTEXTS` 3 and 2, in min-sum and in table mode |
 | `make lone-latency` | Cycles from the last input beat to completion of a lone (1023,813) codeword, per policy, in min-sum and in table mode |
-| `make coverage` | Line and branch coverage of the RTL from every top-level test on a Verilator build |
+| `make coverage` | Line and branch coverage of the RTL from the listed top-level tests on a Verilator build, with the cover points also credited from the simulation tests' results in `build/test` (run `make sim-test` first) |
+| `make coverage-rank` | Every top-level test on the Verilator build, then a new list of the tests that Verilator runs (`dv/coverage/verilator_tests.txt`), to be made again after a change to the RTL or the tests |
 | `make formal` | SymbiYosys proofs of job tracking (hard and soft paths, restarts), bank drain and the tracker's offset rules |
 | `make mutants` | Planted one-line faults, each run against its catching test |
-| `make verilator-test` | The top-level tests on the Verilator build (the coverage build, shared with `make coverage`) |
+| `make verilator-test` | The listed top-level tests on the Verilator build (the coverage build, shared with `make coverage`), `make verilator-test-all` every top-level test |
 | `make verilator-units` | The Verilator builds of the unit benches that `make verilator-run` also runs, made ahead |
 | `make random-long` | The long random run, 4,000 commands by default (`SEED=7 JOBS=10000` to change) |
 | `make pnr` | Layout of every unit in turn under OpenROAD-flow-scripts, then the results table (`make pnr-unit UNIT=acf_enc` for one unit, `make pnr-report` for the table alone) |
@@ -120,7 +121,7 @@ OpenROAD-flow-scripts.
 | `make equiv` | Equivalence of every routed unit with its RTL (`make equiv-unit UNIT=acf_enc` for one) |
 | `make gate-test` | Top-level tests on the synthesized netlist of `acf_top` (`GATE_TESTS` names them) |
 | `make gate-x` | The synthesized netlist started from X, checking that every control output is known after reset |
-| `bash .ci/run` | What CI runs: lint, the model checks and tests, simulation tests, the Verilator tests and coverage, formal proofs, elaboration and the planted faults, in five lanes side by side. Layout, equivalence and the gate-level runs stay outside it. |
+| `bash .ci/run` | What CI runs: lint, the model checks and tests, every simulation test, the listed Verilator tests and coverage, formal proofs, elaboration and the planted faults, in five lanes side by side. Layout, equivalence and the gate-level runs stay outside it. |
 
 ## Measured results
 
@@ -314,4 +315,4 @@ None of these is data corruption or a hang.
 | `top_table_max_shortening` allows one word in ten to differ from the floating-point Table I. | At higher error weights 10 to 15% of maximally shortened words decode differently in fixed point from rounding alone, so the test leaves out words where the fixed-point model and the floating-point Table I disagree, counts them and fails above one in ten. None disagreed at the weights it uses. |
 | The proof that every phase start of a restarted job carries its latched algorithm (`make formal`, task `acf_jobq_parity_algorithm`) takes the other restart assertions as assumptions. | Those are the assertions of the `parity` task, whose induction does not close (see above). The `acf_jobq_soft` task proves the algorithm of every phase start without restarts by induction. |
 | The 10,000-job random run (`make random-long JOBS=10000`) was last run on the release before table mode. | It takes hours on our machine. The random run of the test list draws half of its profiles in table mode and passes in every CI run. |
-| CI takes 63 minutes on our 8-core machine (3,788 s), against an aim of half an hour. | The seven longest tests were split and the lanes rebalanced, which removed the 30-minute single test, but table mode added 25 tests, and the Verilator lane runs every top-level test again for coverage. Running only the tests that add coverage or demand a cover point on Verilator would need a coverage study to choose them. One attempt was made. |
+| CI takes 63 minutes on our 8-core machine (3,788 s), against an aim of half an hour. | The seven longest tests were split and the lanes rebalanced, which removed the 30-minute single test, but table mode added 25 tests. The Verilator lane now runs 47 of the 135 top-level tests (1,763 s of the 7,861 s of test time in the last full Verilator run) instead of all of them, and CI has not been timed since. The unit bench builds beside the testbench's build remain on that lane's path. |
