@@ -57,10 +57,10 @@ def build_unit(test, obj_root, verilator, jobs, timeout):
     bench = ROOT / test["lists"][0]
     obj = obj_root / bench.stem
     obj.mkdir(parents=True, exist_ok=True)
-    # -O1 as for the top-level build: the table-mode lookups of the line and bit update benches take
-    # -Os past the build time-out on a loaded machine
+    # Built at -O0, because every bench runs for seconds and the table-mode lookups of the line and bit
+    # update benches make the compiler's optimization cost minutes (-Os ran past the build time-out)
     command = [verilator, "--binary", "--timing", "--assert", "--coverage-user", "-Wno-fatal", "-j", str(jobs),
-               "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O1",
+               "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
                "--top-module", test["top"], "-Mdir", str(obj), "-F", bench.name]
     with open(obj / "build.log", "w") as log:
         try:
