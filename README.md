@@ -315,4 +315,4 @@ None of these is data corruption or a hang.
 | `top_table_max_shortening` allows one word in ten to differ from the floating-point Table I. | At higher error weights 10 to 15% of maximally shortened words decode differently in fixed point from rounding alone, so the test leaves out words where the fixed-point model and the floating-point Table I disagree, counts them and fails above one in ten. None disagreed at the weights it uses. |
 | The proof that every phase start of a restarted job carries its latched algorithm (`make formal`, task `acf_jobq_parity_algorithm`) takes the other restart assertions as assumptions. | Those are the assertions of the `parity` task, whose induction does not close (see above). The `acf_jobq_soft` task proves the algorithm of every phase start without restarts by induction. |
 | The 10,000-job random run (`make random-long JOBS=10000`) was last run on the release before table mode. | It takes hours on our machine. The random run of the test list draws half of its profiles in table mode and passes in every CI run. |
-| CI takes 63 minutes on our 8-core machine (3,788 s), against an aim of half an hour. | The seven longest tests were split and the lanes rebalanced, which removed the 30-minute single test, but table mode added 25 tests. The Verilator lane now runs 47 of the 135 top-level tests (1,763 s of the 7,861 s of test time in the last full Verilator run) instead of all of them, and CI has not been timed since. The unit bench builds beside the testbench's build remain on that lane's path. |
+| CI takes 63 minutes on our 8-core machine (3,788 s), against an aim of half an hour. | The seven longest tests were split and the lanes rebalanced, which removed the 30-minute single test, but table mode added 25 tests. The Verilator lane now runs 47 of the 135 top-level tests (1,763 s of the 7,861 s of test time in the last full Verilator run) instead of all of them, and builds its unit benches at -O0, in about a third of their time at -O1. CI has not been timed since, and the simulation tests and planted faults took about 54 minutes each in the last run. |
