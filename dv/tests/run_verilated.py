@@ -30,11 +30,20 @@ def demands_property(test):
     return False
 
 
-def load_tests(list_path, only, units):
+def read_selection(path):
+    """Test names of a list such as dv/coverage/verilator_tests.txt, the first word of each line."""
+    lines = Path(path).read_text().splitlines()
+    return [line.split()[0] for line in lines if line.strip() and not line.startswith("#")]
+
+
+def load_tests(list_path, only, units, selection=None):
     spec = importlib.util.spec_from_file_location("testlist", list_path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     tests = [test for test in module.TESTS if test.get("group") == "top" and not test.get("two_state")]
+    # A test that demands a cover property runs whether it is listed or not, since only this run counts it
+    if selection is not None:
+        tests = [test for test in tests if test["name"] in selection or demands_property(test)]
     if units:
         tests += [test for test in module.TESTS if test.get("group") == "unit" and demands_property(test)]
     if only:
@@ -48,10 +57,10 @@ def build_unit(test, obj_root, verilator, jobs, timeout):
     bench = ROOT / test["lists"][0]
     obj = obj_root / bench.stem
     obj.mkdir(parents=True, exist_ok=True)
-    # -O1 as for the top-level build: the table-mode lookups of the line and bit update benches take
-    # -Os past the build time-out on a loaded machine
+    # Built at -O0, because every bench runs for seconds and the table-mode lookups of the line and bit
+    # update benches make the compiler's optimization cost minutes (-Os ran past the build time-out)
     command = [verilator, "--binary", "--timing", "--assert", "--coverage-user", "-Wno-fatal", "-j", str(jobs),
-               "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O1",
+               "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
                "--top-module", test["top"], "-Mdir", str(obj), "-F", bench.name]
     with open(obj / "build.log", "w") as log:
         try:
@@ -158,11 +167,15 @@ def main():
     parser.add_argument("--binary", default="build/verilator/obj/Vacf_tb")
     parser.add_argument("--list", default="dv/tests/testlist.py")
     parser.add_argument("--build", default="build/verilator/test")
-    parser.add_argument("--timeout", type=int, default=600)
+    # A hang is caught by the testbench's cycle watchdog. This limit only has to stay clear of the
+    # longest test on a loaded machine, which took 581 s at eight runs at once.
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=1, help="tests run at once (0 for one per CPU)")
     parser.add_argument("--coverage", action="store_true",
                         help="write coverage.dat beside each passing test's log (needs a coverage build)")
     parser.add_argument("--only", nargs="*", help="run only these tests (names as in the test list)")
+    parser.add_argument("--select", help="file that names the top-level tests to run, one a line (the unit "
+                                         "benches are not affected)")
     parser.add_argument("--cases", help="build folder of a simulator run of the same list, whose cases are used "
                                         "instead of generating them again")
     parser.add_argument("--cases-wait", type=int, default=0,
@@ -177,7 +190,16 @@ def main():
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     args = parser.parse_args()
 
-    tests = load_tests(args.list, args.only, args.units)
+    selection = None
+    if args.select:
+        selection = read_selection(args.select)
+        known_names = {test["name"] for test in load_tests(args.list, None, False)}
+        unknown = sorted(set(selection) - known_names)
+        if unknown:
+            print(f"{args.select} names tests that are not top-level tests of the list: {' '.join(unknown)}")
+            print("0 passed, 1 failed")
+            return 1
+    tests = load_tests(args.list, args.only, args.units, selection)
     if args.units_only:
         tests = [test for test in tests if test["group"] == "unit"]
     binary = Path(args.binary).resolve()
@@ -235,11 +257,17 @@ def main():
         runs = [pool.submit(run_test, test, binaries.get(test["name"], binary), build_root, args.timeout,
                             args.coverage, None if test["group"] == "unit" else cases_root, deadline)
                 for test in longest_first(tests, args.order)]
+        seconds_taken = {}
         for run in as_completed(runs):
             test, reason, seconds, log_path = run.result()
             note = f" {seconds:.0f} s" + (f": {reason} ({log_path})" if reason else "")
             print(f"{'FAIL' if reason else 'PASS'} verilator_{test['name']}{note}", flush=True)
             count(test, reason)
+            if not reason:
+                seconds_taken[test["name"]] = seconds
+    ranked = sorted(seconds_taken.items(), key=lambda item: -item[1])
+    build_root.mkdir(parents=True, exist_ok=True)
+    (build_root / "times.txt").write_text("".join(f"{name} {seconds:.0f}\n" for name, seconds in ranked))
     for test in known:
         print(f"KNOWN ISSUE verilator_{test['name']}: {test['known_issue']}")
     if known:
