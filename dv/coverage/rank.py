@@ -90,9 +90,13 @@ def main():
         f"# The {properties} tests that demand a cover property come first, then the tests that reach the",
         f"# most new RTL line and branch points per second, until the {len(universe)} points of the full run",
         f"# are reached. Together they took {seconds:.0f} s of the full run's {full_seconds:.0f} s.",
-        "# test, seconds in the full run, why it is listed, new points",
+        "# test, seconds in the full run, why it is listed, new points. The tests marked left out were",
+        "# ranked and add nothing; a top-level test that is neither listed nor left out is new, and runs",
+        "# on Verilator until the list is made again.",
     ]
+    taken = {name for name, _, _ in chosen}
     lines = [f"{name} {times[name]:.0f} {reason} {new}" for name, reason, new in chosen]
+    lines += [f"{name} {times[name]:.0f} left-out 0" for name in names if name not in taken]
     Path(args.out).write_text("\n".join(header + lines) + "\n")
     print(f"{len(chosen)} tests, {seconds:.0f} s, {len(universe)} points -> {args.out}")
     return 0

@@ -31,9 +31,12 @@ def demands_property(test):
 
 
 def read_selection(path):
-    """Test names of a list such as dv/coverage/verilator_tests.txt, the first word of each line."""
-    lines = Path(path).read_text().splitlines()
-    return [line.split()[0] for line in lines if line.strip() and not line.startswith("#")]
+    """The tests that a list such as dv/coverage/verilator_tests.txt selects, and those that it ranked and
+    left out. A line names a test first and gives the reason third."""
+    rows = [line.split() for line in Path(path).read_text().splitlines() if line.strip() and not line.startswith("#")]
+    selected = [row[0] for row in rows if len(row) < 3 or row[2] != "left-out"]
+    left_out = [row[0] for row in rows if len(row) >= 3 and row[2] == "left-out"]
+    return selected, left_out
 
 
 def load_tests(list_path, only, units, selection=None):
@@ -41,9 +44,12 @@ def load_tests(list_path, only, units, selection=None):
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     tests = [test for test in module.TESTS if test.get("group") == "top" and not test.get("two_state")]
-    # A test that demands a cover property runs whether it is listed or not, since only this run counts it
+    # A test that demands a cover property runs whether it is listed or not, since only this run counts it,
+    # and so does a test that the list has not ranked yet
     if selection is not None:
-        tests = [test for test in tests if test["name"] in selection or demands_property(test)]
+        selected, left_out = selection
+        tests = [test for test in tests
+                 if test["name"] in selected or demands_property(test) or test["name"] not in left_out]
     if units:
         tests += [test for test in module.TESTS if test.get("group") == "unit" and demands_property(test)]
     if only:
@@ -194,7 +200,7 @@ def main():
     if args.select:
         selection = read_selection(args.select)
         known_names = {test["name"] for test in load_tests(args.list, None, False)}
-        unknown = sorted(set(selection) - known_names)
+        unknown = sorted(set(selection[0]) - known_names)
         if unknown:
             print(f"{args.select} names tests that are not top-level tests of the list: {' '.join(unknown)}")
             print("0 passed, 1 failed")
