@@ -767,8 +767,8 @@ module acf_tb;
     later = clean_cycles + 1;
     if (first != NONE) begin
       first_cost = u_sb.s_complete_cycle[first] - u_sb.s_close_cycle[first] - clean_cycles;
-      least = first_cost + longint'(phase - 1) * longint'(groups);
-      later = first_cost + longint'(phase + 1) * longint'(groups);
+      least = first_cost + (longint'(phase) - 1) * longint'(groups);
+      later = first_cost + (longint'(phase) + 1) * longint'(groups);
     end
     $display("RESTART_COST found_by=%s cycles=%0d latency=%0d clean=%0d least=%0d", name, cost,
              cycles, clean_cycles, least);
