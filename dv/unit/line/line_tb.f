@@ -1,4 +1,3 @@
-+incdir+../common
 ../../../rtl/pkg/acf_pkg.sv
 ../../../rtl/pkg/acf_code_tables_pkg.sv
 ../../../rtl/pkg/acf_phi_tables_pkg.sv

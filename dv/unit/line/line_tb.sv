@@ -327,11 +327,27 @@ module line_tb;
   endfunction
 
   // Phase fields carry noise outside the start cycle
-  `include "phase_noise.svh"
-
   function automatic void scramble();
-    scramble_phase(line_phase);
-    scramble_phase(bit_phase);
+    line_phase.start <= 1'b0;
+    line_phase.context_id <= CONTEXT_WIDTH'($urandom);
+    line_phase.job <= JOB_INDEX_WIDTH'($urandom);
+    line_phase.attempt <= ATTEMPT_WIDTH'($urandom);
+    line_phase.from_channel <= 1'($urandom);
+    line_phase.code <= code_e'($urandom_range(2));
+    line_phase.shortening <= POS_WIDTH'($urandom);
+    line_phase.algorithm <= algorithm_e'($urandom_range(1));
+    line_phase.tau8 <= SCALE_WIDTH'($urandom);
+    line_phase.lambda8 <= SCALE_WIDTH'($urandom);
+    bit_phase.start <= 1'b0;
+    bit_phase.context_id <= CONTEXT_WIDTH'($urandom);
+    bit_phase.job <= JOB_INDEX_WIDTH'($urandom);
+    bit_phase.attempt <= ATTEMPT_WIDTH'($urandom);
+    bit_phase.from_channel <= 1'($urandom);
+    bit_phase.code <= code_e'($urandom_range(2));
+    bit_phase.shortening <= POS_WIDTH'($urandom);
+    bit_phase.algorithm <= algorithm_e'($urandom_range(1));
+    bit_phase.tau8 <= SCALE_WIDTH'($urandom);
+    bit_phase.lambda8 <= SCALE_WIDTH'($urandom);
   endfunction
 
   // Launchers: a unit takes a start when nothing issues, in the cycle of its last group, or, every
