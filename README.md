@@ -272,7 +272,7 @@ The times were taken on a machine shared with other work, every unit against the
 two-step proof. acf_out keeps the offsets' protection: each of the 96 stored code bits and each of the 64 port bits is a flip-flop of
 its own, found by their names among the netlist's flip-flops, and a keep attribute stops synthesis from joining the
 code's data bits with the port register that loads the same value. The gate-level runs below used a netlist
-that `make synth` made from the RTL with table mode. The synthesized netlist of the whole block passes
+that `make synth` made from the final RTL, after the timing repairs of acf_regs and acf_jobq. The synthesized netlist of the whole block passes
 `hard_decode_1023` (10,119 cycles), `awgn_short` (685 cycles), `parity_restart_short` (588 cycles, one (63,45) job
 that restarts once and completes OK), `context_short` (284 cycles, three (63,45) jobs iterating in the three
 contexts), `track_short` (165 cycles, eight (63,45) jobs on a tracked slot whose offset steps up to +2 and then
