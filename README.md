@@ -161,7 +161,7 @@ cycle watchdog, not the wall clock, is what ends a hung test.
 | Slack of the worst paths before repair, whole block, ideal clocks, and the estimate with wires and repair | no negative slack | met: +0.238 ns before repair (acf_bund's bit select into a super-variable register, 43 cells), total negative slack 0. The estimate with wires, clock tree and repair is +0.009 ns, on acf_line's valid delay into a message ring slot of acf_mem. The last release's misses, acf_jobq's soft flags into the soft scheduler's state (-1.948 ns), acf_regs's slot decode into the staging profiles (-0.638 ns) and `pslverr` (-0.144 ns), and the estimate's -0.894 ns on `rst_n` into acf_regs's live counters, were fixed in the RTL without a change in any port's cycle behaviour, which the unit benches, the top-level tests and the proofs of both units check (see the design notes) | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,000 jobs in six parts over 833,225 cycles, 1,222,557 checks, no error: 4,479 table-mode and 4,285 min-sum decodes, 31 restarts, 5 STATE_ERROR completions, 17 `CONTEXTS` writes timed against an event of a job, all on time, and 91 refused `CONTEXTS` writes. The run in the test list (`top_random_long`, 508 jobs) passes | `make random-long JOBS=10000` |
-| Line and branch coverage of the RTL | at least 90% each | 99.68% of lines (626 of 628) and 98.43% of branches (875 of 889), the table-mode arms of acf_line, acf_bund and acf_vnu all reached, every cover point reached by a test that demands it: the algorithm switches of the line unit, acf_bund, the bit update and the ring controller and the job tracking's table-mode points by the interleaved and AWGN table-mode tests, the table-mode restart by `top_table_parity_between_taps`, the stale mark's points by `top_track_rewrite_live`, and three checker points demanded by unit benches alone (the clamp of t, see the known issues, and two job tracking points) | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each | 99.68% of lines (631 of 633) and 98.02% of branches (889 of 907) from the 50 listed top-level tests and 8 unit benches on Verilator, the table-mode arms of acf_line, acf_bund and acf_vnu all reached, every cover point reached by a test that demands it: the algorithm switches of the line unit, acf_bund, the bit update and the ring controller and the job tracking's table-mode points by the interleaved and AWGN table-mode tests, the table-mode restart by `top_table_parity_between_taps`, the stale mark's points by `top_track_rewrite_live`, and three checker points demanded by unit benches alone (the clamp of t, see the known issues, and two job tracking points) | `make coverage` |
 | Formal properties | proved | 424 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles, and the algorithm of every phase start equal to its job's latched field), the bank-drain tasks and the tracker's task (95: the offsets within the bound, one step per completion in the direction of the sum, the accumulator after every update, the stale rule, the TRACK pulse, no change without a cause, the port equal to the store, the ranges, the single-bit correction of the code), the algorithm across restarts under the other restart assertions (2), covers reached at shallow depths, the restart properties checked from reset only (13 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues. 14 tasks passed in the CI run | `make formal` |
 | Planted faults | every row killed or proved, at most two waived | 102 rows: 86 named tests, 15 proved equivalent, 1 waived (M17). Table mode and the exact stale mark added M103 to M116, ten drawn on their own lines (five in control logic) and four written by hand for the line unit's algorithm select, the clamp of t and the algorithm's way through job tracking. Twelve of them are killed by their tests, and M103 and M104 are proved equivalent. The rows before M103 were not run again on the tree with table mode | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive on the final RTL, lowest setup +0.961 ns (acf_mem) and lowest hold +0.156 ns (acf_mem, fast), see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
@@ -171,17 +171,29 @@ cycle watchdog, not the wall clock, is what ends a hung test.
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset in both runs, 2,000 idle cycles and then `hard_decode_63` (3,389 cycles checked) or `table_short` (2,540 cycles), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
 
 CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the tree before the README's last commits and gave
-660 passed and 6 failed in 3,788 s (63 minutes) of its own wall time on our 8-core machine, against an aim of half
-an hour. The six failures were planted-fault rows (M03, M11, M72, M73, M78 and M79) whose lines the `ALGORITHM`
-field had moved by one or two, so the runner found their old text gone. The next commit points them at their lines
-with their text unchanged, and each was then killed by its test in a run of those rows alone (6 passed). Every
-simulation test (158), every Verilator run (143), coverage, formal (14 tasks), lint, elaboration and the model's
-checks and tests passed. The longest lane was the Verilator lane (3,787 s: 2,772 s for the unit bench builds, then
-1,007 s of tests and the coverage report), then the planted faults (3,233 s, of which about 1,450 s were spent
-waiting for the simulation lane's clean verdicts after the last row) and the simulation tests (3,227 s). The
-seven longest tests had been split into parts, and the longest test is now `top_table_abort_interleaved_1023`
-(968 s in this run), so the run is bound by the total work of its lanes rather than by one test. Table mode added
-25 tests and their Verilator runs. The package installation before it is not counted.
+584 passed and 0 failed in 2,377 s (40 minutes) of its own wall time on our 8-core machine, against an aim of half
+an hour, while the whole-block layout (`make pnr-top`, four cores) ran beside it. Its steps took:
+
+| Step | Wall (s) | CPU (s) |
+|---|---|---|
+| lint-verilator | 304 | 135 |
+| model-check, model-test | 226, 211 | 53, 48 |
+| formal (14 tasks, 2 known issues) | 1,629 | 1,951 |
+| sim-test (161 tests) | 2,372 | 8,363 |
+| verilator-units, verilator-build | 900, 1,117 | 714, 1,654 |
+| verilator-test (50 top-level tests, 8 unit benches) | 1,256 | 1,278 |
+| mutants (102 rows) | 1,908 | 3,811 |
+| the whole run | 2,377 | 17,304 |
+
+The count is lower than the last release's 660 because Verilator now runs the 50 top-level tests of its list (see
+the coverage notes) instead of all of them, and every test still runs in the simulator. The run before this one,
+on the same tree but for three unit benches, was stopped once its Verilator runs of `unit_core`, `unit_line` and
+`unit_vnu` had failed: a phase-noise function shared by the three benches, which set the phase fields through a
+virtual interface, kept Verilator's builds of them from starting any phase, while the simulator passed them. The
+benches write the noise out again, as before, and pass in both. An earlier CI run of the tree with table mode had failed
+on three Verilator runs that ran past the 600 s per-test limit of that time on a loaded machine
+(`top_table_abort_interleaved_1023` and the early and late parts of `top_soft_abort_interleaved_1023`, which pass in
+411 to 509 s when given the time). The package installation before the run is not counted.
 
 The fixed-point study ran 1,750 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
@@ -231,20 +243,20 @@ acf_bund's worst path has the same form. The last release's attempt with the flo
 acf_mem alone gave no less skew, so the configuration keeps its settings.
 
 The whole `acf_top` was taken at full size with its macros through placement, clock tree and global route
-(`make pnr-top`), and timed on the global routes at both corners, on the final RTL. It had 1,391,952 cells after
-global route, on a 6,807 um square die at 44.2% utilisation, with 91,667 hold buffers after the clock tree and
-9,322 after global route, and the flow took 45 minutes after synthesis on a machine loaded by CI. Nothing fails,
-and 12 antenna violations were repaired with diodes. Its global route leaves 16 gcell edges one track over their
-adjusted capacity, each with free tracks. Its worst paths:
+(`make pnr-top`), and timed on the global routes at both corners, on the final RTL after the timing repairs. It ran on
+the same 6,807 um square die at 44% utilisation, with 9,286 hold buffers inserted after global route, and the flow
+took 63 minutes after synthesis on a machine loaded by CI. Nothing fails, total negative slack is 0 at both checks,
+and 16 antenna violations were repaired with diodes. Its global route leaves 60 gcell edges one track over their
+adjusted capacity (16 in the last release), each with free tracks. Its worst paths:
 
 | Corner and check | Path | Slack |
 |---|---|---|
-| slow, setup | `u_regs.target_slot[2]` to `pslverr` | +0.673 ns |
-| slow, setup | `u_jobq.u_order.done_valid` to an address pin of read buffer bank 0 | +0.699 ns |
-| slow, setup | `rst_n` to `m_axis_tvalid` | +0.789 ns |
-| slow, hold | message ring slot of context 0 to a later slot | +0.300 ns |
-| fast, setup | `rst_n` to `m_axis_tvalid` | +3.783 ns |
-| fast, hold | message ring slot of context 0 to a later slot | +0.198 ns |
+| slow, setup | `u_jobq.u_table.job_busy[1]` to `prdata[10]` | +1.324 ns |
+| slow, setup | `cmd_slot[0]` to `cmd_ready` | +1.409 ns |
+| slow, setup | `rst_n` to acf_soft's encoder skid register | +1.437 ns |
+| slow, hold | channel ring slot to a later slot | +0.376 ns |
+| fast, setup | `cmd_slot[0]` to `cmd_ready` | +4.048 ns |
+| fast, hold | acf_bund's totals ring of context 1 | +0.197 ns |
 
 ## Netlist checks
 
@@ -296,12 +308,13 @@ None of these is data corruption or a hang.
 | Issue | Reason |
 |---|---|
 | The iterative figure at `CONTEXTS` = 2 (360.2 cycles per codeword against 400) rests on the present timing of the bit phase and the load. The bit update's sixth stage alone took it from 362.2 to 396.4, and it came back to 360.2 only when the context table took a phase's done into readiness in its own cycle. | With two contexts the two jobs end close together, and the second context waits for the shared channel ring, which turns round in its first line phase and a load, about 145 cycles. The non-speculative first line phase of the loaded job then keeps the two contexts in step. A second channel ring, or a second loaded job waiting, would remove the wait. Any change to the bit path or the loader must be checked with `make iterative-throughput`. |
-| The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 16 gcell edges one track over their adjusted capacity. | Detailed routing of 1.4 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
+| The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 60 gcell edges one track over their adjusted capacity. | Detailed routing of 1.4 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
 | Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.156 ns (acf_mem). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.04 ns of clock skew lies between the macros and the flip-flops. acf_vnu's fast-corner hold is +0.158 ns after its new layout (+0.185 ns before table mode). |
 | The synthesis estimate with wires and repair meets the clock by only +0.009 ns, on acf_line's valid delay into a message ring slot of acf_mem. | The path crosses from acf_line into the rings over the block's longest wires. acf_mem laid out alone has +0.961 ns and the whole block through global route has its worst setup paths elsewhere (see Layout), so the estimate is the tighter figure. No attempt at more margin was made. |
 | acf_bund is laid out alone at 31% utilisation. | Its 26,355 interface pins, 3,900 more than before table mode, need a die that large (3,351 um). This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
+| Four branches added by the timing repairs read zero on Verilator: in acf_regs the profile read register's forward of a commit's copy (`flip[read_slot]`) and its two forwards of a parity injection, and in acf_jobq the decrement arm of the restart's copy of the tail count (`tail_prior_next`). Branch coverage fell from 98.43% to 98.02% with them. | The injection forwards can only be taken when a setup phase falls in the access phase of a write to `PARITY_INJECT`, which APB never does, so they keep the register exact for any input but no test reaches them. `top_profile_flip_access` aims accesses with their setup phase one cycle before, in and after a commit's flip and checks each result against the specification, yet a probe bound into acf_regs in the simulator saw no setup phase on the filled bank in a flip cycle during that test, so the test's placement of the flip is off by more than a cycle and it does not cover the forward, although every result it checks matches. The test was not corrected in this release. The copy of the tail count was kept word for word beside the register it mirrors, whose arm is reached. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
 | The drift study's figures for read-threshold tracking are marginal. At the recommended limits (12 and 40), seed 1 meets both plan figures for both codes, but (255,191) misses the 20% on its seed 2 (1.217 times) and (1023,813) the 2 steps on its seed 3 (2.14 steps). | The study is the reference model's (`make drift-study`), and the plan's figures are model figures: the block's offsets depend on completion timing and are never compared with a timing-free run. Half and twice the limits do worse. A smaller step of the sequencer's DAC, or a limit per code chosen with the customer's channel data, would give margin. |
 | The tracker's proof (`make formal`, task `acf_out_track_prove`) has no upset in it. | The correction of a flipped stored bit is proved on the decoder alone and checked in simulation by the tracker's unit bench (`unit_track`, which holds each of the 12 stored bits of a slot wrong under traffic) and `top_track_offset_upset`. The proof now covers the step's direction, the accumulator's value after every update, the stale rule and the timing of the TRACK pulse. |
@@ -323,4 +336,4 @@ None of these is data corruption or a hang.
 | `top_table_max_shortening` allows one word in ten to differ from the floating-point Table I. | At higher error weights 10 to 15% of maximally shortened words decode differently in fixed point from rounding alone, so the test leaves out words where the fixed-point model and the floating-point Table I disagree, counts them and fails above one in ten. None disagreed at the weights it uses. |
 | The proof that every phase start of a restarted job carries its latched algorithm (`make formal`, task `acf_jobq_parity_algorithm`) takes the other restart assertions as assumptions. | Those are the assertions of the `parity` task, whose induction does not close (see above). The `acf_jobq_soft` task proves the algorithm of every phase start without restarts by induction. |
 | The 10,000-job random run (`make random-long JOBS=10000`) has passed on seed 1 only. The test list runs the first 500 jobs of the same seed, which is the same case in every CI run. | A run takes 10 to 35 minutes on our machine, depending on its load. The three faults of the testbench and the case writer that the first 10,000-job run on the tree with table mode found also showed at 600 jobs on seeds 6 and 10, so short runs on other seeds are a cheap way to look for more. |
-| CI takes 63 minutes on our 8-core machine (3,788 s), against an aim of half an hour. | The seven longest tests were split and the lanes rebalanced, which removed the 30-minute single test, but table mode added 25 tests. The Verilator lane now runs 47 of the 135 top-level tests (1,763 s of the 7,861 s of test time in the last full Verilator run) instead of all of them, and builds its unit benches at -O0, in about a third of their time at -O1. CI has not been timed since, and the simulation tests and planted faults took about 54 minutes each in the last run. |
+| CI takes 40 minutes on our 8-core machine (2,377 s, with the whole-block layout running beside it), against an aim of half an hour. | This is the second attempt. The first split the seven longest tests and rebalanced the lanes (63 minutes). The second runs on Verilator only the 50 top-level tests that its list names (every test still runs in the simulator), builds the unit benches at -O0, ends each planted fault's run at its first error, starts the planted faults' tests first in the simulator lane, and starts proofs in process groups rather than sessions, which had starved the rest of CI. The run needs 17,304 CPU seconds, of which the simulation tests take 8,363, so on eight cores it cannot end much under 36 minutes without fewer or shorter tests. |
