@@ -940,7 +940,8 @@ def flip_round(sc, tags, slot, word, kind, offset):
     if kind == "staging":
         sc.access_at_flip(holder, k.staging_addr(slot, word), offset)
     elif kind == "bank":
-        sc.access_at_flip(holder, k.bank_addr(slot, target, word), offset)
+        # The first commit flipped at once, so the pending one fills the holder's bank
+        sc.access_at_flip(holder, k.bank_addr(slot, 1 - target, word), offset)
     else:
         value = random_profile_word(sc, word)
         while value == committed[word]:
