@@ -654,14 +654,7 @@ module acf_tb;
         repeat (write_at) @(posedge clk);
         u_apb.write(12'(addr), 32'(data), 4'hF, 1, error);
       end
-      begin
-        repeat (force_at) @(posedge clk);
-        #1;
-        cpl_force = 1'b1;
-        @(posedge clk);
-        #1;
-        cpl_force = 1'b0;
-      end
+      release_held(force_at);
     join
     check(!error, $sformatf("timed clear of %03h was refused", addr));
   endtask
