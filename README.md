@@ -170,7 +170,7 @@ cycle watchdog, not the wall clock, is what ends a hung test.
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short`, `track_short` and `table_short` | pass | all pass (10,119, 685, 588, 284, 165 and 540 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short table_short"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset in both runs, 2,000 idle cycles and then `hard_decode_63` (3,389 cycles checked) or `table_short` (2,540 cycles), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
 
-CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the tree before the README's last commits and gave
+CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the tree before the last commits and gave
 584 passed and 0 failed in 2,377 s (40 minutes) of its own wall time on our 8-core machine, against an aim of half
 an hour, while the whole-block layout (`make pnr-top`, four cores) ran beside it. Its steps took:
 
@@ -193,7 +193,10 @@ virtual interface, kept Verilator's builds of them from starting any phase, whil
 benches write the noise out again, as before, and pass in both. An earlier CI run of the tree with table mode had failed
 on three Verilator runs that ran past the 600 s per-test limit of that time on a loaded machine
 (`top_table_abort_interleaved_1023` and the early and late parts of `top_soft_abort_interleaved_1023`, which pass in
-411 to 509 s when given the time). The package installation before the run is not counted.
+411 to 509 s when given the time). The package installation before the run is not counted. The commits after the run change the README, the planted-fault
+notes, the bank that `top_profile_flip_access` reads at the flip and the testbench's release of a held completion in a
+timed clear. `top_profile_flip_access`, `top_counters_irq` and `top_drop_count` were run again after them and pass in
+both simulators; a later full CI run had not ended when this README was written.
 
 The fixed-point study ran 1,750 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
@@ -314,7 +317,7 @@ None of these is data corruption or a hang.
 | The synthesis estimate with wires and repair meets the clock by only +0.009 ns, on acf_line's valid delay into a message ring slot of acf_mem. | The path crosses from acf_line into the rings over the block's longest wires. acf_mem laid out alone has +0.961 ns and the whole block through global route has its worst setup paths elsewhere (see Layout), so the estimate is the tighter figure. No attempt at more margin was made. |
 | acf_bund is laid out alone at 31% utilisation. | Its 26,355 interface pins, 3,900 more than before table mode, need a die that large (3,351 um). This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
-| Four branches added by the timing repairs read zero on Verilator: in acf_regs the profile read register's forward of a commit's copy (`flip[read_slot]`) and its two forwards of a parity injection, and in acf_jobq the decrement arm of the restart's copy of the tail count (`tail_prior_next`). Branch coverage fell from 98.43% to 98.02% with them. | The injection forwards can only be taken when a setup phase falls in the access phase of a write to `PARITY_INJECT`, which APB never does, so they keep the register exact for any input but no test reaches them. `top_profile_flip_access` aims accesses with their setup phase one cycle before, in and after a commit's flip and checks each result against the specification, yet a probe bound into acf_regs in the simulator saw no setup phase on the filled bank in a flip cycle during that test, so the test's placement of the flip is off by more than a cycle and it does not cover the forward, although every result it checks matches. The test was not corrected in this release. The copy of the tail count was kept word for word beside the register it mirrors, whose arm is reached. |
+| Three branches added by the timing repairs read zero on Verilator in the CI run: the profile read register's two forwards of a parity injection in acf_regs, and the decrement arm of the restart's copy of the tail count (`tail_prior_next`) in acf_jobq. The CI run's branch figure, 98.02%, also counts the register's forward of a commit's copy as unreached, which the corrected `top_profile_flip_access` now takes (52 times in its Verilator run). | The injection forwards can only be taken when a setup phase falls in the access phase of a write to `PARITY_INJECT`, which APB never does, so they keep the register exact for any input but no test reaches them. `top_profile_flip_access` had read the bank that stayed live, since its first commit flips at once and the pending one fills the holder's bank; it now reads the filled bank, and a copy of the RTL without the forward fails it and the register checker. The copy of the tail count was kept word for word beside the register it mirrors, whose arm is reached. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
 | The drift study's figures for read-threshold tracking are marginal. At the recommended limits (12 and 40), seed 1 meets both plan figures for both codes, but (255,191) misses the 20% on its seed 2 (1.217 times) and (1023,813) the 2 steps on its seed 3 (2.14 steps). | The study is the reference model's (`make drift-study`), and the plan's figures are model figures: the block's offsets depend on completion timing and are never compared with a timing-free run. Half and twice the limits do worse. A smaller step of the sequencer's DAC, or a limit per code chosen with the customer's channel data, would give margin. |
 | The tracker's proof (`make formal`, task `acf_out_track_prove`) has no upset in it. | The correction of a flipped stored bit is proved on the decoder alone and checked in simulation by the tracker's unit bench (`unit_track`, which holds each of the 12 stored bits of a slot wrong under traffic) and `top_track_offset_upset`. The proof now covers the step's direction, the accumulator's value after every update, the stale rule and the timing of the TRACK pulse. |
