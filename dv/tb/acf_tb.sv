@@ -1436,14 +1436,7 @@ module acf_tb;
           repeat (setup_at) @(posedge clk);
           u_apb.write(12'(addr), 32'(data), 4'hF, wait_states, error);
         end
-        begin
-          repeat (event_at) @(posedge clk);
-          #1;
-          cpl_force = 1'b1;
-          @(posedge clk);
-          #1;
-          cpl_force = 1'b0;
-        end
+        release_held(event_at);
       join
       origin = u_sb.s_complete_cycle[job];
     end else if (event_kind == AFTER_ADMISSION) begin
