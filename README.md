@@ -317,7 +317,7 @@ None of these is data corruption or a hang.
 | The synthesis estimate with wires and repair meets the clock by only +0.009 ns, on acf_line's valid delay into a message ring slot of acf_mem. | The path crosses from acf_line into the rings over the block's longest wires. acf_mem laid out alone has +0.961 ns and the whole block through global route has its worst setup paths elsewhere (see Layout), so the estimate is the tighter figure. No attempt at more margin was made. |
 | acf_bund is laid out alone at 31% utilisation. | Its 26,355 interface pins, 3,900 more than before table mode, need a die that large (3,351 um). This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
-| Three branches added by the timing repairs read zero on Verilator in the CI run: the profile read register's two forwards of a parity injection in acf_regs, and the decrement arm of the restart's copy of the tail count (`tail_prior_next`) in acf_jobq. The CI run's branch figure, 98.02%, also counts the register's forward of a commit's copy as unreached, which the corrected `top_profile_flip_access` now takes (52 times in its Verilator run). | The injection forwards can only be taken when a setup phase falls in the access phase of a write to `PARITY_INJECT`, which APB never does, so they keep the register exact for any input but no test reaches them. `top_profile_flip_access` had read the bank that stayed live, since its first commit flips at once and the pending one fills the holder's bank; it now reads the filled bank, and a copy of the RTL without the forward fails it and the register checker. The copy of the tail count was kept word for word beside the register it mirrors, whose arm is reached. |
+| Three branches added by the timing repairs read zero on Verilator in the CI run: the profile read register's two forwards of a parity injection in acf_regs, and the decrement arm of the restart's copy of the tail count (`tail_prior_next`) in acf_jobq. The CI run's branch figure, 98.02%, also counts the register's forward of a commit's copy as unreached, which the corrected `top_profile_flip_access` now takes (52 times in its Verilator run). | The injection forwards can only be taken when a setup phase falls in the access phase of a write to `PARITY_INJECT`, which APB never does, so they keep the register exact for any input but no test reaches them. `top_profile_flip_access` had read the bank that stayed live, since its first commit flips at once and the pending one fills the holder's bank; it now reads the filled bank, and a copy of the RTL without the forward fails it and the register checker. The copy of the tail count repeats the register's own decrement, whose arm a coverage exclusion already takes out as unreachable (a tail is made with its drain at zero). The copy has no such exclusion, and the register could take its next value from the copy rather than repeat it; that RTL change was not made in this release. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
 | The drift study's figures for read-threshold tracking are marginal. At the recommended limits (12 and 40), seed 1 meets both plan figures for both codes, but (255,191) misses the 20% on its seed 2 (1.217 times) and (1023,813) the 2 steps on its seed 3 (2.14 steps). | The study is the reference model's (`make drift-study`), and the plan's figures are model figures: the block's offsets depend on completion timing and are never compared with a timing-free run. Half and twice the limits do worse. A smaller step of the sequencer's DAC, or a limit per code chosen with the customer's channel data, would give margin. |
 | The tracker's proof (`make formal`, task `acf_out_track_prove`) has no upset in it. | The correction of a flipped stored bit is proved on the decoder alone and checked in simulation by the tracker's unit bench (`unit_track`, which holds each of the 12 stored bits of a slot wrong under traffic) and `top_track_offset_upset`. The proof now covers the step's direction, the accumulator's value after every update, the stale rule and the timing of the TRACK pulse. |
