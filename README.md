@@ -195,8 +195,10 @@ on three Verilator runs that ran past the 600 s per-test limit of that time on a
 (`top_table_abort_interleaved_1023` and the early and late parts of `top_soft_abort_interleaved_1023`, which pass in
 411 to 509 s when given the time). The package installation before the run is not counted. The commits after the run change the README, the planted-fault
 notes, the bank that `top_profile_flip_access` reads at the flip and the testbench's release of a held completion in a
-timed clear. `top_profile_flip_access`, `top_counters_irq` and `top_drop_count` were run again after them and pass in
-both simulators; a later full CI run had not ended when this README was written.
+timed clear and in a timed write after a completion. `top_profile_flip_access`, `top_counters_irq` and `top_drop_count`
+were run again after them and pass in both simulators, and `top_parity_timed_steps`, `top_parity_llr_after_taps`,
+`top_track_write_meets_step` and `top_random_long` pass in the simulator; a later full CI run had not ended when this
+README was written.
 
 The fixed-point study ran 1,750 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
