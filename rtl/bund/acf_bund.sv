@@ -147,6 +147,7 @@ module acf_bund
     logic                          waiting_q;
     logic [BUNDLE_INDEX_WIDTH-1:0] waiting_bundle_q;
     logic [BUNDLE_INDEX_WIDTH-1:0] waiting_slot;
+    logic                          waiting_in_code;
     logic [       MAX_BUNDLES-1:0] write_flip;
     logic [       MAX_BUNDLES-1:0] slot_flip;
 
@@ -173,11 +174,15 @@ module acf_bund
       end
     end
 
+    // A bundle past the group's q is spent without a flip. The modular add below only holds
+    // for bundles of the code, and an index past q would otherwise land on a real total.
     assign waiting_slot = bundle_add(waiting_bundle_q, line_offset, line_code);
+    assign waiting_in_code = waiting_bundle_q < BUNDLE_INDEX_WIDTH'(code_bundles(line_code));
 
     for (genvar slot = 0; slot < MAX_BUNDLES; slot++) begin : g_flip
-      assign write_flip[slot] = waiting_q && waiting_slot == BUNDLE_INDEX_WIDTH'(slot);
-      assign slot_flip[slot]  = inject_now && inject_bundle == BUNDLE_INDEX_WIDTH'(slot);
+      assign write_flip[slot] = waiting_q && waiting_in_code &&
+          waiting_slot == BUNDLE_INDEX_WIDTH'(slot);
+      assign slot_flip[slot] = inject_now && inject_bundle == BUNDLE_INDEX_WIDTH'(slot);
     end
 
     acf_bund_ring u_ring (

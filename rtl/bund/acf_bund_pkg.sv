@@ -75,8 +75,7 @@ package acf_bund_pkg;
     endcase
   endfunction
 
-  // (a + b) mod (q + 1) for a, b <= q. A bundle number past q of a smaller code gives a slot
-  // past q, which no read or move uses.
+  // (a + b) mod (q + 1), for a and b of at most q
   function automatic logic [BUNDLE_INDEX_WIDTH-1:0] bundle_add(
       logic [BUNDLE_INDEX_WIDTH-1:0] a, logic [BUNDLE_INDEX_WIDTH-1:0] b, code_e code);
     logic [BUNDLE_SUM_INDEX_WIDTH-1:0] sum;
