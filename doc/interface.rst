@@ -29,8 +29,8 @@ and correct parity. It also sets the tracking offset and accumulator of each slo
 Jobs that were in the block when reset was asserted produce no further beats or completions, so the host resets
 its own view of them at the same time.
 
-The APB port and the command port accept a transfer in the first cycle after reset. ``s_axis_tready``
-is high only while a dispatched job is waiting for a pass or has one open, so it is low in that cycle.
+The APB port, the command port and the input stream accept a transfer in the first cycle after reset. A beat
+accepted in that cycle is stray, because no job expects a pass yet (see Input passes).
 
 Ports
 =====
@@ -274,11 +274,13 @@ Each valid command expects its passes in order: one pass for ENCODE and ``cmd_re
 0, 1, 2, for DECODE. Passes follow the order of the commands. A pass starts with a first beat, which has
 ``tuser[10]`` set and names the pass in ``tuser[9:0]`` = {pass index, tag}. The other beats of a pass
 have ``tuser[10]`` clear, and their pass and tag fields are ignored. A pass of L bits has ceil(L / 32)
-beats and ends with ``s_axis_tlast`` on its last beat. The ingress accepts beats only after the job has
+beats and ends with ``s_axis_tlast`` on its last beat. The ingress takes a pass only after its job has
 been dispatched, at least four cycles after its command handshake.
 
 The ingress is always at one expected pass, the next pass of the oldest dispatched job whose passes are
-not all closed. It applies these rules to every accepted beat.
+not all closed. The jobs that still expect passes are that job and every valid job admitted after it, dispatched
+or still in the pending queue. A job counts among them from the cycle after its command handshake until its
+last pass closes. The ingress applies these rules to every beat presented.
 
 .. list-table::
    :header-rows: 1
@@ -294,21 +296,32 @@ not all closed. It applies these rules to every accepted beat.
    * - Beat with TLAST before the pass's last beat
      - The pass closes short with a framing error. Missing bits read as zero.
    * - First beat while a pass is open
-     - The open pass closes short with a framing error, then the beat is taken as a new first beat.
-   * - First beat naming a later pass of the same job
-     - The passes before it close as missing, with a framing error, and the named pass opens.
-   * - First beat naming pass 0 of the next job
-     - The remaining passes of the current job close as missing, with a framing error, and the next
-       job's pass 0 opens. If the next job has been admitted but not yet dispatched, ``s_axis_tready``
-       stays low until it is dispatched. A job counts as the next job from the cycle after its command
-       handshake, so a first beat that names it in the handshake cycle itself is stray.
+     - The open pass closes short with a framing error, then the beat is judged again as a first beat.
+   * - First beat naming a later pass of a job that still expects passes
+     - Every pass ahead of the named one closes as missing, with a framing error, in order: the rest of
+       the current job's passes, every pass of the jobs between, and the named job's earlier passes. Then
+       the named pass opens. If the named job has not been dispatched yet, the beat is held
+       (``s_axis_tready`` low) until it is. The passes that the beat closes are closed while it is held,
+       each job's as soon as that job is dispatched, so the jobs ahead can complete and free the job
+       indices that the named job waits for.
    * - Any other beat
-     - Stray. It is accepted and dropped, ``DROP_COUNT`` counts it and ``IRQ_STATUS.DROP`` is set.
+     - Stray. It is accepted and dropped in the cycle it is presented, whether or not a job is waiting, and
+       ``DROP_COUNT`` counts it and ``IRQ_STATUS.DROP`` is set.
+
+A first beat that names a job in its command handshake cycle is stray, because the job counts only from the
+next cycle. While passes are closed ahead of a first beat, ``s_axis_tready`` is low. A pass that feeds the
+hard decoder or the encoder is filled with zero words, one a cycle as that stream takes them, and any other pass
+closes in one cycle.
 
 A job with a framing error in any pass completes as FRAMING_ERROR with no data, even when a stage
 has already succeeded. Because every pass opens only on a first beat that names it, the input is back
-in step at the next first beat after any framing fault, and the beats of an earlier job are never taken
-for a later job with the same tag.
+in step at the next first beat of a job that still expects passes, after any framing fault and any run of
+lost passes.
+
+The ingress tells a pass by its tag and pass index only, so a late pass of a closed job is stray while no job
+that still expects passes has its tag, and is taken as the later job's pass once a command with the same tag has
+been admitted. A host that reuses a tag must therefore present every beat it still has for the earlier job
+before the new command's handshake.
 
 Escalation policy
 =================
@@ -902,11 +915,12 @@ On the next write (mode 1)
   message ring) or a bundle (0 to q) of the totals. The next time its producer writes that position or bundle in
   that context, the word is stored with an inverted parity bit: the loader for the channel ring, the bit update for
   the working LLR ring, the line update for the message ring, and the accumulation of a line group for the bundle
-  totals (every line group writes every total of its context). For the channel ring this is the next load that
-  writes the position, whichever job it carries. One such injection can wait per store and context, and one for
-  the channel ring. A second write replaces a waiting one of the same store and context (of the channel ring,
-  whatever its context field). The injection waits from cycle t + 2, so
-  a write in cycle t + 1 does not take it. Reset discards waiting injections.
+  totals (every line group writes every total 0 to q of its context's code). For the channel ring this is the next
+  load that writes the position, whichever job it carries. A ring position of n or more waits for a job whose code
+  has it. A bundle past the q of the job whose line group takes the injection is spent without a flip. One such
+  injection can wait per store and context, and one for the channel ring. A second write replaces a waiting one of
+  the same store and context (of the channel ring, whatever its context field). The injection waits from cycle
+  t + 2, so a write in cycle t + 1 does not take it. Reset discards waiting injections.
 
 A flipped word that is written again before it is read is healed: its producer writes fresh parity, and no error
 is found. This is the case for a working LLR slot flipped after its last tap of a line phase, since the bit phase
@@ -1205,6 +1219,12 @@ Where requests meet
      - The job completes once, as ABORTED, in the path it is in.
    * - Framing error in a late pass after an earlier stage succeeded
      - FRAMING_ERROR, no data.
+   * - Late first beat of a closed job and a command with the same tag
+     - Stray if presented up to the command's handshake cycle. From the next cycle it names the new job and
+       is taken as that job's pass (see Input passes).
+   * - First beat naming a job that waits in the pending queue behind four dispatched jobs
+     - Held. The four jobs' passes close as missing, they complete as FRAMING_ERROR, and the named job is
+       dispatched and takes the beat.
    * - Parity flip on a bound bank at least two cycles before dispatch
      - PROFILE_ERROR. A flip that lands later is seen at the next stage start or not at all.
    * - Soft stage start and a dispatch on the same cycle
