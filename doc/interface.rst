@@ -206,6 +206,7 @@ Codes and data format
      - J1
      - J2
      - Shortening s
+     - Field polynomial
    * - 0
      - (63,45)
      - 8
@@ -213,6 +214,7 @@ Codes and data format
      - 6
      - 8
      - 0 to 44
+     - x^6 + x^4 + x^3 + x + 1
    * - 1
      - (255,191)
      - 16
@@ -220,6 +222,7 @@ Codes and data format
      - 14
      - 16
      - 0 to 190
+     - x^8 + x^4 + x^3 + x^2 + 1
    * - 2
      - (1023,813)
      - 32
@@ -227,6 +230,12 @@ Codes and data format
      - 30
      - 32
      - 0 to 812
+     - x^10 + x^6 + x^5 + x^3 + x^2 + x + 1
+
+Each code is defined over GF(q^2), built on the field polynomial of the table, and alpha is its root x. The
+generator polynomial g(X) has the roots alpha^h for every h from 1 to n - 1 whose largest q-weight, taken over
+h 2^l mod n for l = 0 to 2 log2(q) - 1, lies between 1 and q - 2. The q-weight of a number is the sum of its two
+digits in base q (the reference paper's 2^s-weight condition for m = 2). This gives g(X) of degree n - k.
 
 A word of a code with shortening s has n - s positions. Transfer order is highest degree first: bit 0 of
 a pass is the coefficient of X^(n-1-s) and the last bit is X^0, so information bits come first and
@@ -252,7 +261,8 @@ A command is INVALID at admission when its op is reserved, its read count is not
 ENCODE with a read count other than 1, or its tag is live. An INVALID command is not bound to a bank,
 does not own its tag, and expects no passes: beats sent for it are dropped as stray beats. It still
 takes a place in the pending queue and completes in the hard path like any other job, with no data,
-``cpl_bank`` 0 and its own ``cpl_slot``.
+``cpl_bank`` 0 and its own ``cpl_slot``. An INVALID command leaves the pending queue in its turn without taking a
+job index, so ``STATUS[10:8]`` does not count it.
 
 A tag is live from the cycle after its command handshake up to and including the cycle of its
 completion handshake. A command naming the tag in that completion handshake cycle is INVALID, and one
@@ -350,8 +360,10 @@ tried, and returns the k - s information bits of read 0 as received. ``cpl_retry
 UNCORRECTABLE completion when ``policy.SOFT3`` is set and the job had one read, asking the host for a
 three-read command. A DECODE job with no applicable stage is INVALID. No job runs two soft stages.
 
-The majority-logic decoder corrects every error pattern of weight up to floor(J1 / 2). The iterative
-stages stop at the first zero syndrome, checked before every iteration, or after Kmax iterations.
+The majority-logic decoder corrects every error pattern of weight up to floor(J1 / 2). For any pattern, a line's
+error sum is 1 when more than J1 / 2 of its check sums are 1, and a bit flips when more than J2 / 2 of its lines'
+error sums are 1, both from read 0 in one pass. The iterative stages stop at the first zero syndrome, checked
+before every iteration, or after Kmax iterations.
 
 A soft stage starts no earlier than the cycle after the job's last pass has closed. It reads the bound
 bank again and checks its parity, so a parity flip that lands after dispatch and before the last beat of
@@ -1041,7 +1053,8 @@ Registers are 32 bits wide at word-aligned byte addresses. Addresses from 0x400 
 wait state, and all others with none. An address that is not word aligned is unmapped. A read of a write-only register returns zero.
 An access to an unmapped address gets PSLVERR, and so does a write to a read-only register. Writes to
 ``ABORT``, ``COMMIT``, ``PARITY_INJECT`` and ``TRACK_OFFSET[s]`` with ``pstrb`` other than 0xF get PSLVERR and
-have no effect. Reading a profile word whose parity fails returns the stored data with PSLVERR.
+have no effect. Reserved bits of ``ABORT``, ``COMMIT``, ``PARITY_INJECT``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` are
+ignored on write. Reading a profile word whose parity fails returns the stored data with PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -1078,7 +1091,7 @@ have no effect. Reading a profile word whose parity fails returns the stored dat
    * - 0x018
      - ``DROP_COUNT``
      - RW
-     - [15:0] stray beats dropped, saturating; any write clears it
+     - [15:0] stray beats dropped, saturating; any write clears it, whatever its ``pstrb``
    * - 0x01C
      - ``RESTART_LIMIT``
      - RW
@@ -1136,24 +1149,24 @@ have no effect. Reading a profile word whose parity fails returns the stored dat
    * - 0x500 + 0x40 s
      - ``CORRECTED[s]``
      - RW
-     - Sum of ``cpl_corrected`` over OK completions of slot s; any write clears it
+     - Sum of ``cpl_corrected`` over OK completions of slot s; any write clears it, whatever its ``pstrb``
    * - 0x504 + 0x40 s
      - ``UNCORRECTABLE[s]``
      - RW
-     - UNCORRECTABLE completions of slot s; any write clears it
+     - UNCORRECTABLE completions of slot s; any write clears it, whatever its ``pstrb``
    * - 0x508 + 0x40 s + 4 i
      - ``HISTOGRAM[s][i]``
      - RW
      - OK and UNCORRECTABLE completions of slot s with ``cpl_stage`` SOFT1 or SOFT3 and ``cpl_iterations`` i,
-       i = 0 to 8; any write clears it
+       i = 0 to 8; any write clears it, whatever its ``pstrb``
    * - 0x52C + 0x40 s
      - ``STATE_ERRORS[s]``
      - RW
-     - State parity errors counted for jobs bound to slot s (see State parity); any write clears it
+     - State parity errors counted for jobs bound to slot s (see State parity); any write clears it, whatever its ``pstrb``
    * - 0x530 + 0x40 s
      - ``UP[s]``
      - RW
-     - Sum of ``cpl_up`` over OK completions of slot s; any write clears it
+     - Sum of ``cpl_up`` over OK completions of slot s; any write clears it, whatever its ``pstrb``
 
 ``RESTART_LIMIT``, ``CONTEXTS`` and ``TRACK_BOUND`` hold their fields in byte 0. A write to either with ``pstrb[0]`` clear changes
 nothing and gets no PSLVERR. With ``pstrb[0]`` set, a write gets PSLVERR and has no effect when it sets a reserved
@@ -1178,15 +1191,17 @@ in the second, so a read whose first access cycle is a counter's update cycle re
 Interrupt
 =========
 
-``IRQ_STATUS`` bits are set by events: DONE at every completion handshake, UNCORRECTABLE at an
-UNCORRECTABLE completion, ERROR at a PROFILE_ERROR, FRAMING_ERROR, INVALID or STATE_ERROR completion, DROP at
-every stray beat, COMMIT at every flip of an admission bank, STATE at every counted state parity error, and TRACK at
-every tracker step whose offset ends at the bound (see Read-threshold tracking). Writing 1 clears a bit, and an event in the
-same cycle as its clear leaves it set. A write to ``IRQ_STATUS`` clears its bits in the first cycle of the
-write's access phase. A read of ``IRQ_STATUS`` or ``IRQ_ENABLE`` samples the register in the first cycle of its
-access phase and answers in the second, so a bit set by an event in that cycle is seen by the next read only. Both interrupt registers hold their bits in byte 0, so a write to either with ``pstrb[0]``
-clear changes nothing and gets no PSLVERR. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
-``IRQ_ENABLE``. It is a registered output and follows a change of either register by one cycle.
+``IRQ_STATUS`` bits are set by events: DONE at every completion handshake, UNCORRECTABLE at an UNCORRECTABLE
+completion, ERROR at a PROFILE_ERROR, FRAMING_ERROR, INVALID or STATE_ERROR completion, DROP at every stray beat,
+COMMIT at every flip of an admission bank, STATE at every counted state parity error, and TRACK at every tracker
+step whose offset ends at the bound (see Read-threshold tracking). UNCORRECTABLE and ERROR are set in the cycle of
+the completion handshake, as DONE is. Writing 1 clears a bit, and an event in the same cycle as its clear leaves it
+set. A write to ``IRQ_STATUS`` clears its bits in the first cycle of the write's access phase, and a write to
+``IRQ_ENABLE`` takes effect in the first cycle of its access phase. A read of ``IRQ_STATUS`` or ``IRQ_ENABLE``
+samples the register in the first cycle of its access phase and answers in the second, so a bit set by an event in
+that cycle is seen by the next read only. Both interrupt registers hold their bits in byte 0, so a write to either
+with ``pstrb[0]`` clear changes nothing and gets no PSLVERR. ``irq`` is high while any bit is set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE``. It is a registered output and follows a change of either register by one cycle.
 
 Where requests meet
 ===================
