@@ -259,7 +259,9 @@ job to the current admission bank of its slot and makes the job the owner of its
 
 A command is INVALID at admission when its op is reserved, its read count is not 1 or 3, it is an
 ENCODE with a read count other than 1, or its tag is live. An INVALID command is not bound to a bank,
-does not own its tag, and expects no passes: beats sent for it are dropped as stray beats. It still
+does not own its tag, and expects no passes. A beat sent for it is judged like any other (see Input passes), so it
+is stray unless its tag is live and the owner still expects the pass it names, in which case the owner takes it. It
+still
 takes a place in the pending queue and completes in the hard path like any other job, with no data,
 ``cpl_bank`` 0 and its own ``cpl_slot``. An INVALID command leaves the pending queue in its turn without taking a
 job index, so ``STATUS[10:8]`` does not count it.
@@ -315,13 +317,16 @@ last pass closes. The ingress applies these rules to every beat presented.
        each job's as soon as that job is dispatched, so the jobs ahead can complete and free the job
        indices that the named job waits for.
    * - Any other beat
-     - Stray. It is accepted and dropped in the cycle it is presented, whether or not a job is waiting, and
-       ``DROP_COUNT`` counts it and ``IRQ_STATUS.DROP`` is set.
+     - Stray. It is accepted and dropped in the cycle it is presented, whether or not a job is waiting, unless a
+       pass is being filled with zeros (see below). ``DROP_COUNT`` counts it and ``IRQ_STATUS.DROP`` is set.
 
 A first beat that names a job in its command handshake cycle is stray, because the job counts only from the
 next cycle. While passes are closed ahead of a first beat, ``s_axis_tready`` is low. A pass that feeds the
-hard decoder or the encoder is filled with zero words, one a cycle as that stream takes them, and any other pass
-closes in one cycle.
+hard decoder or the encoder and closes short or missing is filled with zero words, one a cycle as that stream
+takes them, and ``s_axis_tready`` is low for every beat during the fill. Any other pass closes in one cycle.
+
+A held beat is taken only once the jobs ahead of the named job have completed and freed their job indices, so a
+host that holds a beat on the input must keep accepting output beats and completions meanwhile.
 
 A job with a framing error in any pass completes as FRAMING_ERROR with no data, even when a stage
 has already succeeded. Because every pass opens only on a first beat that names it, the input is back
@@ -1238,8 +1243,14 @@ Where requests meet
      - Stray if presented up to the command's handshake cycle. From the next cycle it names the new job and
        is taken as that job's pass (see Input passes).
    * - First beat naming a job that waits in the pending queue behind four dispatched jobs
-     - Held. The four jobs' passes close as missing, they complete as FRAMING_ERROR, and the named job is
-       dispatched and takes the beat.
+     - Held. The four jobs' passes close as missing, they complete as FRAMING_ERROR (ABORTED if aborted), and
+       the named job is dispatched and takes the beat.
+   * - Abort of the job that a held beat names
+     - The beat is still taken as that job's pass, and the job completes as ABORTED after its last pass.
+   * - Reset while a beat is held
+     - The beat is judged again after reset, where it is stray because no job expects a pass.
+   * - First beat naming a pass of a live tag whose owner expects it, sent for an INVALID command with that tag
+     - Taken by the owner, since the INVALID command expects no passes.
    * - Parity flip on a bound bank at least two cycles before dispatch
      - PROFILE_ERROR. A flip that lands later is seen at the next stage start or not at all.
    * - Soft stage start and a dispatch on the same cycle
