@@ -54,6 +54,17 @@ foreach corner $::env(CORNERS) {
   puts $out [format "setup_slack %s %.3f" $corner [worst_slack -max -scene $corner]]
   puts $out [format "hold_slack %s %.3f" $corner [worst_slack -min -scene $corner]]
 }
+
+# Worst hold check at an output port. A unit with no timed output writes no line, which the table
+# refuses.
+foreach corner $::env(CORNERS) {
+  set paths [find_timing_paths -path_delay min -to [all_outputs] -scene $corner -group_path_count 1 \
+    -sort_by_slack]
+  foreach path $paths {
+    puts $out [format "output_hold_slack %s %.3f %s" $corner [get_property $path slack] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
 puts $out "nets_routed $routed_nets"
 puts $out "nets_unrouted [llength $open_nets]"
 if {$stage eq "final"} {

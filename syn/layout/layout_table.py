@@ -11,6 +11,7 @@ CORNERS = ("slow", "fast")
 COLUMNS = (
     "Unit", "Stage", "Die (um)", "Cells", "Util. (%)",
     "Setup slow (ns)", "Hold slow (ns)", "Setup fast (ns)", "Hold fast (ns)",
+    "Output hold slow (ns)", "Output hold fast (ns)",
     "Unrouted nets", "Router DRC", "Run time (min)", "Result",
 )
 FLOW_TIME = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
@@ -24,7 +25,7 @@ def read_checks(path):
     """Read the figures that the layout hook writes, one key and its values a line."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
-    figures = {"setup": {}, "hold": {}}
+    figures = {"setup": {}, "hold": {}, "output_hold": {}}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         fields = line.split()
         if not fields:
@@ -41,6 +42,10 @@ def read_checks(path):
                 figures[key] = (float(values[0]), float(values[1]))
             elif key in ("design", "stage") and len(values) == 1:
                 figures[key] = values[0]
+            elif key == "output_hold_slack" and len(values) == 3:
+                if values[0] in figures["output_hold"]:
+                    raise ValueError
+                figures["output_hold"][values[0]] = float(values[1])
             elif key == "unrouted" and len(values) == 1:
                 continue
             else:
@@ -50,7 +55,7 @@ def read_checks(path):
     needed = ("design", "stage", "nets_routed", "nets_unrouted", "cells", "cell_area_um2",
               "core_area_um2", "utilization", "die_um")
     missing = [key for key in needed if key not in figures]
-    missing += [f"{kind}_slack {corner}" for kind in ("setup", "hold") for corner in CORNERS
+    missing += [f"{kind}_slack {corner}" for kind in ("setup", "hold", "output_hold") for corner in CORNERS
                 if corner not in figures[kind]]
     if missing:
         raise ReportError(f"{path} lacks {', '.join(missing)}")
@@ -115,6 +120,7 @@ def read_unit(build, platform, unit):
 
 def row(unit, figures):
     slacks = [figures[kind][corner] for corner in CORNERS for kind in ("setup", "hold")]
+    slacks += [figures["output_hold"][corner] for corner in CORNERS]
     met = min(slacks) >= 0
     if figures["drc"] is None:
         unrouted = drc = "not routed"
