@@ -682,12 +682,16 @@ nine SRAM macros taking 0.87 mm2. The rings of the two contexts hold 63,456 of t
 multiplexers most of the cells, as the architecture keeps the working state in flops.
 
 A block this size is laid out unit by unit, each unit at full size, from one configuration and the constraints of
-synthesis. A unit's interface ports get the same budgets as the pins of the chip (a quarter of the period at most
-and 0.4 ns at least), so a path that runs through two units is budgeted at both ends. acf_mem is the largest layout,
-with its nine macros in a grid of three columns and both contexts' rings, about 445,000 cells after repair on a
-3.5 mm die. Its pins take all four die edges, which is why the macros stay clear of them. The macros' supply straps
-on Metal4 are joined to the core grid by Metal5 stripes. acf_bund and acf_vnu have some 22,500 and 12,800 interface
-pins, so their pins use two layers on every side and acf_bund gets a larger die than its cells need.
+synthesis. Every port of a unit gets the budgets of the chip's pins. An input may change from 0.4 ns after the clock
+edge until a quarter of the period after it, and an output must be stable a quarter of the period before the next edge
+and must not change until 0.4 ns after the edge. The hold budget of a path between two units is therefore split,
+because the sending unit guarantees the 0.4 ns that the receiving unit assumes. The setup budgets overlap instead.
+Each unit may spend up to three quarters of the period on its share of such a path, so only the whole-block run below
+times the setup of paths between units. acf_mem is the largest layout, with its nine macros in a grid of three columns
+and both contexts' rings, about 445,000 cells after repair on a 3.5 mm die. Its pins take all four die edges, which is
+why the macros stay clear of them. The macros' supply straps on Metal4 are joined to the core grid by Metal5 stripes.
+acf_bund and acf_vnu have some 22,500 and 12,800 interface pins, so their pins use two layers on every side and
+acf_bund gets a larger die than its cells need.
 
 Unit layouts cannot see the wires between units, the ring taps and the ring move enables above all. The whole
 block is therefore also placed with its macros, given a clock tree and globally routed, then timed at both corners
