@@ -4,6 +4,8 @@ import dataclasses
 import itertools
 from dataclasses import dataclass
 
+from acfmodel import codes
+
 from . import constants as k
 from .framing import ScenarioError
 
@@ -99,6 +101,28 @@ class Injection:
     index: int
     mode: int
     value: int
+    serial: int = None
+
+
+def waiting_key(store, context):
+    """The store and context that one next-write injection waits for. There is one channel ring,
+    whatever the context field says."""
+    return (CHAN, None) if store == CHAN else (store, context)
+
+
+def ring_has(store, index, code):
+    """Whether a job of code writes the ring position or line that a next-write injection names.
+    A bundle injection is taken by every job of its context."""
+    return store == BUNDLE or index < codes.CODES[code].n
+
+
+def flips_on_write(store, index, code):
+    """Whether the write that takes a next-write injection stores an inverted parity bit. A
+    bundle past the q of the taking job's code is spent without a flip."""
+    c = codes.CODES[code]
+    if store == BUNDLE:
+        return index <= c.q
+    return index < c.n
 
 
 @dataclass(frozen=True)

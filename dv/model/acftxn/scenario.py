@@ -121,6 +121,7 @@ class Scenario(Tracking):
         self.pinned_live = set()
         self.state_settled = True
         self.offset_checks = []
+        self.injection_serial = 0
         self._power_on()
 
     # State that reset returns to
@@ -135,6 +136,7 @@ class Scenario(Tracking):
         self.restart_value = k.RESTART_LIMIT_RESET
         self.restart_history.append((len(self.jobs), self.restart_value))
         self.contexts_value = k.CONTEXTS_RESET
+        self.waiting_injections = {}
         self.events.append(("reset",))
         self._track_power_on()
 
@@ -1316,7 +1318,15 @@ class Scenario(Tracking):
         self.state_settled = False
         if err:
             return None
-        return parity.Injection(store, context, index, mode, value)
+        return self._armed(parity.Injection(store, context, index, mode, value))
+
+    def _armed(self, injection):
+        """A next-write injection replaces the one waiting for its store and context."""
+        if injection.mode == parity.NEXT_WRITE:
+            self.injection_serial += 1
+            injection.serial = self.injection_serial
+            self.waiting_injections[parity.waiting_key(injection.store, injection.context)] = injection.serial
+        return injection
 
     def state_inject_at(self, job, event, offset, store, context, index, mode=parity.AT_ONCE):
         """Have the testbench start a STATE_INJECT write offset cycles after an event of job
@@ -1331,22 +1341,38 @@ class Scenario(Tracking):
         self.steps.append([op.STATE_INJECT_AT, value, job.index, event, offset, 0])
         self.state_settled = False
         self.quiescent = False
-        return parity.Injection(store, context, index, mode, value)
+        return self._armed(parity.Injection(store, context, index, mode, value))
 
     def state_hit(self, job, injection, context=None):
         """The job's next attempt takes a next-write injection armed while its context was idle, or
         timed so that a later write of that attempt takes it, where the store's next read is of the
         same phase kind. context is the context that the attempt's first line phase binds. An error
         in the channel ring is reported with it, and for the other stores it must be the
-        injection's."""
+        injection's.
+
+        The job spends the injection, so no later job can take it. A ring position past the job's
+        code is not written by it and keeps waiting, so the model refuses that hit. A bundle past the
+        job's q is spent without a flip, and the job then runs clean."""
         if injection is None or injection.mode != parity.NEXT_WRITE:
             raise ScenarioError("state_hit takes an accepted next-write injection")
         if job.state_flips:
             raise ScenarioError("a job takes either known hits or open flips")
+        for gen in job.candidates:
+            if not parity.ring_has(injection.store, injection.index, self.gens[gen].code):
+                raise ScenarioError(f"job {job.index} does not write position {injection.index} of the "
+                                    f"{parity.STORE_NAMES[injection.store]}, so the injection waits")
+        if context is not None and injection.store != parity.CHAN and context != injection.context:
+            raise ScenarioError(f"job {job.index} binds context {context}, but the injection is "
+                                f"into context {injection.context}")
+
+        # Injections that the testbench forces in place of a register write carry no serial
+        if injection.serial is not None:
+            key = parity.waiting_key(injection.store, injection.context)
+            if self.waiting_injections.get(key) != injection.serial:
+                raise ScenarioError(f"job {job.index} cannot take an injection that an earlier job took, a later "
+                                    f"write replaced or a reset discarded")
+            del self.waiting_injections[key]
         if context is not None:
-            if injection.store != parity.CHAN and context != injection.context:
-                raise ScenarioError(f"job {job.index} binds context {context}, but the injection is "
-                                    f"into context {injection.context}")
             injection = dataclasses.replace(injection, context=context)
         job.state_reads.append(injection)
         self.state_settled = False
@@ -1432,15 +1458,21 @@ class Scenario(Tracking):
             if not result.soft:
                 continue
             kmax = self.gens[gen].kmax
+            code = self.gens[gen].code
             ok = result.status == k.OK
             if job.state_reads:
                 reads = []
                 for injection in job.state_reads:
                     read = parity.next_write_read(injection.store, result.iterations, ok, kmax)
+                    if not parity.flips_on_write(injection.store, injection.index, code):
+                        read = None
                     reads.append(None if read is None else (injection.store, injection.context, read))
                 outcomes = [parity.run_attempts(result, job.tag, limit, reads, job.restart_flip)]
             else:
-                flips = [(injection.store, injection.context) for injection in job.state_flips]
+                # A next-write injection that this job's code cannot flip is no flip for it
+                flips = [(injection.store, injection.context) for injection in job.state_flips
+                         if injection.mode != parity.NEXT_WRITE
+                         or parity.flips_on_write(injection.store, injection.index, code)]
                 outcomes = parity.maybe_outcomes(result, job.tag, limit, flips, kmax)
             job.outcomes[gen] = outcomes
             job.results[gen] = outcomes[0]

@@ -1,12 +1,15 @@
 import dataclasses
 
+import numpy as np
 import pytest
 
+from acfmodel import codes, encoder
 from acftxn import constants as k
 from acftxn import parity
 from acftxn.framing import ScenarioError
-from acftxn.outcome import Result
-from acftxn.scenario import Job, Scenario
+from acftxn.outcome import Result, job_result
+from acftxn.profile import cfg_word, map1_word
+from acftxn.scenario import Image, Job, Scenario
 
 CLEAN = Result(status=k.OK, stage=k.STAGE_SOFT1, iterations=3, corrected=7, words=[1, 2], path=k.PATH_SOFT)
 
@@ -311,3 +314,104 @@ def _job(sc):
     job = Job(len(sc.jobs), sc.epoch, len(sc.jobs), 0, 1, k.OP_DECODE, None)
     sc.jobs.append(job)
     return job
+
+
+# Next-write injections past the taking job's code
+@pytest.mark.parametrize("code", [0, 1, 2])
+def test_flips_on_write_ends_at_q_and_n(code):
+    c = codes.CODES[code]
+    assert parity.flips_on_write(parity.BUNDLE, c.q, code)
+    assert not parity.flips_on_write(parity.BUNDLE, c.q + 1, code)
+    assert parity.flips_on_write(parity.MSG, c.n - 1, code)
+    assert not parity.flips_on_write(parity.CHAN, c.n, code)
+    assert parity.ring_has(parity.BUNDLE, 32, code) and not parity.ring_has(parity.LLR, c.n, code)
+
+
+def _soft_scenario():
+    """Slot s decodes code s in SOFT1 at Kmax 5."""
+    sc = Scenario("t", 1)
+    for code in (0, 1, 2):
+        sc.write(k.staging_addr(code, 0), cfg_word(code, 0, kmax=5, policy=k.POLICY_SOFT1))
+        sc.write(k.staging_addr(code, 1), map1_word((6, -6)))
+        sc.commit(code)
+    sc.wait_idle()
+    return sc
+
+
+def _iterating(sc, code, flips):
+    """A job of slot code whose word needs at least two iterations and decodes OK."""
+    c = codes.CODES[code]
+    rng = np.random.default_rng(7)
+    for _ in range(200):
+        word = np.asarray(encoder.encode(code, 0, rng.integers(0, 2, c.k, dtype=np.uint8)), dtype=np.uint8)
+        error = np.zeros(c.n, dtype=np.uint8)
+        error[rng.choice(c.n, flips, replace=False)] = 1
+        image = Image(0, word, [error, error, error])
+        result = job_result(Job(0, 0, 0, code, 1, k.OP_DECODE, image), sc.gens[sc.bank_gen[code][sc.admission[code]]], False, image)
+        if result.status == k.OK and result.iterations >= 2:
+            return sc.command(len(sc.jobs), code, image=sc.image(word, [error]))
+    pytest.fail("no word needs two iterations")
+
+
+def _final(sc, job):
+    return next(iter(job.results.values()))
+
+
+def test_bundle_past_q_is_spent_without_a_flip():
+    sc = _soft_scenario()
+    past = sc.state_inject(parity.BUNDLE, 0, 12, parity.NEXT_WRITE)
+    first = _iterating(sc, 0, 8)
+    sc.state_hit(first, past)
+    sc.wait_idle()
+
+    # Bundle 12 exists in (255,191), but the injection is gone
+    second = _iterating(sc, 1, 8)
+    with pytest.raises(ScenarioError):
+        sc.state_hit(second, past)
+    sc.wait_idle()
+    inside = sc.state_inject(parity.BUNDLE, 0, 16, parity.NEXT_WRITE)
+    third = _iterating(sc, 1, 8)
+    sc.state_hit(third, inside)
+    sc.wait_idle()
+    sc.finish()
+    assert [(r.status, r.restarts, r.state_errors) for r in map(lambda j: _final(sc, j), (first, second, third))] \
+        == [(k.OK, 0, 0), (k.OK, 0, 0), (k.OK, 1, 1)]
+
+
+def test_open_bundle_flip_past_q_cannot_be_found():
+    sc = _soft_scenario()
+    injection = sc.state_inject(parity.BUNDLE, 0, 9, parity.NEXT_WRITE)
+    small = _iterating(sc, 0, 8)
+    sc.wait_idle()
+    large = _iterating(sc, 1, 8)
+    sc.state_maybe([small, large], injection)
+    sc.wait_idle()
+    sc.finish()
+    assert {r.state_errors for r in small.outcomes[next(iter(small.outcomes))]} == {0}
+    assert {r.state_errors for r in large.outcomes[next(iter(large.outcomes))]} == {0, 1}
+
+
+def test_ring_position_past_n_waits():
+    sc = _soft_scenario()
+    injection = sc.state_inject(parity.CHAN, 0, 100, parity.NEXT_WRITE)
+    small = _iterating(sc, 0, 8)
+    with pytest.raises(ScenarioError):
+        sc.state_hit(small, injection)
+    sc.wait_idle()
+    sc.state_hit(_iterating(sc, 1, 8), injection, context=0)
+
+
+def test_replaced_or_reset_injection_is_refused():
+    sc = _soft_scenario()
+    first = sc.state_inject(parity.MSG, 1, 3, parity.NEXT_WRITE)
+    sc.state_inject(parity.MSG, 1, 4, parity.NEXT_WRITE)
+    with pytest.raises(ScenarioError):
+        sc.state_hit(_job(sc), first)
+    channel = sc.state_inject(parity.CHAN, 0, 3, parity.NEXT_WRITE)
+    sc.state_inject(parity.CHAN, 2, 5, parity.NEXT_WRITE)
+    with pytest.raises(ScenarioError):
+        sc.state_hit(_job(sc), channel, context=0)
+    other = sc.state_inject(parity.MSG, 2, 3, parity.NEXT_WRITE)
+    sc.reset()
+    with pytest.raises(ScenarioError):
+        sc.state_hit(_job(sc), other)
