@@ -695,6 +695,96 @@ def parity_timed_steps(sc):
 CASES["parity_timed_steps"] = parity_timed_steps
 
 
+# Bundle injections past q. Slot s holds code s, so a job's slot is its code.
+def past_q_setup(sc):
+    sc.knobs(in_gap=0, out_stall=5, cpl_stall=5)
+    for code in (SMALL, MEDIUM, LARGE):
+        sc.profile(code, code, 0, SOFT1, kmax=5, map1=RESET_MAP1)
+    sc.write(k.REG_IRQ_ENABLE, k.IRQ_STATE)
+    images = {code: word(sc, code, code, iterating(2), "two or more iterations") for code in (SMALL, MEDIUM, LARGE)}
+    return Tags(), images
+
+
+def bundle_hit(sc, tags, images, code, index, follow=None):
+    """A lone job of code takes a next-write injection of bundle index in context 0. A job of
+    code follow after it runs in the same context with nothing armed."""
+    quiet(sc)
+    injection = sc.state_inject(parity.BUNDLE, 0, index, parity.NEXT_WRITE)
+    job = sc.command(tags(), code, image=images[code])
+    require(lone_context(job) == 0, "a lone job decodes in context 0")
+    sc.state_hit(job, injection)
+    if follow is not None:
+        quiet(sc)
+        sc.command(tags(), follow, image=images[follow])
+    quiet(sc)
+    sc.read_state(code)
+    sc.check_irq()
+
+
+def clear_state(sc, code):
+    sc.write(k.state_errors_addr(code), 0)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_STATE)
+    sc.read(k.REG_IRQ_STATUS)
+    sc.check_irq()
+
+
+def in_range(sc, code):
+    q = codes.CODES[code].q
+    return (0, q, int(sc.rng.integers(1, q)))
+
+
+# Every bundle index from q + 1 to 32 of (63,45) and (255,191) in context 0, each followed there by
+# a job of a larger code that has that bundle and must not take it, four of them in contexts 1 and 2,
+# then flips in range on all three codes
+def parity_inject_past_q(sc):
+    tags, images = past_q_setup(sc)
+    for code in (SMALL, MEDIUM):
+        for index in range(codes.CODES[code].q + 1, parity.BUNDLE_SLOTS):
+            follow = MEDIUM if index <= codes.CODES[MEDIUM].q else LARGE
+            bundle_hit(sc, tags, images, code, index, follow=follow)
+
+    # Contexts 1 and 2, behind (1023,813) jobs that iterate while the hit job loads
+    leads = [word(sc, LARGE, LARGE, iterating(4), "four or more iterations") for _ in range(2)]
+    for code in (SMALL, MEDIUM):
+        q = codes.CODES[code].q
+        for context in (1, 2):
+            for index in (q + 1, q + 2, q + 3, parity.BUNDLE_SLOTS - 1):
+                quiet(sc)
+                injection = sc.state_inject(parity.BUNDLE, context, index, parity.NEXT_WRITE)
+                jobs = [sc.command(tags(), LARGE, image=image) for image in leads[:context]]
+                jobs.append(sc.command(tags(), code, image=images[code]))
+                require(in_turn(*jobs)[context] is jobs[-1], f"the last job decodes in context {context}")
+                sc.state_hit(jobs[-1], injection)
+                quiet(sc)
+                sc.read_state(code)
+                sc.check_irq()
+
+    # Controls
+    for code in (SMALL, MEDIUM, LARGE):
+        for index in in_range(sc, code):
+            bundle_hit(sc, tags, images, code, index)
+        clear_state(sc, code)
+
+
+# RESTART_LIMIT 0: past q the job still completes OK, in range it ends as STATE_ERROR
+def parity_inject_past_q_limit(sc):
+    tags, images = past_q_setup(sc)
+    sc.restart_limit(0, expect=0)
+    for code in (SMALL, MEDIUM):
+        q = codes.CODES[code].q
+        for index in (q + 1, q + 2, q + 3, int(sc.rng.integers(q + 4, parity.BUNDLE_SLOTS)), parity.BUNDLE_SLOTS - 1):
+            bundle_hit(sc, tags, images, code, index)
+    for code in (SMALL, MEDIUM, LARGE):
+        bundle_hit(sc, tags, images, code, int(sc.rng.integers(0, codes.CODES[code].q + 1)))
+        clear_state(sc, code)
+    sc.read(k.REG_RESTART_LIMIT)
+    sc.restart_limit(1, expect=0)
+
+
+CASES["parity_inject_past_q"] = parity_inject_past_q
+CASES["parity_inject_past_q_limit"] = parity_inject_past_q_limit
+
+
 # Cover points of the bound checkers that a test must reach, handed to its run as +CHECKER_COVER
 CHECKER_COVER = {
     "parity_store_chan": "restart_taken,c_report_chan,c_next_write,c_line_clean_read,c_bit_clean_read",
@@ -709,4 +799,6 @@ CHECKER_COVER = {
     "parity_llr_after_taps": "c_at_once,c_at_once_moving",
     "parity_bundle_mid_line": "c_bit_report_bundle",
     "parity_inject_replaced": "c_next_write_replaced",
+    "parity_inject_past_q": "restart_taken",
+    "parity_inject_past_q_limit": "state_error_done",
 }
