@@ -1,20 +1,21 @@
-// Dispatched jobs in dispatch order, from job tracking to the ingress
+// Dispatch offers and the jobs still pending, from job tracking to the ingress
 interface acf_dispatch_if;
   import acf_pkg::*;
 
-  logic                         valid;
-  logic                         ready;
-  logic   [JOB_INDEX_WIDTH-1:0] job;
-  logic   [      TAG_WIDTH-1:0] tag;
-  logic   [     PASS_WIDTH-1:0] pass_count;
-  op_e                          op;
-  route_e                       route;
-  code_e                        code;
-  logic   [      POS_WIDTH-1:0] shortening;
+  logic                                         valid;
+  logic                                         ready;
+  logic   [JOB_INDEX_WIDTH-1:0]                 job;
+  logic   [      TAG_WIDTH-1:0]                 tag;
+  logic   [     PASS_WIDTH-1:0]                 pass_count;
+  op_e                                          op;
+  route_e                                       route;
+  code_e                                        code;
+  logic   [      POS_WIDTH-1:0]                 shortening;
 
-  // Next admitted job that has not been dispatched yet
-  logic                         upcoming_valid;
-  logic   [      TAG_WIDTH-1:0] upcoming_tag;
+  // Bound jobs in the pending queue, one entry per queue slot in no particular order
+  logic   [  PENDING_DEPTH-1:0]                 waiting_valid;
+  logic   [  PENDING_DEPTH-1:0][ TAG_WIDTH-1:0] waiting_tag;
+  logic   [  PENDING_DEPTH-1:0][PASS_WIDTH-1:0] waiting_last_pass;
 
   modport jobq(
       output valid,
@@ -26,8 +27,9 @@ interface acf_dispatch_if;
       output route,
       output code,
       output shortening,
-      output upcoming_valid,
-      output upcoming_tag
+      output waiting_valid,
+      output waiting_tag,
+      output waiting_last_pass
   );
 
   modport ingress(
@@ -40,7 +42,8 @@ interface acf_dispatch_if;
       input route,
       input code,
       input shortening,
-      input upcoming_valid,
-      input upcoming_tag
+      input waiting_valid,
+      input waiting_tag,
+      input waiting_last_pass
   );
 endinterface

@@ -89,8 +89,9 @@ module acf_jobq
   route_e dispatch_route;
   code_e dispatch_code;
   logic [POS_WIDTH-1:0] dispatch_shortening;
-  logic upcoming_valid;
-  logic [TAG_WIDTH-1:0] upcoming_tag;
+  logic [PENDING_DEPTH-1:0] waiting_valid;
+  logic [PENDING_DEPTH-1:0][TAG_WIDTH-1:0] waiting_tag;
+  logic [PENDING_DEPTH-1:0][PASS_WIDTH-1:0] waiting_last_pass;
   logic close_valid;
   logic [JOB_INDEX_WIDTH-1:0] close_job;
   logic close_last;
@@ -276,8 +277,9 @@ module acf_jobq
   assign dispatch.route = dispatch_route;
   assign dispatch.code = dispatch_code;
   assign dispatch.shortening = dispatch_shortening;
-  assign dispatch.upcoming_valid = upcoming_valid;
-  assign dispatch.upcoming_tag = upcoming_tag;
+  assign dispatch.waiting_valid = waiting_valid;
+  assign dispatch.waiting_tag = waiting_tag;
+  assign dispatch.waiting_last_pass = waiting_last_pass;
 
   assign close_valid = pass.close_valid;
   assign close_job = pass.close_job;
@@ -455,21 +457,22 @@ module acf_jobq
   );
 
   acf_jobq_pending u_pending (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .push_valid    (push_valid),
-      .push_entry    (push_entry),
-      .pop           (pop),
-      .abort_valid   (abort_valid),
-      .abort_tag     (abort_tag),
-      .slot_mark     (slot_mark),
-      .head_valid    (head_valid),
-      .head_entry    (head_entry),
-      .head_aborted  (head_aborted),
-      .pending_full  (pending_full),
-      .pending_count (pending_count),
-      .upcoming_valid(upcoming_valid),
-      .upcoming_tag  (upcoming_tag)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_valid       (push_valid),
+      .push_entry       (push_entry),
+      .pop              (pop),
+      .abort_valid      (abort_valid),
+      .abort_tag        (abort_tag),
+      .slot_mark        (slot_mark),
+      .head_valid       (head_valid),
+      .head_entry       (head_entry),
+      .head_aborted     (head_aborted),
+      .pending_full     (pending_full),
+      .pending_count    (pending_count),
+      .waiting_valid    (waiting_valid),
+      .waiting_tag      (waiting_tag),
+      .waiting_last_pass(waiting_last_pass)
   );
 
   acf_jobq_dispatch u_dispatch (

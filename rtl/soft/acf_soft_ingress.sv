@@ -1,7 +1,8 @@
 // Input framing for acf_soft. Dispatched jobs wait in a four-entry queue, and the head job's next pass is
-// the one expected on the wire. Each accepted beat is checked against it (first beats by their pass and
-// tag fields) and is taken as pass data, dropped as stray, or held while passes ahead of it are closed.
-// Pass data is aligned to its own length and routed to the hard or encoder stream and the read buffer.
+// the one expected on the wire. A first beat is compared with every job that still expects passes (the
+// queue and the pending jobs of job tracking's waiting list) and is taken as pass data, dropped as stray
+// at once, or held while the passes ahead of it close and its job is dispatched. Pass data is aligned to
+// its own length and routed to the hard or encoder stream and the read buffer.
 module acf_soft_ingress
   import acf_pkg::*;
 (
@@ -64,8 +65,7 @@ module acf_soft_ingress
   logic         [  BIT_COUNT_WIDTH-1:0] dispatched_bits;
   job_entry_t                           head;
   logic                                 head_valid;
-  logic                                 next_valid;
-  logic                                 next_match;
+  logic         [     FLIGHT_COUNT-1:0] queue_valid;
   logic         [     FLIGHT_COUNT-1:0] write_kept;
   logic         [     FLIGHT_COUNT-1:0] write_popped;
 
@@ -79,9 +79,13 @@ module acf_soft_ingress
   logic                                 beat_first;
   logic         [       PASS_WIDTH-1:0] beat_pass;
   logic         [        TAG_WIDTH-1:0] beat_tag;
+  logic                                 head_match;
+  logic         [     FLIGHT_COUNT-1:1] queue_named;
+  logic         [    PENDING_DEPTH-1:0] waiting_named;
   logic                                 names_expected;
-  logic                                 names_later;
-  logic                                 names_next;
+  logic                                 names_ahead;
+  logic                                 pass_idle;
+  logic                                 pass_open;
   logic                                 beat_data;
   logic                                 beat_stray;
   logic                                 beat_accept;
@@ -166,20 +170,14 @@ module acf_soft_ingress
     end
   end
 
-  assign head = queue[0];
-  assign head_valid = queue_count != '0;
-
-  // The job after the head may not be dispatched yet. Job tracking names it as the upcoming job
-  // whenever it offers a dispatch, so the offer itself is not looked at here.
   always_comb begin
-    if (queue_count > QUEUE_COUNT_WIDTH'(1'b1)) begin
-      next_valid = 1'b1;
-      next_match = beat_tag == queue[1].tag;
-    end else begin
-      next_valid = dispatch.upcoming_valid;
-      next_match = beat_tag == dispatch.upcoming_tag;
+    for (int unsigned entry = 0; entry < FLIGHT_COUNT; entry++) begin
+      queue_valid[entry] = queue_count > QUEUE_COUNT_WIDTH'(entry);
     end
   end
+
+  assign head = queue[0];
+  assign head_valid = queue_valid[0];
 
   // Routing of the expected pass
   assign to_hard = head.route == ROUTE_HARD && expect_pass == '0;
@@ -193,27 +191,42 @@ module acf_soft_ingress
   assign beat_pass = s_axis_tuser[IN_USER_PASS_LSB+:PASS_WIDTH];
   assign beat_tag = s_axis_tuser[IN_USER_TAG_LSB+:TAG_WIDTH];
 
-  assign names_expected = beat_tag == head.tag && beat_pass == expect_pass;
-  assign names_later = beat_tag == head.tag && beat_pass > expect_pass
-      && beat_pass <= head.last_pass;
-  assign names_next = beat_pass == '0 && next_valid && next_match;
+  // Tags are unique among the jobs that still expect passes, so we compare the beat with all of
+  // them in parallel and OR the matches, which keeps the path from tuser to tready short
+  always_comb begin
+    for (int unsigned entry = 1; entry < FLIGHT_COUNT; entry++) begin
+      queue_named[entry] = queue_valid[entry] && beat_tag == queue[entry].tag
+          && beat_pass <= queue[entry].last_pass;
+    end
+    for (int unsigned index = 0; index < PENDING_DEPTH; index++) begin
+      waiting_named[index] = dispatch.waiting_valid[index] && beat_tag == dispatch.waiting_tag[index]
+          && beat_pass <= dispatch.waiting_last_pass[index];
+    end
+  end
 
-  assign beat_data = (pass_state == PASS_OPEN && !beat_first)
-      || (pass_state == PASS_IDLE && beat_first && names_expected);
-  assign beat_stray = pass_state == PASS_IDLE
-      && (!beat_first || !(names_expected || names_later || names_next));
+  assign head_match = head_valid && beat_tag == head.tag;
+  assign names_expected = head_match && beat_pass == expect_pass;
+  assign names_ahead = (head_match && beat_pass > expect_pass && beat_pass <= head.last_pass)
+      || |queue_named || |waiting_named;
 
-  // A first beat that closes the open pass or skips passes waits here until they are closed
-  assign close_ahead = head_valid && s_axis_tvalid && beat_first
-      && (pass_state == PASS_OPEN || (pass_state == PASS_IDLE && (names_later || names_next)));
+  assign pass_idle = pass_state == PASS_IDLE;
+  assign pass_open = pass_state == PASS_OPEN;
 
-  assign s_axis_tready = rst_n && head_valid && (beat_stray || (beat_data && stream_room));
+  assign beat_data = (pass_open && !beat_first) || (pass_idle && beat_first && names_expected);
+  assign beat_stray = pass_idle && (!beat_first || !(names_expected || names_ahead));
+
+  // A first beat that closes the open pass or passes ahead of its own waits here until they are
+  // closed. With the queue empty it waits for its job's dispatch and closes nothing.
+  assign close_ahead = s_axis_tvalid && beat_first
+      && (pass_open || (pass_idle && head_valid && names_ahead));
+
+  assign s_axis_tready = rst_n && (beat_stray || (beat_data && stream_room));
   assign beat_accept = s_axis_tvalid && s_axis_tready;
 
   // Word datapath
   assign at_last_word = word_index == head.last_word;
   // The same as beat_accept && beat_data, without the wait for the stray check
-  assign data_word = rst_n && head_valid && s_axis_tvalid && beat_data && stream_room;
+  assign data_word = rst_n && s_axis_tvalid && beat_data && stream_room;
   assign fill_word = pass_state == PASS_FILL && stream_room;
 
   assign raw_mask = at_last_word ? {WORD_WIDTH{1'b1}} >> head.pad : {WORD_WIDTH{1'b1}};
