@@ -49,22 +49,23 @@ module acf_jobq_chk
     input logic [PROFILE_WORDS-1:0][WORD_WIDTH-1:0] profile_rsp_words,
 
     // Ingress
-    input logic                         dispatch_valid,
-    input logic                         dispatch_ready,
-    input logic   [JOB_INDEX_WIDTH-1:0] dispatch_job,
-    input logic   [      TAG_WIDTH-1:0] dispatch_tag,
-    input logic   [     PASS_WIDTH-1:0] dispatch_pass_count,
-    input op_e                          dispatch_op,
-    input route_e                       dispatch_route,
-    input code_e                        dispatch_code,
-    input logic   [      POS_WIDTH-1:0] dispatch_shortening,
-    input logic                         upcoming_valid,
-    input logic   [      TAG_WIDTH-1:0] upcoming_tag,
-    input logic                         close_valid,
-    input logic   [JOB_INDEX_WIDTH-1:0] close_job,
-    input logic   [     PASS_WIDTH-1:0] close_pass,
-    input logic                         close_last,
-    input logic                         close_framing_error,
+    input logic                                         dispatch_valid,
+    input logic                                         dispatch_ready,
+    input logic   [JOB_INDEX_WIDTH-1:0]                 dispatch_job,
+    input logic   [      TAG_WIDTH-1:0]                 dispatch_tag,
+    input logic   [     PASS_WIDTH-1:0]                 dispatch_pass_count,
+    input op_e                                          dispatch_op,
+    input route_e                                       dispatch_route,
+    input code_e                                        dispatch_code,
+    input logic   [      POS_WIDTH-1:0]                 dispatch_shortening,
+    input logic   [  PENDING_DEPTH-1:0]                 waiting_valid,
+    input logic   [  PENDING_DEPTH-1:0][ TAG_WIDTH-1:0] waiting_tag,
+    input logic   [  PENDING_DEPTH-1:0][PASS_WIDTH-1:0] waiting_last_pass,
+    input logic                                         close_valid,
+    input logic   [JOB_INDEX_WIDTH-1:0]                 close_job,
+    input logic   [     PASS_WIDTH-1:0]                 close_pass,
+    input logic                                         close_last,
+    input logic                                         close_framing_error,
 
     // Verdicts
     input logic                       hard_verdict_valid,
@@ -187,6 +188,29 @@ module acf_jobq_chk
     done_previous <= stale_marked(done_rec, slot_mark);
   end
 
+  // Waiting list against the offer and the jobs in flight
+  logic offer_waiting;
+  logic waiting_clash;
+
+  always_comb begin
+    offer_waiting = 1'b0;
+    waiting_clash = 1'b0;
+    for (int unsigned index = 0; index < PENDING_DEPTH; index++) begin
+      if (waiting_valid[index]) begin
+        offer_waiting = offer_waiting || (waiting_tag[index] == dispatch_tag &&
+            waiting_last_pass[index] == dispatch_pass_count - 1'b1);
+        for (int unsigned other = index + 1; other < PENDING_DEPTH; other++) begin
+          waiting_clash = waiting_clash ||
+              (waiting_valid[other] && waiting_tag[other] == waiting_tag[index]);
+        end
+        for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+          waiting_clash = waiting_clash || (busy[job] && next_pass[job] != job_passes[job] &&
+              job_tag[job] == waiting_tag[index]);
+        end
+      end
+    end
+  end
+
   // Command port
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -260,11 +284,23 @@ module acf_jobq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     dispatch_valid |-> head_valid && !head_entry.invalid && !job_busy[dispatch_job] && !order_full)
   else failed("a_dispatch_room");
-  // The ingress takes the offered job as the next one only through the upcoming tag
-  a_dispatch_upcoming :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dispatch_valid |-> upcoming_valid && upcoming_tag == dispatch_tag)
-  else failed("a_dispatch_upcoming");
+  // The ingress holds a first beat of the offered job only while the job is in the waiting list
+  a_dispatch_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> offer_waiting)
+  else failed("a_dispatch_waiting");
+
+  // The ingress names a job by its tag alone, among the waiting jobs and the dispatched ones with
+  // passes left
+  a_waiting_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !waiting_clash)
+  else failed("a_waiting_unique");
+
+  for (genvar index = 0; index < PENDING_DEPTH; index++) begin : g_waiting
+    a_waiting_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      waiting_valid[index] |-> owner[waiting_tag[index]])
+    else failed("a_waiting_owner");
+  end
 
   // Pass close events in pass order
   a_close_busy :

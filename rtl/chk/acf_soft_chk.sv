@@ -5,8 +5,12 @@ module acf_soft_chk
     input logic clk,
     input logic rst_n,
 
-    input logic s_axis_tvalid,
-    input logic s_axis_tready,
+    input logic                     s_axis_tvalid,
+    input logic                     s_axis_tready,
+    input logic [IN_USER_WIDTH-1:0] s_axis_tuser,
+
+    // The ingress has no pass open or filling
+    input logic ingress_idle,
 
     // Bound with the unit's own modports, which the checker only reads
     acf_dispatch_if.ingress dispatch,
@@ -34,6 +38,7 @@ module acf_soft_chk
   logic       [    FLIGHT_COUNT-1:0]                      holding;
   route_e     [    FLIGHT_COUNT-1:0]                      job_route;
   logic       [    FLIGHT_COUNT-1:0][     PASS_WIDTH-1:0] job_last_pass;
+  logic       [    FLIGHT_COUNT-1:0][      TAG_WIDTH-1:0] job_tag;
   logic       [    FLIGHT_COUNT-1:0][ WORD_INDEX_WIDTH:0] job_words;
 
   logic                                                   dispatch_take;
@@ -91,6 +96,7 @@ module acf_soft_chk
         order[held-COUNT_WIDTH'(job_leaves)] <= dispatch.job;
         holding[dispatch.job] <= 1'b1;
         job_route[dispatch.job] <= dispatch.route;
+        job_tag[dispatch.job] <= dispatch.tag;
         job_last_pass[dispatch.job] <= dispatch.pass_count - 1'b1;
         job_words[dispatch.job] <= bits_to_words(
             pass_bits(dispatch.code, dispatch.shortening, dispatch.op)
@@ -123,19 +129,85 @@ module acf_soft_chk
     end
   end
 
+  // Jobs that a first beat can name, from the shadow and the waiting list. The shadow sees a
+  // close a cycle after the ingress, so it may still hold a job or pass that has just closed.
+  logic                     beat_first;
+  logic [   PASS_WIDTH-1:0] beat_pass;
+  logic [    TAG_WIDTH-1:0] beat_tag;
+  logic [ FLIGHT_COUNT-1:0] queue_named;
+  logic [PENDING_DEPTH-1:0] waiting_named;
+  logic                     names_job;
+  logic                     names_far;
+  logic                     waiting_empty;
+  logic                     beat_held;
+  logic                     far_hold;
+
+  assign beat_first = s_axis_tuser[IN_USER_FIRST_BIT];
+  assign beat_pass  = s_axis_tuser[IN_USER_PASS_LSB+:PASS_WIDTH];
+  assign beat_tag   = s_axis_tuser[IN_USER_TAG_LSB+:TAG_WIDTH];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < FLIGHT_COUNT; entry++) begin
+      queue_named[entry] = COUNT_WIDTH'(entry) < held && beat_tag == job_tag[order[entry]]
+          && beat_pass <= job_last_pass[order[entry]] && (entry != 0 || beat_pass >= expect_pass);
+    end
+    for (int unsigned index = 0; index < PENDING_DEPTH; index++) begin
+      waiting_named[index] = dispatch.waiting_valid[index] && beat_tag == dispatch.waiting_tag[index]
+          && beat_pass <= dispatch.waiting_last_pass[index];
+    end
+  end
+
+  assign names_job = beat_first && (queue_named != '0 || waiting_named != '0);
+  assign names_far = beat_first && (queue_named[FLIGHT_COUNT-1:2] != '0
+      || (waiting_named != '0 && held >= COUNT_WIDTH'(2'd2)));
+  assign waiting_empty = dispatch.waiting_valid == '0;
+  assign beat_held = s_axis_tvalid && !s_axis_tready;
+
+  // A held beat that named a job two or more places back when its hold began
+  always_ff @(posedge clk) begin
+    if (!rst_n || (s_axis_tvalid && s_axis_tready)) begin
+      far_hold <= 1'b0;
+    end else if (beat_held && ingress_idle && names_far) begin
+      far_hold <= 1'b1;
+    end
+  end
+
   // Reset and input port
   a_tready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
 
-  a_tready_low_after_reset :
-  assert property (@(posedge clk) $rose(rst_n) |-> !s_axis_tready);
-
-  a_tready_needs_job :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> held != '0);
+  // No job counts yet, so every beat is stray
+  a_stray_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> s_axis_tready);
 
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
+
+  // A beat that names no job still expecting passes is dropped in the cycle it is presented
+  a_stray_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && ingress_idle && !names_job |-> s_axis_tready ##1 pass.drop);
+
+  a_held_names_job :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_held && ingress_idle |-> names_job);
+
+  a_held_needs_job :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_held && held == '0 && waiting_empty));
+
+  a_no_job_stray :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && s_axis_tready && held == '0 |=> pass.drop);
+
+  c_held_queue_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_held && held == '0);
+
+  c_close_behind_far :
+  cover property (@(posedge clk) disable iff (!rst_n) far_hold && pass.close_valid);
+
+  c_stray_no_job :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && s_axis_tready && held == '0 && waiting_empty);
 
   // Dispatch queue
   a_dispatch_room :
@@ -146,10 +218,21 @@ module acf_soft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dispatch_take |-> dispatch.pass_count != '0 && !holding[dispatch.job]);
 
-  // Framing finds the next job by the upcoming tag alone, so an offer must also be named there
-  a_dispatch_upcoming :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dispatch.valid |-> dispatch.upcoming_valid && dispatch.upcoming_tag == dispatch.tag);
+  // A first beat of the offered job is held until the job enters the queue, so the offer must be
+  // in the waiting list up to its handshake
+  logic offer_waiting;
+
+  always_comb begin
+    offer_waiting = 1'b0;
+    for (int unsigned index = 0; index < PENDING_DEPTH; index++) begin
+      offer_waiting = offer_waiting || (dispatch.waiting_valid[index]
+          && dispatch.waiting_tag[index] == dispatch.tag
+          && dispatch.waiting_last_pass[index] == dispatch.pass_count - 1'b1);
+    end
+  end
+
+  a_dispatch_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch.valid |-> offer_waiting);
 
   // Close events, one per pass in order
   a_close_has_job :
@@ -398,4 +481,7 @@ module acf_soft_chk
 
 endmodule
 
-bind acf_soft acf_soft_chk u_chk (.*);
+bind acf_soft acf_soft_chk u_chk (
+    .ingress_idle(u_ingress.pass_idle),
+    .*
+);
