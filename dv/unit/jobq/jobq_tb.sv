@@ -562,16 +562,34 @@ module jobq_tb;
           "flight_count %0d, expected %0d", admit.flight_count, in_flight));
     check(admit.pending_count >= (PENDING_INDEX_WIDTH + 1)'(expect_dispatch.size()),
           "pending_count below the bound jobs waiting");
-    if (expect_dispatch.size() > 0) begin
-      check(dispatch.upcoming_valid && dispatch.upcoming_tag == commands[expect_dispatch[0]].tag,
-            $sformatf(
-            "upcoming %0b %02h, expected %02h",
-            dispatch.upcoming_valid,
-            dispatch.upcoming_tag,
-            commands[expect_dispatch[0]].tag
-            ));
-    end else begin
-      check(!dispatch.upcoming_valid, "upcoming_valid with no bound job pending");
+    check_waiting();
+  endfunction
+
+  function automatic int waiting_count(bit [TAG_WIDTH-1:0] tag);
+    int found = 0;
+    for (int index = 0; index < PENDING_DEPTH; index++) begin
+      if (dispatch.waiting_valid[index] && dispatch.waiting_tag[index] == tag) found++;
+    end
+    return found;
+  endfunction
+
+  // The waiting list holds exactly the bound commands not yet dispatched, each once
+  function automatic void check_waiting();
+    check($countones(dispatch.waiting_valid) == expect_dispatch.size(), $sformatf(
+          "waiting list holds %0d jobs, expected %0d", $countones(dispatch.waiting_valid),
+          expect_dispatch.size()));
+    foreach (expect_dispatch[i]) begin
+      int id = expect_dispatch[i];
+      check(waiting_count(commands[id].tag) == 1, $sformatf(
+            "tag %02h of command %0d is in the waiting list %0d times", commands[id].tag, id,
+            waiting_count(commands[id].tag)));
+      for (int index = 0; index < PENDING_DEPTH; index++) begin
+        if (dispatch.waiting_valid[index] && dispatch.waiting_tag[index] == commands[id].tag) begin
+          check(int'(dispatch.waiting_last_pass[index]) == commands[id].passes - 1, $sformatf(
+                "waiting job %02h has last pass %0d, expected %0d", commands[id].tag,
+                dispatch.waiting_last_pass[index], commands[id].passes - 1));
+        end
+      end
     end
   endfunction
 
@@ -1681,8 +1699,8 @@ module jobq_tb;
     send(8'h30, 3, 2'd1, 2'd1, ids[8]);
     decode(8'h37, 2, 2'd3, ids[9]);
     idle(4);
-    check(dispatch.upcoming_valid && dispatch.upcoming_tag == 8'h37,
-          "upcoming skips INVALID commands");
+    check(waiting_count(8'h37) == 1 && $countones(dispatch.waiting_valid) == 1,
+          "waiting list leaves out INVALID commands");
     abort_now(8'h30);
     ingress_pause = 1'b0;
     wait_idle();

@@ -105,6 +105,8 @@ module soft_tb;
   longint held_beat_cycle;
   bit beats_done;
   bit dispatch_done;
+  int dispatched_jobs;
+  bit listing;
   string phase_name;
 
   // Clock and cycle count
@@ -303,11 +305,25 @@ module soft_tb;
     beats_done = 1'b1;
   endtask
 
-  // Job tracking stand-in: dispatch order, four job indices, upcoming job
+  // Job tracking stand-in: the jobs of the phase not yet dispatched are waiting, up to a full
+  // pending queue. A job leaves the list at the falling edge after its dispatch handshake, so it
+  // is never out of both the list and the ingress queue.
+  function automatic void show_waiting();
+    dispatch.waiting_valid = '0;
+    for (int place = 0; place < PENDING_DEPTH; place++) begin
+      int j = dispatched_jobs + place;
+      int slot = j % PENDING_DEPTH;
+      if (listing && j < phase_jobs.size()) begin
+        dispatch.waiting_valid[slot] = 1'b1;
+        dispatch.waiting_tag[slot] = TAG_WIDTH'(phase_jobs[j].tag);
+        dispatch.waiting_last_pass[slot] = PASS_WIDTH'(phase_jobs[j].passes - 1);
+      end
+    end
+  endfunction
+
+  // Job tracking stand-in: dispatch order, four job indices
   task automatic drive_dispatch();
     foreach (phase_jobs[j]) begin
-      dispatch.upcoming_valid = 1'b1;
-      dispatch.upcoming_tag   = TAG_WIDTH'(phase_jobs[j].tag);
       while (j >= FLIGHT_COUNT && !released[j-FLIGHT_COUNT] || j == hold_job && !hold_release) begin
         @(negedge clk);
       end
@@ -328,26 +344,29 @@ module soft_tb;
       dispatch_cycle.push_back(cycle);
       @(negedge clk);
       dispatch.valid = 1'b0;
-      if (j + 1 == phase_jobs.size()) dispatch.upcoming_valid = 1'b0;
+      dispatched_jobs++;
+      show_waiting();
     end
     dispatch_done = 1'b1;
   endtask
 
   task automatic idle_inputs();
-    s_axis_tvalid           = 1'b0;
-    s_axis_tlast            = 1'b0;
-    s_axis_tdata            = '0;
-    s_axis_tuser            = '0;
-    dispatch.valid          = 1'b0;
-    dispatch.job            = '0;
-    dispatch.tag            = '0;
-    dispatch.pass_count     = '0;
-    dispatch.op             = OP_DECODE;
-    dispatch.route          = ROUTE_SINK;
-    dispatch.code           = CODE_63_45;
-    dispatch.shortening     = '0;
-    dispatch.upcoming_valid = 1'b0;
-    dispatch.upcoming_tag   = '0;
+    s_axis_tvalid              = 1'b0;
+    s_axis_tlast               = 1'b0;
+    s_axis_tdata               = '0;
+    s_axis_tuser               = '0;
+    dispatch.valid             = 1'b0;
+    dispatch.job               = '0;
+    dispatch.tag               = '0;
+    dispatch.pass_count        = '0;
+    dispatch.op                = OP_DECODE;
+    dispatch.route             = ROUTE_SINK;
+    dispatch.code              = CODE_63_45;
+    dispatch.shortening        = '0;
+    listing                    = 1'b0;
+    dispatch.waiting_valid     = '0;
+    dispatch.waiting_tag       = '0;
+    dispatch.waiting_last_pass = '0;
   endtask
 
   // Predict a phase, then check that the beats close every job and are all taken
@@ -382,6 +401,9 @@ module soft_tb;
     closed_jobs = 0;
     beats_done = 1'b0;
     dispatch_done = 1'b0;
+    dispatched_jobs = 0;
+    listing = 1'b1;
+    show_waiting();
     monitoring = 1'b1;
   endtask
 
@@ -431,7 +453,7 @@ module soft_tb;
     #SETTLE;
     check(closed_jobs == phase_jobs.size(), "not every job closed its last pass");
     check(!hard_words.valid && !enc_words.valid, "stream words left over");
-    check(!s_axis_tready, "tready high with no dispatched job");
+    check(s_axis_tready, "tready low with no job left, where every beat is stray");
     $display("[%0d] phase %s: %0d jobs, %0d beats", cycle, phase_name, phase_jobs.size(),
              phase_beats.size());
   endtask
@@ -597,15 +619,12 @@ module soft_tb;
             add_pass(job, p, cut + 1, cut);
           end
           1: begin
-            // Late: no TLAST on the last beat, then stray beats. The final pass gets none,
-            // because with no job left to drop them they would wait for ever.
+            // Late: no TLAST on the last beat, then stray beats
             add_pass(job, p, beats, -1);
-            if (!final_pass) begin
-              repeat ($urandom_range(
-                  3
-              )) begin
-                phase_beats.push_back(make_beat(1'b0, p, job.tag, 1'($urandom)));
-              end
+            repeat ($urandom_range(
+                3
+            )) begin
+              phase_beats.push_back(make_beat(1'b0, p, job.tag, 1'($urandom)));
             end
           end
           2: begin
@@ -621,8 +640,8 @@ module soft_tb;
     end
   endfunction
 
-  // Draw again while a scenario leaves beats or jobs that can never be taken, for example a
-  // missing last pass followed by a missing pass 0 of the next job
+  // Draw again while a scenario leaves a job that never closes (the last job's pass cut short or
+  // missing) or names a job too far back for the stand-in's waiting list
   function automatic void build_reachable(int job_count, int code_choice, int fault_pct,
                                           int stray_pct);
     int attempt = 0;
@@ -646,7 +665,7 @@ module soft_tb;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     #SETTLE;
-    check(!s_axis_tready, "tready high in the first cycle after reset");
+    check(s_axis_tready, "tready low in the first cycle after reset, where every beat is stray");
     check(dispatch.ready, "dispatch not ready in the first cycle after reset");
   endtask
 
@@ -868,11 +887,11 @@ module soft_tb;
     phase_jobs = '{job_a, job_b};
     phase_beats.delete();
     add_good_pass(job_a, 0);
-    // With pass 1 of job A expected: its closed pass 0, a non-first beat, pass 1 of the next job,
-    // pass 0 of an unknown tag
+    // With pass 1 of job A expected: its closed pass 0, a non-first beat, a pass that the next job
+    // does not have, pass 0 of an unknown tag
     phase_beats.push_back(make_beat(1'b1, 0, 'h71, 1'b0));
     phase_beats.push_back(make_beat(1'b0, 1, 'h71, 1'b1));
-    phase_beats.push_back(make_beat(1'b1, 1, 'h72, 1'b0));
+    phase_beats.push_back(make_beat(1'b1, 3, 'h72, 1'b0));
     phase_beats.push_back(make_beat(1'b1, 0, 'h73, 1'b1));
     add_good_pass(job_a, 1);
     add_good_pass(job_a, 2);
@@ -905,18 +924,20 @@ module soft_tb;
     run_phase("stray beats");
   endtask
 
-  // Beats presented before any job is dispatched must wait, then are dropped
+  // With no job dispatched, stray beats are dropped at once, and a beat of the waiting job waits
+  // for its dispatch
   task automatic test_strays_without_job();
     tb_event_t wanted[$];
     tb_job_t job_a = make_job(0, 'h81, OP_DECODE, ROUTE_HARD, CODE_255_191, 3, 1);
-    bit taken = 1'b0;
+    int drops = 0;
     phase_jobs = '{job_a};
     phase_beats.delete();
     phase_beats.push_back(make_beat(1'b0, 0, 'h81, 1'b1));
     phase_beats.push_back(make_beat(1'b1, 0, 'h99, 1'b0));
+    phase_beats.push_back(make_beat(1'b1, 1, 'h81, 1'b0));
     add_good_pass(job_a, 0);
-    wanted = '{drop_event(), drop_event(), close_event(0, 0, 1, 0)};
-    expect_by_hand("stray beats with no job", wanted);
+    wanted = '{drop_event(), drop_event(), drop_event(), close_event(0, 0, 1, 0)};
+    expect_by_hand("stray beats with no job dispatched", wanted);
     cfg = '{
         gap_pct: 0,
         hard_ready_pct: 100,
@@ -927,7 +948,7 @@ module soft_tb;
     };
     hold_job = 0;
     hold_release = 1'b0;
-    start_phase("stray beats with no job");
+    start_phase("stray beats with no job dispatched");
     fork
       drive_beats();
       drive_dispatch();
@@ -935,15 +956,99 @@ module soft_tb;
     repeat (30) begin
       @(negedge clk);
       #SETTLE;
-      if (s_axis_tvalid && s_axis_tready) taken = 1'b1;
-      if (pass.drop) taken = 1'b1;
+      if (pass.drop) drops++;
     end
-    check(!taken, "a beat was taken with no job dispatched");
+    check(accept_cycle.size() == 3, "stray beats not taken, or the waiting job's first beat taken");
+    check(drops == 3, "stray beats not dropped with no job dispatched");
     hold_release = 1'b1;
     finish_phase();
     wait fork;
-    check(accept_cycle[0] > dispatch_cycle[0], "stray beat taken before the job was dispatched");
+    check(accept_cycle[3] > dispatch_cycle[0], "first beat taken before its job was dispatched");
     hold_job = -1;
+
+    // No job at all: every beat is dropped
+    phase_jobs.delete();
+    phase_beats.delete();
+    phase_beats.push_back(make_beat(1'b1, 0, 'h81, 1'b0));
+    phase_beats.push_back(make_beat(1'b0, 0, 'h81, 1'b1));
+    phase_beats.push_back(make_beat(1'b1, 2, 'h17, 1'b1));
+    wanted = '{drop_event(), drop_event(), drop_event()};
+    expect_by_hand("stray beats with no job", wanted);
+    run_phase("stray beats with no job");
+    for (int i = 1; i < accept_cycle.size(); i++) begin
+      check(accept_cycle[i] == accept_cycle[i-1] + 1, "stray beat with no job not taken at once");
+    end
+  endtask
+
+  // Runs of lost passes: the first beat that arrives names a job one or more places behind the
+  // head, and every pass ahead of it closes as missing
+  task automatic test_lost_runs();
+    tb_event_t wanted[$];
+    tb_job_t job_a = make_job(0, 'h01, OP_DECODE, ROUTE_HARD, CODE_63_45, 0, 1);
+    tb_job_t job_b = make_job(1, 'h02, OP_DECODE, ROUTE_HARD, CODE_63_45, 0, 3);
+    tb_job_t job_c = make_job(2, 'h03, OP_DECODE, ROUTE_HARD, CODE_63_45, 0, 1);
+    cfg = '{
+        gap_pct: 5,
+        hard_ready_pct: 60,
+        enc_ready_pct: 60,
+        dispatch_delay_max: 2,
+        release_delay_max: 4,
+        no_bubble: 0
+    };
+
+    // Pass of A and pass 0 of B lost
+    phase_jobs = '{job_a, job_b, job_c};
+    phase_beats.delete();
+    add_good_pass(job_b, 1);
+    add_good_pass(job_b, 2);
+    add_good_pass(job_c, 0);
+    wanted = '{
+        close_event(0, 0, 1, 1),
+        close_event(1, 0, 0, 1),
+        close_event(1, 1, 0, 0),
+        close_event(1, 2, 1, 0),
+        close_event(2, 0, 1, 0)
+    };
+    expect_by_hand("two jobs in a row lose passes", wanted);
+    run_phase("two jobs in a row lose passes");
+
+    // A and B send nothing
+    phase_beats.delete();
+    add_good_pass(job_c, 0);
+    wanted = '{
+        close_event(0, 0, 1, 1),
+        close_event(1, 0, 0, 1),
+        close_event(1, 1, 0, 1),
+        close_event(1, 2, 1, 1),
+        close_event(2, 0, 1, 0)
+    };
+    expect_by_hand("two jobs send nothing", wanted);
+    run_phase("two jobs send nothing");
+
+    // The four jobs in flight send nothing, so the named job waits in the pending queue until
+    // their passes close and a job index frees, and then ten jobs in a row
+    for (int run = 0; run < 2; run++) begin
+      int lost = run == 0 ? FLIGHT_COUNT : 10;
+      phase_jobs.delete();
+      phase_beats.delete();
+      wanted.delete();
+      for (int j = 0; j <= lost + 1; j++) begin
+        route_e route = j % 3 == 0 ? ROUTE_SOFT : ROUTE_HARD;
+        int passes = j % 2 == 0 ? 3 : 1;
+        phase_jobs.push_back(make_job(j, 'h20 + j, OP_DECODE, route, CODE_63_45, 0, passes));
+      end
+      for (int j = lost; j <= lost + 1; j++) begin
+        for (int p = 0; p < phase_jobs[j].passes; p++) add_good_pass(phase_jobs[j], p);
+      end
+      for (int j = 0; j <= lost + 1; j++) begin
+        for (int p = 0; p < phase_jobs[j].passes; p++) begin
+          bit last = p == phase_jobs[j].passes - 1;
+          wanted.push_back(close_event(j % FLIGHT_COUNT, p, last, j < lost));
+        end
+      end
+      expect_by_hand($sformatf("%0d jobs in a row send nothing", lost), wanted);
+      run_phase($sformatf("%0d jobs in a row send nothing", lost));
+    end
   endtask
 
   // A first beat naming pass 0 of a job that is admitted but not dispatched waits for it
@@ -1122,15 +1227,18 @@ module soft_tb;
       @(negedge clk);
       #SETTLE;
       if (pass.close_valid || pass.drop || hard_words.valid || enc_words.valid || read_buffer_wr.valid
-          || s_axis_tready) begin
+          || !s_axis_tready) begin
         quiet_errors++;
       end
     end
-    check(quiet_errors == 0, "activity after reset with no traffic");
+    check(quiet_errors == 0, "activity after reset with no traffic, or tready low with no job");
     $display("[%0d] phase reset in mid-traffic", cycle);
   endtask
 
+  // In the first cycle after reset no job counts yet, so a beat there is stray, while a dispatch
+  // is taken and its job's first beat in the next cycle
   task automatic test_dispatch_after_reset();
+    tb_event_t wanted[$];
     @(negedge clk);
     monitoring = 1'b0;
     rst_n = 1'b0;
@@ -1138,7 +1246,10 @@ module soft_tb;
     repeat (2) @(negedge clk);
     phase_jobs = '{make_job(0, 'hA1, OP_DECODE, ROUTE_HARD, CODE_63_45, 0, 1)};
     phase_beats.delete();
+    phase_beats.push_back(make_beat(1'b0, 0, 'hA1, 1'b0));
     add_good_pass(phase_jobs[0], 0);
+    wanted = '{drop_event(), close_event(0, 0, 1, 0)};
+    expect_by_hand("dispatch in the first cycle after reset", wanted);
     cfg = '{
         gap_pct: 0,
         hard_ready_pct: 100,
@@ -1154,10 +1265,11 @@ module soft_tb;
       drive_dispatch();
     join_none
     #SETTLE;
-    check(!s_axis_tready, "tready high in the first cycle after reset");
+    check(s_axis_tready, "stray beat not taken in the first cycle after reset");
     finish_phase();
     wait fork;
-    check(dispatch_cycle[0] == accept_cycle[0] - 1, "dispatch or first beat delayed after reset");
+    check(accept_cycle[0] == dispatch_cycle[0], "stray beat or dispatch delayed after reset");
+    check(accept_cycle[1] == dispatch_cycle[0] + 1, "first beat delayed after the dispatch");
   endtask
 
   // Loader: every vector case, then a reset in the middle of a load and a request in the first
@@ -1253,7 +1365,7 @@ module soft_tb;
     @(negedge clk);
     rst_n = 1'b1;
     #SETTLE;
-    check(!s_axis_tready, "tready high in the first cycle after reset");
+    check(s_axis_tready, "tready low in the first cycle after reset, where every beat is stray");
 
     test_normal_all_codes();
     test_three_reads();
@@ -1263,6 +1375,7 @@ module soft_tb;
     test_skipped_passes();
     test_strays();
     test_strays_without_job();
+    test_lost_runs();
     test_stall_on_next_job();
     test_first_beat_at_dispatch();
     test_back_to_back("back-to-back (1023,813)", 2, 1'b0);

@@ -90,7 +90,12 @@ package soft_tb_pkg;
         && a.job == b.job && a.code == b.code && a.shortening == b.shortening;
   endfunction
 
-  // The framing table applied to beats in acceptance order
+  localparam int NAMES_NONE = -1;
+  localparam int NAMES_BEYOND = -2;
+
+  // The framing table applied to beats in acceptance order. The testbench lists the jobs not yet
+  // dispatched as waiting, up to a full pending queue, so a job less than PENDING_DEPTH places
+  // behind the head is always among the jobs that still expect passes.
   class soft_model;
     tb_job_t          jobs           [$];
     tb_event_t        events         [$];
@@ -190,32 +195,48 @@ package soft_tb_pkg;
       else if (beat.last) close_pass(1'b1);
     endfunction
 
-    // Returns 0 when the beat can never be accepted because no job is left for it
+    // The job that a first beat names among those that still expect passes, NAMES_NONE when it
+    // names none, or NAMES_BEYOND when the job may be out of the stand-in's waiting list
+    function automatic int named_job(tb_beat_t beat);
+      for (int index = head; index < jobs.size(); index++) begin
+        if (beat.tag == jobs[index].tag) begin
+          if (index >= head + PENDING_DEPTH) return NAMES_BEYOND;
+          if (beat.pass < jobs[index].passes && (index != head || beat.pass >= pass_index)) begin
+            return index;
+          end
+          return NAMES_NONE;
+        end
+      end
+      return NAMES_NONE;
+    endfunction
+
+    // Returns 0 when the outcome of the beat depends on timing that the model does not follow
     function automatic bit step(tb_beat_t beat);
       forever begin
-        tb_job_t job;
-        if (head >= jobs.size()) return 1'b0;
-        job = jobs[head];
+        int named;
         if (open) begin
           if (!beat.first) begin
             take_data(beat);
             return 1'b1;
           end
           close_pass(1'b1);
-        end else if (!beat.first) begin
-          drop();
-          return 1'b1;
-        end else if (beat.tag == job.tag && beat.pass == pass_index) begin
-          take_data(beat);
-          return 1'b1;
-        end else if (beat.tag == job.tag && beat.pass > pass_index && beat.pass < job.passes
-                     || beat.pass == 0 && head + 1 < jobs.size() && beat.tag == jobs[head+1].tag)
-        begin
-          close_pass(1'b1);
-        end else begin
+          continue;
+        end
+        if (!beat.first) begin
           drop();
           return 1'b1;
         end
+        named = named_job(beat);
+        if (named == NAMES_BEYOND) return 1'b0;
+        if (named == NAMES_NONE) begin
+          drop();
+          return 1'b1;
+        end
+        if (named == head && beat.pass == pass_index) begin
+          take_data(beat);
+          return 1'b1;
+        end
+        close_pass(1'b1);
       end
     endfunction
 
