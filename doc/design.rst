@@ -106,6 +106,61 @@ in front of a pass of L bits, so that the pass ends on a word boundary with X^0 
 g(X) and the majority-logic fill consume aligned words, since leading zeros do not change a remainder and shortened
 positions then cost nothing.
 
+Input framing
+=============
+
+The ingress in acf_soft keeps the dispatched jobs whose passes are not all closed in a four-entry queue, in dispatch
+order. The next pass of the head job is the expected pass. Job tracking also shows the ingress every bound job still
+in its pending queue, one entry per queue slot, driven straight from the slot's flops (the waiting list of
+``acf_dispatch_if``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``waiting_valid``
+     - 16
+     - The slot holds a job that is not INVALID
+   * - ``waiting_tag``
+     - 16 x 8
+     - Tag of that job
+   * - ``waiting_last_pass``
+     - 16 x 2
+     - Index of its last pass, 2 for a three-read DECODE and 0 otherwise
+
+A job enters the list in the cycle after its command handshake and leaves it at the edge that ends its dispatch
+handshake, the same edge at which it enters the ingress queue. The queue and the list together therefore hold every
+job that still expects passes, each once and with no gap. Their tags are unique, because a job owns its tag until its
+completion and completes only after its last pass has closed. Since dispatch keeps admission order, every job in the
+queue is ahead of every job in the list.
+
+A first beat, with no pass open, is compared with all of them at once. It is data when it names the expected pass. It
+names a pass ahead when it names a later pass of the head job, any pass of a queue entry behind the head, or any pass
+of a waiting job, up to that job's last pass. Anything else, and every beat without the first-beat flag, is stray and
+is taken and dropped in the cycle it is presented, whether or not a job waits. ``s_axis_tready`` is high for a stray
+beat, and for data while the hard or encoder stream has room.
+
+A beat that names a pass ahead is held. While the queue is not empty, the head's expected pass closes as missing
+(a pass of the hard or encoder stream after it has been filled with zero words), one pass after another, and each job
+leaves the queue after its last pass. Jobs that are dispatched meanwhile join the queue and are closed in the same way
+when they reach the head, until the named pass is expected. With the queue empty and the beat naming a waiting job,
+nothing is closed and the beat waits for that job's dispatch. For example, with A (one read), B (three reads) and C
+(one read) in the queue, the first beat of C's pass closes A's pass and B's three passes, and then opens C's pass. When
+the four jobs in flight all lost their passes and the beat names the fifth, which is still pending, the four close, they
+complete as FRAMING_ERROR, their job indices free, and the fifth is dispatched and takes the beat.
+
+A first beat while a pass is open closes that pass short and is then judged again as above. A beat presented while a
+short pass is still being filled waits until the fill has ended (one zero word a cycle while the stream takes them, up
+to 31 words), also when it is stray. In the first cycle after reset the queue and the list are empty, so every beat
+is stray.
+
+The path from ``s_axis_tuser`` to ``s_axis_tready`` runs through 20 tag compares (the head, three queue entries and
+16 waiting jobs), each with its pass bound, and one OR tree. The same classification also drives the close, the queue
+pop and the queue writes, where the pop is picked last.
+
 Hard path
 =========
 
@@ -662,7 +717,7 @@ Budgets
      - SRAM outputs registered, the step-2 count registered, tap wires and division networks kept to one XOR tree per
        cycle, ring taps registered in the units before any logic, the 32-input minimum tree over two stages, the bit
        update's tau products in a stage of their own, its sum over two stages and its lambda product in a stage of
-       its own, the dispatch offer and the upcoming job driven from registers, the launchers' start pulses
+       its own, the dispatch offer and the waiting list driven from registers, the launchers' start pulses
        registered and deciding from registered state only (the ring controller's ``issue_next_last`` and
        ``done`` included, both registers), and the soft and load verdicts registered before the scheduler's
        state update.
