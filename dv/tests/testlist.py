@@ -204,7 +204,9 @@ TESTS = [top(name, SEEDS.get(name, 1)) for name in GENERATED_TESTS] + [
                 "line_start_draining,bit_start_draining,release_parked,bind_contexts_lowered,"
                 "bind_contexts_raised,line_start_no_gap,bit_start_no_gap,line_start_table,table_restart,"
                 "algorithm_switch_no_gap"]),
-    unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"}),
+    # The ingress bench holds beats with no job dispatched, behind runs of lost passes, and drops beats with no job
+    unit("unit_soft", "soft", "soft_tb", "soft_tb", vectors={"load_vectors": "load_vectors.txt"},
+         extra=["+CHECKER_COVER=c_held_queue_empty,c_close_behind_far,c_stray_no_job"]),
     unit("unit_soft_seed2", "soft", "soft_tb", "soft_tb", seed=2, vectors={"load_vectors": "load_vectors.txt"}),
     unit("unit_soft_seed4", "soft", "soft_tb", "soft_tb", seed=4, vectors={"load_vectors": "load_vectors.txt"}),
     # These benches start a phase right behind another with no idle cycle, as the top level does whenever a
