@@ -217,8 +217,8 @@ module acf_soft_ingress
 
   // A first beat that closes the open pass or passes ahead of its own waits here until they are
   // closed. With the queue empty it waits for its job's dispatch and closes nothing.
-  assign close_ahead = s_axis_tvalid && beat_first
-      && (pass_open || (pass_idle && head_valid && names_ahead));
+  assign close_ahead = head_valid && s_axis_tvalid && beat_first
+      && (pass_open || (pass_idle && names_ahead));
 
   assign s_axis_tready = rst_n && (beat_stray || (beat_data && stream_room));
   assign beat_accept = s_axis_tvalid && s_axis_tready;
@@ -226,7 +226,7 @@ module acf_soft_ingress
   // Word datapath
   assign at_last_word = word_index == head.last_word;
   // The same as beat_accept && beat_data, without the wait for the stray check
-  assign data_word = rst_n && s_axis_tvalid && beat_data && stream_room;
+  assign data_word = rst_n && head_valid && s_axis_tvalid && beat_data && stream_room;
   assign fill_word = pass_state == PASS_FILL && stream_room;
 
   assign raw_mask = at_last_word ? {WORD_WIDTH{1'b1}} >> head.pad : {WORD_WIDTH{1'b1}};
