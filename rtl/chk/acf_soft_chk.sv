@@ -9,8 +9,10 @@ module acf_soft_chk
     input logic                     s_axis_tready,
     input logic [IN_USER_WIDTH-1:0] s_axis_tuser,
 
-    // The ingress has no pass open or filling
+    // The ingress has no pass open or filling, holds a job, and pops its head
     input logic ingress_idle,
+    input logic ingress_has_job,
+    input logic ingress_pop,
 
     // Bound with the unit's own modports, which the checker only reads
     acf_dispatch_if.ingress dispatch,
@@ -141,6 +143,7 @@ module acf_soft_chk
   logic                     waiting_empty;
   logic                     beat_held;
   logic                     far_hold;
+  logic                     tag_clash;
 
   assign beat_first = s_axis_tuser[IN_USER_FIRST_BIT];
   assign beat_pass  = s_axis_tuser[IN_USER_PASS_LSB+:PASS_WIDTH];
@@ -162,6 +165,27 @@ module acf_soft_chk
       || (waiting_named != '0 && held >= COUNT_WIDTH'(2'd2)));
   assign waiting_empty = dispatch.waiting_valid == '0;
   assign beat_held = s_axis_tvalid && !s_axis_tready;
+
+  // Tags of the queue shadow and of the waiting list, which the ingress tells apart by tag alone
+  always_comb begin
+    tag_clash = 1'b0;
+    for (int unsigned entry = 0; entry < FLIGHT_COUNT; entry++) begin
+      for (int unsigned other = entry + 1; other < FLIGHT_COUNT; other++) begin
+        tag_clash = tag_clash || (COUNT_WIDTH'(other) < held
+            && job_tag[order[entry]] == job_tag[order[other]]);
+      end
+      for (int unsigned index = 0; index < PENDING_DEPTH; index++) begin
+        tag_clash = tag_clash || (COUNT_WIDTH'(entry) < held && dispatch.waiting_valid[index]
+            && dispatch.waiting_tag[index] == job_tag[order[entry]]);
+      end
+    end
+    for (int unsigned index = 0; index < PENDING_DEPTH; index++) begin
+      for (int unsigned other = index + 1; other < PENDING_DEPTH; other++) begin
+        tag_clash = tag_clash || (dispatch.waiting_valid[index] && dispatch.waiting_valid[other]
+            && dispatch.waiting_tag[index] == dispatch.waiting_tag[other]);
+      end
+    end
+  end
 
   // A held beat that named a job two or more places back when its hold began
   always_ff @(posedge clk) begin
@@ -194,6 +218,12 @@ module acf_soft_chk
 
   a_held_needs_job :
   assert property (@(posedge clk) disable iff (!rst_n) !(beat_held && held == '0 && waiting_empty));
+
+  a_tags_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !tag_clash);
+
+  a_pop_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_pop |-> ingress_has_job);
 
   a_no_job_stray :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -482,6 +512,8 @@ module acf_soft_chk
 endmodule
 
 bind acf_soft acf_soft_chk u_chk (
-    .ingress_idle(u_ingress.pass_idle),
+    .ingress_idle   (u_ingress.pass_idle),
+    .ingress_has_job(u_ingress.head_valid),
+    .ingress_pop    (u_ingress.queue_pop),
     .*
 );
