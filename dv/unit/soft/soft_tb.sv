@@ -1051,6 +1051,88 @@ module soft_tb;
     end
   endtask
 
+  // Queue entries past the count are not reset and keep old jobs, and a first beat that matches
+  // one must still be judged against the jobs that count. Four jobs drain and leave zeros (tag 0)
+  // in every entry, then a tag-0 job waits undispatched. Then a reset with ones forced into the
+  // queue, as a random start would leave it, and a beat naming that stale entry in the first
+  // cycle after reset.
+  task automatic test_stale_queue();
+    tb_event_t wanted[$];
+    tb_job_t job_zero = make_job(0, 'h00, OP_DECODE, ROUTE_SINK, CODE_63_45, 0, 1);
+    int taken_before;
+    cfg = '{
+        gap_pct: 0,
+        hard_ready_pct: 100,
+        enc_ready_pct: 100,
+        dispatch_delay_max: 0,
+        release_delay_max: 0,
+        no_bubble: 0
+    };
+    phase_jobs.delete();
+    phase_beats.delete();
+    for (int j = 0; j < FLIGHT_COUNT; j++) begin
+      phase_jobs.push_back(make_job(j, j + 1, OP_DECODE, ROUTE_HARD, CODE_63_45, 0, 1));
+      add_good_pass(phase_jobs[j], 0);
+    end
+    hold_beat = 0;
+    hold_beat_release = 1'b0;
+    start_phase("four jobs drain from a full queue");
+    fork
+      drive_beats();
+      drive_dispatch();
+    join_none
+    wait (dispatch_cycle.size() == FLIGHT_COUNT);
+    @(negedge clk);
+    hold_beat_release = 1'b1;
+    finish_phase();
+    wait fork;
+    hold_beat  = -1;
+
+    phase_jobs = '{job_zero};
+    phase_beats.delete();
+    add_good_pass(job_zero, 0);
+    wanted = '{close_event(0, 0, 1, 0)};
+    expect_by_hand("tag-0 job behind a drained queue", wanted);
+    hold_job = 0;
+    hold_release = 1'b0;
+    start_phase("tag-0 job behind a drained queue");
+    fork
+      drive_beats();
+      drive_dispatch();
+    join_none
+    repeat (20) @(negedge clk);
+    taken_before = accept_cycle.size();
+    check(taken_before == 0, "first beat of an undispatched tag-0 job taken against a stale entry");
+    hold_release = 1'b1;
+    finish_phase();
+    wait fork;
+    hold_job = -1;
+
+    @(negedge clk);
+    monitoring = 1'b0;
+    rst_n = 1'b0;
+    idle_inputs();
+    force u_dut.u_ingress.queue = '1;
+    repeat (2) @(negedge clk);
+    release u_dut.u_ingress.queue;
+    phase_jobs.delete();
+    phase_beats.delete();
+    phase_beats.push_back(make_beat(1'b1, 1, 'hFF, 1'b0));
+    wanted = '{drop_event()};
+    expect_by_hand("beat naming a stale entry after reset", wanted);
+    start_phase("beat naming a stale entry after reset");
+    rst_n = 1'b1;
+    fork
+      drive_beats();
+      drive_dispatch();
+    join_none
+    #SETTLE;
+    check(s_axis_tready,
+          "beat naming a stale queue entry not taken in the first cycle after reset");
+    finish_phase();
+    wait fork;
+  endtask
+
   // A first beat naming pass 0 of a job that is admitted but not dispatched waits for it
   task automatic test_stall_on_next_job();
     tb_event_t wanted[$];
@@ -1376,6 +1458,7 @@ module soft_tb;
     test_strays();
     test_strays_without_job();
     test_lost_runs();
+    test_stale_queue();
     test_stall_on_next_job();
     test_first_beat_at_dispatch();
     test_back_to_back("back-to-back (1023,813)", 2, 1'b0);
