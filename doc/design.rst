@@ -152,10 +152,10 @@ nothing is closed and the beat waits for that job's dispatch. For example, with 
 the four jobs in flight all lost their passes and the beat names the fifth, which is still pending, the four close, they
 complete as FRAMING_ERROR, their job indices free, and the fifth is dispatched and takes the beat.
 
-A first beat while a pass is open closes that pass short and is then judged again as above. A beat presented while a
-short pass is still being filled waits until the fill has ended (one zero word a cycle while the stream takes them, up
-to 31 words), also when it is stray. In the first cycle after reset the queue and the list are empty, so every beat
-is stray.
+A first beat while a pass is open closes that pass short and is then judged again as above. Every beat waits while a
+pass is filled with zero words (one word a cycle while the stream takes them, up to 31 words), whether the fill
+follows an early TLAST, a first beat in an open pass or a close ahead, so a stray beat presented then is taken when
+the fill has ended. In the first cycle after reset the queue and the list are empty, so every beat is stray.
 
 The path from ``s_axis_tuser`` to ``s_axis_tready`` runs through 20 tag compares (the head, three queue entries and
 16 waiting jobs), each with its pass bound, and one OR tree. The same classification also drives the close, the queue
