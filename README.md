@@ -54,8 +54,9 @@ The design notes (``doc/design.rst``) describe the units and the pipelines, and 
 - One-read and three-read soft decoding through the profile's LLR maps, with escalation from HARD to SOFT1 or SOFT3
   and a three-read retry request.
 - Remainder unit with a 32-bit engine for the hard path and two 16-bit engines for the iterative path.
-- Input framing by a first-beat flag, TLAST and the pass length, so that the stream recovers at the next pass after
-  any fault, and every command completes exactly once.
+- Input framing by a first-beat flag, TLAST and the pass length, judged against every job that still expects passes,
+  so that the stream recovers at the next pass after any fault or run of lost passes, and every command completes
+  exactly once.
 - 16 pending and 4 in-flight jobs, completions in order within each path, abort by tag.
 - Eight profile slots with a staging profile and two parity-protected banks each. A commit switches the admission
   bank at once and keeps the old bank until its last job completes. The bound bank is checked again at every stage
