@@ -987,6 +987,45 @@ module acf_jobq_formal
     assert property (@(posedge clk) !rst_n || tag_places[tag] == PLACE_WIDTH'(tag_live[tag]));
   end
 
+  // Waiting list at the ingress port: the offered job is in it, and every owned tag is named once,
+  // by a waiting job or by a job from its dispatch to its completion handshake
+  logic offer_waiting;
+  logic waiting_owned;
+  logic [TAG_SPACE-1:0][PLACE_WIDTH-1:0] waiting_places;
+
+  always_comb begin
+    offer_waiting = 1'b0;
+    waiting_owned = 1'b1;
+    waiting_places = '0;
+    for (int unsigned index = 0; index < PENDING_DEPTH; index++) begin
+      if (dispatch.waiting_valid[index]) begin
+        offer_waiting = offer_waiting || (dispatch.waiting_tag[index] == dispatch.tag &&
+            dispatch.waiting_last_pass[index] == dispatch.pass_count - 1'b1);
+        waiting_owned = waiting_owned && dispatch.waiting_tag[index] < TAG_WIDTH'(TAG_SPACE);
+        for (int unsigned tag = 0; tag < TAG_SPACE; tag++) begin
+          if (dispatch.waiting_tag[index] == TAG_WIDTH'(tag)) begin
+            waiting_places[tag] = waiting_places[tag] + 1'b1;
+          end
+        end
+      end
+    end
+    for (int unsigned job = 0; job < FLIGHT_COUNT; job++) begin
+      for (int unsigned tag = 0; tag < TAG_SPACE; tag++) begin
+        if (held[job] && held_tag[job] == TAG_WIDTH'(tag)) begin
+          waiting_places[tag] = waiting_places[tag] + 1'b1;
+        end
+      end
+    end
+    for (int unsigned tag = 0; tag < TAG_SPACE; tag++) begin
+      waiting_owned = waiting_owned && waiting_places[tag] == PLACE_WIDTH'(tag_live[tag]);
+    end
+  end
+
+  a_dispatch_waiting :
+  assert property (@(posedge clk) !rst_n || !dispatch.valid || offer_waiting);
+  a_waiting_owned :
+  assert property (@(posedge clk) !rst_n || waiting_owned);
+
   // Dispatch stage
   logic stage_matches;
 
