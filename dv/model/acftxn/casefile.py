@@ -340,6 +340,7 @@ def _write_part(scenario, rows, folder, start, end, next_part, whole):
                 job.epoch,
                 track_first,
                 len(records),
+                int(job.close_early),
             ]
         )
     image_words = []
@@ -365,6 +366,7 @@ def _write_part(scenario, rows, folder, start, end, next_part, whole):
                 job_index(entry.skip_owner) & 0xFFFF,
                 entry.stray_from,
                 entry.offset,
+                int(entry.stray_wait),
             ]
         )
     steps = []

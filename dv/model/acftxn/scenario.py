@@ -57,6 +57,7 @@ class Job:
     items: list = field(default_factory=list)
     results: dict = field(default_factory=dict)
     close: tuple = None
+    close_early: bool = False
     pass_beats: list = None
     framing_error: bool = None
     late_flip_at: int = None
@@ -110,7 +111,9 @@ class Scenario(Tracking):
         self.epoch = 0
         self.events = []
         self.read_checks = []
-        self.barriers = []
+        self.admitted_floor = -1
+        self.ceiling_from = 0
+        self.sent_first = {}
         self.completion_waits = []
         self.live_claims = set()
         self.input_drained = 0
@@ -186,6 +189,7 @@ class Scenario(Tracking):
             gate=-1 if gate is None else gate,
             offset=offset,
         )
+        entry.floor = entry.gate
         if job is not None:
             job.items.append(entry)
             if job.tag_uncertain:
@@ -213,8 +217,22 @@ class Scenario(Tracking):
         self.events.append(("items", self.released, last))
         for entry in self.items[self.released: last + 1]:
             entry.sent = True
+            entry.floor = max(entry.floor, self.admitted_floor, entry.gate)
+            if entry.first and entry.epoch == self.epoch:
+                self.sent_first.setdefault(entry.tag, set()).add(entry.job)
         self.released = last + 1
         self.quiescent = False
+
+    def _bound_released(self):
+        """Every released first beat is presented before any later command: no job created
+        from here on can be admitted when one of them is."""
+        for entry in self.items[self.ceiling_from: self.released]:
+            if entry.ceiling is None:
+                entry.ceiling = len(self.jobs) - 1
+        self.ceiling_from = self.released
+
+    def _admitted_up_to(self, job):
+        self.admitted_floor = max(self.admitted_floor, job.index)
 
     # Commands
     def command(self, tag, slot, reads=1, opcode=k.OP_DECODE, image=None, passes=True, send=True):
@@ -284,8 +302,22 @@ class Scenario(Tracking):
             and not job.tag_uncertain
             and job.admitted_known
             and not job.done_known
-            and (not self._own_items_released(job) or self._pinned_live(job) or job.index in self.live_claims)
+            and (
+                (not self._own_items_released(job) and not self._skipped(job))
+                or self._pinned_live(job)
+                or job.index in self.live_claims
+            )
         )
+
+    def _skipped(self, job):
+        """True when a released first beat may name a job after this one, which would close the
+        passes this job still waits for as missing."""
+        if job.epoch != self.epoch:
+            return False
+        for other in self.jobs[job.index + 1:]:
+            if other.expects_passes and self.sent_first.get(other.tag, set()) - {job.index}:
+                return True
+        return False
 
     def _known_undispatched(self, job):
         earlier = [other for other in self._epoch_jobs() if other.index < job.index]
@@ -305,6 +337,7 @@ class Scenario(Tracking):
     def wait_cmd(self, job):
         self.steps.append([op.WAIT_CMD, job.index, 0, 0, 0, 0])
         self.live_claims.clear()
+        self._admitted_up_to(job)
         for other in self._epoch_jobs():
             if other.index <= job.index:
                 other.admitted_known = True
@@ -318,6 +351,7 @@ class Scenario(Tracking):
         self.steps.append([op.WAIT_CPL, job.index, 0, 0, 0, 0])
         self.completion_waits.append((job, self.released))
         self.live_claims.clear()
+        self._admitted_up_to(job)
         framing = self._framing_so_far()
         paths = self._paths(job, framing)
         for other in self._epoch_jobs():
@@ -339,13 +373,30 @@ class Scenario(Tracking):
         for other in jobs:
             profile = self.gens[next(iter(other.candidates))]
             count = 1 if other.op == k.OP_ENCODE else other.reads
-            expected.append(ExpectedJob(other.index, other.tag, [(profile.pass_bits(other.op) + 31) // 32] * count))
+            beats = (profile.pass_bits(other.op) + 31) // 32
+            expected.append(ExpectedJob(other.index, other.tag, [beats] * count, self._image_index(other),
+                                        self._fills(other)))
         items = [replace(entry) for entry in self.items[: self.released] if entry.epoch == self.epoch]
         try:
             outcome = simulate(expected, items)
         except ScenarioError:
             return {}
         return {index: outcome.framing_error[index] for index in outcome.close}
+
+    def _fills(self, job):
+        """Passes of the job that may feed the hard decoder or the encoder. We count pass 0 of a job
+        that may fail its parity check or have no stage among them, since the interface leaves open
+        where such a pass goes."""
+        for gen in job.candidates:
+            profile = self.gens[gen]
+            soft = profile.policy & k.POLICY_SOFT1 or (profile.policy & k.POLICY_SOFT3 and job.reads == 3)
+            if job.op == k.OP_ENCODE or profile.policy & k.POLICY_HARD or not soft or not profile.parity_ok:
+                return frozenset({0})
+        return frozenset()
+
+    @staticmethod
+    def _image_index(job):
+        return job.image.index if job.image is not None and job.image.index >= 0 else None
 
     def _paths(self, job, framing):
         """Every path the job may complete in, as PATH_HARD, PATH_SOFT_AFTER_HARD and PATH_SOFT.
@@ -391,7 +442,8 @@ class Scenario(Tracking):
     def wait_idle(self):
         self.steps.append([op.WAIT_IDLE, 0, 0, 0, 0, 0])
         self.live_claims.clear()
-        self.barriers.append((self.epoch, self.released, len(self.jobs)))
+        self._bound_released()
+        self.admitted_floor = len(self.jobs) - 1
         for other in self._epoch_jobs():
             other.admitted_known = True
             self._mark_done(other)
@@ -418,12 +470,16 @@ class Scenario(Tracking):
         self.steps.append([op.DELAY, cycles, 0, 0, 0, 0])
         self.live_claims.clear()
 
-    def wait_input(self):
+    def wait_input(self, presented=False):
         """Wait until every released beat has been accepted. A job with a data beat among them
-        is then known to be dispatched."""
-        self.steps.append([op.WAIT_INPUT, 0, 0, 0, 0, 0])
+        is then known to be dispatched. With presented, wait only until the first beat of every
+        released item has been presented, which a held beat also ends: a command after the
+        wait is then admitted later than each of those first beats is presented."""
+        self.steps.append([op.WAIT_INPUT, int(presented), 0, 0, 0, 0])
         self.live_claims.clear()
-        self.input_drained = self.released
+        self._bound_released()
+        if not presented:
+            self.input_drained = self.released
 
     def knobs(self, in_gap=0, out_stall=0, cpl_stall=0, cmd_gap=0):
         """Percentages of idle input cycles, output and completion stalls, and command gaps."""
@@ -943,7 +999,9 @@ class Scenario(Tracking):
         if decoded is None or decoded[0] not in ("drop_count", "irq_status"):
             raise ScenarioError("timed strays meet writes to DROP_COUNT or IRQ_STATUS")
         self.steps.append([op.STRAY_SYNC, addr, data, item.index, offset + 8, self.wait_states(addr)])
+        self._bound_released()
         self._release(item.index)
+        self._bound_released()
         detail = 0 if decoded[0] == "drop_count" else data & k.IRQ_MASK
         self.events.append(("clear", decoded[0], detail, False))
 
@@ -988,21 +1046,32 @@ class Scenario(Tracking):
         self.steps.append([op.ITERATIVE_THROUGHPUT, first.index, last.index, iterations, limit,
                            self.contexts_value])
 
-    def reset(self, cycles=3, first_job_args=None, first_read=None, first_beat=False, first_access=None):
+    def reset(self, cycles=3, first_job_args=None, first_read=None, first_beat=False, first_access=None,
+              first_stray=None):
         """Reset in mid-traffic; optionally a command (the arguments of command()) and an APB
-        read in the first cycle after. With first_beat the first beat of that command's pass 0
-        is presented in the same cycle and held until it is accepted.
+        read in the first cycle after. With first_beat a first beat naming that command's pass 0
+        is presented in the same cycle, ahead of the command's passes. It is stray, because the
+        job counts only from the cycle after its handshake, and must be accepted at once.
+        first_stray, in place of first_beat, is a run of beats given as the arguments of item()
+        for no job, whose first beat is presented in that cycle.
 
         first_access, in place of first_read, is an access to a profile word given as
         dict(addr, data=None, strb=0xF, late=False): a read, or a write of data. Its setup phase
         is in the last reset cycle, or with late in the first cycle after reset."""
         if first_beat and first_job_args is None:
             raise ScenarioError("a first beat after reset needs the command it belongs to")
+        if first_beat and first_stray is not None:
+            raise ScenarioError("one run of beats in the first cycle after reset")
+        if (first_beat or first_stray is not None) and len(self.items) != self.released:
+            raise ScenarioError("the first beat after reset must be the next item to release")
         if first_access is not None and first_read is not None:
             raise ScenarioError("one APB access after reset, a read or a profile access")
         self.epoch += 1
         self._power_on()
         self.live_claims.clear()
+        self.admitted_floor = len(self.jobs) - 1
+        self.ceiling_from = len(self.items)
+        self.sent_first = {}
         if first_access is not None:
             self._first_access(**first_access)
         step = [op.RESET, cycles, op.NO_JOB, 0xFFF, 0, op.NO_ITEM]
@@ -1011,16 +1080,25 @@ class Scenario(Tracking):
         if first_read is not None:
             step[3] = first_read
             step[4] = self._reset_value(first_read)
+        if first_stray is not None:
+            run = self.item(None, gate=-1, **first_stray)
+            run.ceiling = len(self.jobs) - 1
+            step[5] = run.index
         if first_job_args is not None:
-            job = self.command(send=False, **first_job_args)
+            args = dict(first_job_args)
+            wants_passes = args.pop("passes", True)
+            job = self.command(send=False, passes=False, **args)
             self.steps.pop()
             step[2] = job.index
             if first_beat:
-                if not job.expects_passes or not job.items or job.items[0].pass_index != 0:
-                    raise ScenarioError("the command after reset must be valid and have its pass 0 written")
-                if job.items[0].index != self.released:
-                    raise ScenarioError("pass 0 of the command after reset must be the next item to release")
-                step[5] = job.items[0].index
+                if not job.expects_passes:
+                    raise ScenarioError("the command after reset must be valid")
+                beat = self.item(None, tag=job.tag, pass_index=0, beats=1, tlast_at=0xFFFF, image=job.image)
+                beat.ceiling = job.index - 1
+                step[5] = beat.index
+            if wants_passes:
+                self.passes(job)
+        if first_job_args is not None or first_stray is not None:
             self.send()
         return job
 
@@ -1077,16 +1155,15 @@ class Scenario(Tracking):
             if job.image is not None and job.image.codeword.size != profile.pass_bits(job.op):
                 raise ScenarioError(f"job {job.index}: image length does not match its profile")
             job.pass_beats = [beats] * count
-            expected.append(ExpectedJob(job.index, job.tag, job.pass_beats))
+            expected.append(ExpectedJob(job.index, job.tag, job.pass_beats, self._image_index(job), self._fills(job)))
         for job in jobs:
             if job.tag_uncertain:
                 own = [(item.tag, item.pass_index, item.beats, item.tlast_at, item.first) for item in job.items]
                 wanted = [(job.tag, index, beats, beats - 1, True) for index, beats in enumerate(job.pass_beats)]
                 if own != wanted:
                     raise ScenarioError(f"job {job.index} may be INVALID, so its passes must be well formed")
-        barriers = [(released, count) for when, released, count in self.barriers if when == epoch]
         try:
-            outcome = simulate(expected, items, barriers)
+            outcome = simulate(expected, items)
         except ScenarioError:
             if last:
                 raise
@@ -1104,6 +1181,7 @@ class Scenario(Tracking):
             else:
                 job.framing_error = outcome.framing_error[job.index]
                 job.close = outcome.close[job.index]
+                job.close_early = job.index in outcome.early
 
     def _check_late_flip(self, job):
         if job.stage_flip_drained is not None and (job.close is None or job.close[0] >= job.stage_flip_drained):

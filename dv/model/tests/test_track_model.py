@@ -116,7 +116,7 @@ def test_tracked_job_rows(tmp_path):
     alts = [line.split() for line in (tmp_path / "alts.txt").read_text().splitlines()]
     jobs = [line.split() for line in (tmp_path / "jobs.txt").read_text().splitlines()]
     track = [line.split() for line in (tmp_path / "track.txt").read_text().splitlines()]
-    assert all(len(row) == 15 for row in alts) and all(len(row) == 14 for row in jobs)
+    assert all(len(row) == 15 for row in alts) and all(len(row) == 15 for row in jobs)
     assert [int(row[13], 16) for row in alts] == [0, 1, 2, 3, 1]
     assert {int(row[14], 16) for row in alts} == {3}
     assert [row[1] for row in track] == ["fe", "ff", "0", "1", "2"]
@@ -138,7 +138,7 @@ def test_untracked_rows_and_empty_track(tmp_path):
     sc.finish()
     write(sc, tmp_path)
     jobs = (tmp_path / "jobs.txt").read_text().split()
-    assert jobs[-2:] == ["ffff", "0"]
+    assert jobs[-3:] == ["ffff", "0", "0"]
     assert (tmp_path / "track.txt").read_text() == ""
 
 
