@@ -144,6 +144,7 @@ module acf_tb;
   int          beat_item;
   int          beat_index;
   logic        beat_stray;
+  logic        beat_stray_wait;
   int          gate_job;
   logic        gate_open;
   int          skip_job;
@@ -206,77 +207,79 @@ module acf_tb;
   );
 
   acf_tb_flash u_flash (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .gap_percent (in_gap),
-      .tdata       (s_axis_tdata),
-      .tvalid      (s_axis_tvalid),
-      .tready      (s_axis_tready),
-      .tlast       (s_axis_tlast),
-      .tuser       (s_axis_tuser),
-      .beat_item   (beat_item),
-      .beat_index  (beat_index),
-      .beat_stray  (beat_stray),
-      .gate_job    (gate_job),
-      .gate_open   (gate_open),
-      .skip_job    (skip_job),
-      .gate_skip   (gate_skip),
-      .read_offset (read_offset),
-      .offset_job  (offset_job),
-      .offset_value(offset_value)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .gap_percent    (in_gap),
+      .tdata          (s_axis_tdata),
+      .tvalid         (s_axis_tvalid),
+      .tready         (s_axis_tready),
+      .tlast          (s_axis_tlast),
+      .tuser          (s_axis_tuser),
+      .beat_item      (beat_item),
+      .beat_index     (beat_index),
+      .beat_stray     (beat_stray),
+      .beat_stray_wait(beat_stray_wait),
+      .gate_job       (gate_job),
+      .gate_open      (gate_open),
+      .skip_job       (skip_job),
+      .gate_skip      (gate_skip),
+      .read_offset    (read_offset),
+      .offset_job     (offset_job),
+      .offset_value   (offset_value)
   );
 
   acf_tb_scoreboard #(
       .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
   ) u_sb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .paddr         (paddr),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pready        (pready),
-      .prdata        (prdata),
-      .pslverr       (pslverr),
-      .cmd_valid     (cmd_valid),
-      .cmd_ready     (cmd_ready),
-      .cmd_tag       (cmd_tag),
-      .cmd_slot      (cmd_slot),
-      .cmd_reads     (cmd_reads),
-      .cmd_op        (cmd_op),
-      .cmd_job       (cmd_job),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .beat_item     (beat_item),
-      .beat_index    (beat_index),
-      .beat_stray    (beat_stray),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tlast  (m_axis_tlast),
-      .m_axis_tuser  (m_axis_tuser),
-      .cpl_valid     (cpl_valid),
-      .cpl_ready     (cpl_ready),
-      .cpl_tag       (cpl_tag),
-      .cpl_status    (cpl_status),
-      .cpl_retry     (cpl_retry),
-      .cpl_stage     (cpl_stage),
-      .cpl_iterations(cpl_iterations),
-      .cpl_corrected (cpl_corrected),
-      .cpl_up        (cpl_up),
-      .cpl_slot      (cpl_slot),
-      .cpl_bank      (cpl_bank),
-      .cpl_restarts  (cpl_restarts),
-      .read_offset   (read_offset),
-      .offset_job    (offset_job),
-      .offset_value  (offset_value),
-      .gate_job      (gate_job),
-      .gate_open     (gate_open),
-      .skip_job      (skip_job),
-      .gate_skip     (gate_skip),
-      .cycle         (cycle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pready         (pready),
+      .prdata         (prdata),
+      .pslverr        (pslverr),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .cmd_tag        (cmd_tag),
+      .cmd_slot       (cmd_slot),
+      .cmd_reads      (cmd_reads),
+      .cmd_op         (cmd_op),
+      .cmd_job        (cmd_job),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .beat_item      (beat_item),
+      .beat_index     (beat_index),
+      .beat_stray     (beat_stray),
+      .beat_stray_wait(beat_stray_wait),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .cpl_valid      (cpl_valid),
+      .cpl_ready      (cpl_ready),
+      .cpl_tag        (cpl_tag),
+      .cpl_status     (cpl_status),
+      .cpl_retry      (cpl_retry),
+      .cpl_stage      (cpl_stage),
+      .cpl_iterations (cpl_iterations),
+      .cpl_corrected  (cpl_corrected),
+      .cpl_up         (cpl_up),
+      .cpl_slot       (cpl_slot),
+      .cpl_bank       (cpl_bank),
+      .cpl_restarts   (cpl_restarts),
+      .read_offset    (read_offset),
+      .offset_job     (offset_job),
+      .offset_value   (offset_value),
+      .gate_job       (gate_job),
+      .gate_open      (gate_open),
+      .skip_job       (skip_job),
+      .gate_skip      (gate_skip),
+      .cycle          (cycle)
   );
 
   acf_tb_port_checker u_ports (
@@ -1594,7 +1597,11 @@ module acf_tb;
       STEP_LOST_CHECK: lost_check();
       STEP_STRAY_SYNC: do_stray_sync(a, b, c, d - DELTA_BIAS, e);
       STEP_WAIT_INPUT: begin
-        while (!u_flash.idle()) wait_for_progress("the input stream");
+        if (a != 0) begin
+          while (!u_flash.first_beats_shown()) wait_for_progress("the first beats on the input");
+        end else begin
+          while (!u_flash.idle()) wait_for_progress("the input stream");
+        end
         settle();
       end
       STEP_LATENCY: lone_latency(a, b, c, d, e);

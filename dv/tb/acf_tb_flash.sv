@@ -20,6 +20,7 @@ module acf_tb_flash #(
     output int          beat_item,
     output int          beat_index,
     output logic        beat_stray,
+    output logic        beat_stray_wait,
     // Gate of the next item: its command must have been accepted, and a command that
     // turned out INVALID on a live tag has its passes skipped
     output int          gate_job,
@@ -47,6 +48,7 @@ module acf_tb_flash #(
   int item_skip_owner[MAX_ITEMS];
   int item_stray_from[MAX_ITEMS];
   int item_offset[MAX_ITEMS];
+  int item_stray_wait[MAX_ITEMS];
   int image_base[MAX_IMAGES];
   int image_words[MAX_IMAGES];
   logic [31:0] image_mem[MAX_WORDS];
@@ -78,7 +80,7 @@ module acf_tb_flash #(
   function automatic void load(input string dir);
     int fd;
     int count;
-    int fields[11];
+    int fields[12];
     released = 0;
     next_item = 0;
     next_beat = 0;
@@ -87,7 +89,7 @@ module acf_tb_flash #(
     count = 0;
     while ($fscanf(
         fd,
-        "%h %h %h %h %h %h %h %h %h %h %h\n",
+        "%h %h %h %h %h %h %h %h %h %h %h %h\n",
         fields[0],
         fields[1],
         fields[2],
@@ -98,8 +100,9 @@ module acf_tb_flash #(
         fields[7],
         fields[8],
         fields[9],
-        fields[10]
-    ) == 11) begin
+        fields[10],
+        fields[11]
+    ) == 12) begin
       if (count >= MAX_ITEMS) $fatal(1, "too many input passes in the case");
       item_job[count] = fields[0];
       item_image[count] = fields[1];
@@ -112,6 +115,7 @@ module acf_tb_flash #(
       item_skip_owner[count] = fields[8];
       item_stray_from[count] = fields[9];
       item_offset[count] = fields[10];
+      item_stray_wait[count] = fields[11];
       count++;
     end
     $fclose(fd);
@@ -174,6 +178,12 @@ module acf_tb_flash #(
     return next_item >= released && !tvalid && after_reset_item == NONE;
   endfunction
 
+  // The first beat of every released item has been on the port, where it may still be held
+  function automatic logic first_beats_shown();
+    if (after_reset_item != NONE) return 1'b0;
+    return next_item >= released || (next_item == released - 1 && next_beat > 0);
+  endfunction
+
   // Read r of the image: codeword xor error pattern r; beats past the image carry junk
   // Image of an item: a tracked job's passes come from the image of the offset it was read at
   function automatic int image_of(input int item);
@@ -209,6 +219,7 @@ module acf_tb_flash #(
     beat_item = -1;
     beat_index = -1;
     beat_stray = 1'b0;
+    beat_stray_wait = 1'b0;
     offset_job = -1;
     offset_value = 0;
     sample_pending = 1'b0;
@@ -285,6 +296,8 @@ module acf_tb_flash #(
     beat_item  <= next_item;
     beat_index <= next_beat;
     beat_stray <= next_beat >= item_stray_from[next_item];
+    beat_stray_wait <= next_beat >= item_stray_from[next_item] &&
+        next_beat < item_stray_from[next_item] + item_stray_wait[next_item];
     next_beat++;
     if (next_beat == item_beats[next_item]) begin
       next_item++;

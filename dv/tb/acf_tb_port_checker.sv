@@ -84,11 +84,13 @@ module acf_tb_port_checker (
     $error("port rule reset_quiet broken");
   end
 
-  first_cycle_input_idle :
-  assert property (@(posedge clk) rst_n && after_reset |-> !s_axis_tready)
+  // No job expects a pass in the first cycle after reset, so a beat presented then is stray and
+  // is dropped at once
+  first_cycle_input_taken :
+  assert property (@(posedge clk) rst_n && after_reset && s_axis_tvalid |-> s_axis_tready)
   else begin
     errors++;
-    $error("port rule first_cycle_input_idle broken");
+    $error("port rule first_cycle_input_taken broken");
   end
 
   // APB

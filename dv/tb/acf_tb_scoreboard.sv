@@ -40,6 +40,7 @@ module acf_tb_scoreboard #(
     input int   beat_item,
     input int   beat_index,
     input logic beat_stray,
+    input logic beat_stray_wait,
 
     input logic [31:0] m_axis_tdata,
     input logic        m_axis_tvalid,
@@ -154,6 +155,7 @@ module acf_tb_scoreboard #(
   int j_alt_base[MAX_JOBS];
   int j_close_item[MAX_JOBS];
   int j_close_beat[MAX_JOBS];
+  logic j_close_early[MAX_JOBS];
   int j_record_base[MAX_JOBS];
   int j_records[MAX_JOBS];
   int job_count = 0;
@@ -185,9 +187,10 @@ module acf_tb_scoreboard #(
   int a_limit[MAX_ALTS];
   logic [31:0] data_mem[MAX_DATA];
 
-  // Jobs that close at a beat of an item; an item closes at most two
-  int close_job[MAX_ITEMS][2];
-  int close_beat[MAX_ITEMS][2];
+  // Jobs that close at a beat of an item, as a list per item. A run of lost passes closes
+  // many jobs at one first beat.
+  int close_head[MAX_ITEMS];
+  int close_link[MAX_JOBS];
 
   // What we saw of each job
   logic s_admitted[MAX_JOBS];
@@ -253,6 +256,8 @@ module acf_tb_scoreboard #(
   longint abort_cycle[$];
   longint beats_accepted;
   longint last_stray_cycle;
+  int stray_seen_item;
+  int stray_seen_beat;
   longint last_access_cycle;
   longint last_reset_cycle;
   longint recent_completions[$];
@@ -391,7 +396,7 @@ module acf_tb_scoreboard #(
     if (fd == 0) $fatal(1, "cannot open %s", file);
     count = 0;
     while (read_record(
-        fd, file, 14, f
+        fd, file, 15, f
     )) begin
       if (count >= MAX_JOBS) $fatal(1, "too many jobs in the case");
       j_tag[count] = f[0];
@@ -407,6 +412,7 @@ module acf_tb_scoreboard #(
       j_close_beat[count] = f[10];
       j_record_base[count] = f[12];
       j_records[count] = f[13];
+      j_close_early[count] = f[14] != 0;
       count++;
     end
     $fclose(fd);
@@ -439,10 +445,8 @@ module acf_tb_scoreboard #(
     $fclose(fd);
     load_records(dir);
     $readmemh({dir, "/data.hex"}, data_mem);
-    for (int item = 0; item < MAX_ITEMS; item++) begin
-      close_job[item][0] = -1;
-      close_job[item][1] = -1;
-    end
+    for (int item = 0; item < MAX_ITEMS; item++) close_head[item] = -1;
+    stray_seen_item = -1;
     foreach (slot_tracked[slot]) slot_tracked[slot] = 1'b0;
     for (int job = 0; job < job_count; job++) begin
       if (j_records[job] != 0) slot_tracked[j_slot[job]] = 1'b1;
@@ -458,11 +462,10 @@ module acf_tb_scoreboard #(
           if (a_state_errors[alt] != 0) j_state_possible[job] = 1'b1;
         end
       end
+      close_link[job] = -1;
       if (j_close_item[job] != NONE) begin
-        int slot = close_job[j_close_item[job]][0] < 0 ? 0 : 1;
-        if (close_job[j_close_item[job]][slot] >= 0) $fatal(1, "three jobs close in one item");
-        close_job[j_close_item[job]][slot]  = job;
-        close_beat[j_close_item[job]][slot] = j_close_beat[job];
+        close_link[job] = close_head[j_close_item[job]];
+        close_head[j_close_item[job]] = job;
       end
     end
   endfunction
@@ -772,6 +775,7 @@ module acf_tb_scoreboard #(
     out_job = -1;
     out_beat = 0;
     cpl_shown = 1'b0;
+    stray_seen_item = -1;
   endfunction
 
   initial begin
@@ -1098,6 +1102,29 @@ module acf_tb_scoreboard #(
       end
       drop_due = 1'b0;
 
+      // A first beat that names a later pass closes the passes ahead of it while it is held,
+      // and one that cuts an open pass closes it before the beat is judged
+      if (s_axis_tvalid && beat_item >= 0) begin
+        for (int job = close_head[beat_item]; job >= 0; job = close_link[job]) begin
+          if (j_close_early[job] && j_close_beat[job] == beat_index && !s_closed[job]) begin
+            s_closed[job] = 1'b1;
+            s_close_cycle[job] = longint'(cycle);
+            s_close_beats[job] = beats_accepted;
+          end
+        end
+      end
+
+      // A stray beat is dropped in the cycle it is presented, unless it may wait while a pass
+      // ahead of it is closed or filled with zeros
+      if (s_axis_tvalid && beat_item >= 0 && beat_stray && !beat_stray_wait &&
+          !(beat_item == stray_seen_item && beat_index == stray_seen_beat)) begin
+        check(s_axis_tready, $sformatf(
+              "stray beat %0d of item %0d is held instead of being dropped in the cycle it is presented",
+              beat_index, beat_item));
+        stray_seen_item = beat_item;
+        stray_seen_beat = beat_index;
+      end
+
       // Input beats
       if (in_fire) begin
         if (beat_item < 0) begin
@@ -1108,9 +1135,8 @@ module acf_tb_scoreboard #(
             last_stray_cycle = longint'(cycle);
             drop_due = 1'b1;
           end
-          for (int slot = 0; slot < 2; slot++) begin
-            automatic int job = close_job[beat_item][slot];
-            if (job >= 0 && close_beat[beat_item][slot] == beat_index && !s_closed[job]) begin
+          for (int job = close_head[beat_item]; job >= 0; job = close_link[job]) begin
+            if (!j_close_early[job] && j_close_beat[job] == beat_index && !s_closed[job]) begin
               s_closed[job] = 1'b1;
               s_close_cycle[job] = longint'(cycle);
               s_close_beats[job] = beats_accepted;
