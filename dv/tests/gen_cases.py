@@ -476,6 +476,63 @@ def framing_tag_reuse(sc):
         sc.read(k.REG_DROP_COUNT)
 
 
+# Lost and late passes against every job that still expects passes
+def loss_setup(sc):
+    sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+    sc.profile(0, 0, 0, HARD)
+    sc.profile(1, 2, 0, HARD)
+    sc.profile(2, 1, 17, HARD | SOFT3)
+    sc.profile(3, 0, 0, SOFT1)
+    sc.wait_idle()
+
+
+LOSS_CODES = {0: (0, 0), 1: (2, 0), 2: (1, 17), 3: (0, 0)}
+
+
+def loss_job(sc, tag, slot, reads=1, weight=1):
+    code, shortening = LOSS_CODES[slot]
+    weights = [weight] + [int(sc.rng.integers(0, 3)) for _ in range(reads - 1)]
+    image = sc.decode_image(code, shortening, weights)
+    return sc.command(tag, slot, reads=reads, image=image, passes=False, send=False)
+
+
+def late_pass(sc, job, read=0):
+    """A whole copy of one pass of job, sent after the job has closed."""
+    return sc.item(None, tag=job.tag, pass_index=read, beats=sc._pass_beats(job), image=job.image, read=read)
+
+
+def clear_drops(sc):
+    sc.write(k.REG_DROP_COUNT, 0)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+
+
+def read_drops(sc):
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def framing_stale_idle(sc):
+    """A late pass of a job that closed as missing, sent while no job waits, then its tag reused."""
+    loss_setup(sc)
+    # (slot of X and K, reads of X, pass of X sent late, slot of the new job, input gap)
+    rounds = ((0, 1, 0, 0, 10), (1, 1, 0, 1, 0), (2, 3, 1, 2, 20), (3, 1, 0, 0, 10), (0, 1, 0, 3, 40))
+    for slot, reads, late_read, new_slot, gap in rounds:
+        sc.knobs(in_gap=gap, out_stall=10, cpl_stall=10)
+        clear_drops(sc)
+        stale = loss_job(sc, 205, slot, reads)
+        other = loss_job(sc, 125, slot)
+        sc.item(other, 0)
+        late_pass(sc, stale, late_read)
+        sc.send()
+        sc.wait_cpl(stale)
+        sc.wait_input(presented=True)
+        code, shortening = LOSS_CODES[new_slot]
+        sc.decode(205, new_slot, code, shortening, [0])
+        sc.wait_idle()
+        read_drops(sc)
+
+
 # Commands and tags
 @test
 def invalid_commands(sc):

@@ -52,6 +52,7 @@ TOP_TESTS = [
     "framing_passes",
     "framing_stray",
     "framing_tag_reuse",
+    "framing_stale_idle",
     "invalid_commands",
     "tag_reuse_cycle",
     "abort_sweep_ok",
