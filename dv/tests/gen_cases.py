@@ -533,6 +533,30 @@ def framing_stale_idle(sc):
         read_drops(sc)
 
 
+@test
+def framing_stale_open(sc):
+    """A late pass of a closed job whose first beat cuts the open pass of a later job short."""
+    loss_setup(sc)
+    # (slot, reads of J, pass of J left open, beats of it sent, input gap)
+    rounds = ((0, 1, 0, 1, 10), (1, 1, 0, 10, 0), (2, 3, 1, 3, 20), (3, 1, 0, 1, 10), (1, 1, 0, 31, 30))
+    for slot, reads, open_read, sent, gap in rounds:
+        sc.knobs(in_gap=gap, out_stall=10, cpl_stall=10)
+        clear_drops(sc)
+        stale = loss_job(sc, 205, slot)
+        cut = loss_job(sc, 125, slot, reads)
+        for read in range(open_read):
+            sc.item(cut, read)
+        sc.item(cut, open_read, beats=sent, tlast_at=0xFFFF)
+        late_pass(sc, stale)
+        sc.send()
+        sc.wait_cpl(stale)
+        sc.wait_input(presented=True)
+        code, shortening = LOSS_CODES[slot]
+        sc.decode(205, slot, code, shortening, [0])
+        sc.wait_idle()
+        read_drops(sc)
+
+
 # Commands and tags
 @test
 def invalid_commands(sc):

@@ -53,6 +53,7 @@ TOP_TESTS = [
     "framing_stray",
     "framing_tag_reuse",
     "framing_stale_idle",
+    "framing_stale_open",
     "invalid_commands",
     "tag_reuse_cycle",
     "abort_sweep_ok",
