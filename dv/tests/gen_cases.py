@@ -557,6 +557,82 @@ def framing_stale_open(sc):
         read_drops(sc)
 
 
+def dispatched(sc, jobs):
+    """Wait until every job is admitted and the ones that fit in flight are dispatched."""
+    sc.wait_cmd(jobs[-1])
+    sc.delay(16)
+
+
+@test
+def framing_lost_runs(sc):
+    """Runs of lost passes among dispatched jobs, closed by a first beat several passes on."""
+    loss_setup(sc)
+    tags = Tags(1)
+    clear_drops(sc)
+
+    # A's pass and B's pass 0 lost: B's pass 1 closes both
+    a = loss_job(sc, tags(), 0)
+    b = loss_job(sc, tags(), 0, reads=3)
+    c = loss_job(sc, tags(), 0)
+    dispatched(sc, [a, b, c])
+    sc.item(b, 1)
+    sc.item(b, 2)
+    sc.item(c, 0)
+    sc.send()
+    sc.wait_idle()
+
+    # A and B send nothing, C's pass 0 closes both
+    jobs = [loss_job(sc, tags(), 0) for _ in range(3)]
+    dispatched(sc, jobs)
+    sc.passes(jobs[2])
+    sc.send()
+    sc.wait_idle()
+
+    # The same on (1023,813), whose lost passes are filled with 32 zero words each
+    jobs = [loss_job(sc, tags(), 1) for _ in range(4)]
+    dispatched(sc, jobs)
+    sc.passes(jobs[3])
+    sc.send()
+    sc.wait_idle()
+
+    # An ENCODE and a SOFT1 job lost ahead of a HARD job
+    lost = [sc.command(tags(), 0, opcode=k.OP_ENCODE, image=sc.encode_image(0, 0), passes=False, send=False),
+            loss_job(sc, tags(), 3)]
+    named = loss_job(sc, tags(), 0)
+    dispatched(sc, lost + [named])
+    sc.passes(named)
+    sc.send()
+    sc.wait_idle()
+
+    # A three-read job loses pass 2, and the next three-read job is named at its pass 2
+    first = loss_job(sc, tags(), 2, reads=3)
+    second = loss_job(sc, tags(), 2, reads=3)
+    after = loss_job(sc, tags(), 2)
+    dispatched(sc, [first, second, after])
+    sc.item(first, 0)
+    sc.item(first, 1)
+    sc.item(second, 2)
+    sc.passes(after)
+    sc.send()
+    sc.wait_idle()
+
+    # An open pass cut by a first beat two jobs on
+    jobs = [loss_job(sc, tags(), 1) for _ in range(3)]
+    dispatched(sc, jobs)
+    sc.item(jobs[0], 0, beats=7, tlast_at=0xFFFF)
+    sc.passes(jobs[2])
+    sc.send()
+    sc.wait_idle()
+
+    # The named pass sent as soon as its command is admitted, while the jobs ahead may still be pending
+    jobs = [loss_job(sc, tags(), 0) for _ in range(3)]
+    sc.passes(jobs[2])
+    sc.send()
+    good_jobs(sc, tags, 2, slot=0, code=0)
+    sc.wait_idle()
+    read_drops(sc)
+
+
 # Commands and tags
 @test
 def invalid_commands(sc):

@@ -54,6 +54,7 @@ TOP_TESTS = [
     "framing_tag_reuse",
     "framing_stale_idle",
     "framing_stale_open",
+    "framing_lost_runs",
     "invalid_commands",
     "tag_reuse_cycle",
     "abort_sweep_ok",
