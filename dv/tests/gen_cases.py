@@ -633,6 +633,59 @@ def framing_lost_runs(sc):
     read_drops(sc)
 
 
+@test
+def framing_lost_flight(sc):
+    """Jobs in flight wait for lost passes while the first beat names a job in the pending queue."""
+    loss_setup(sc)
+    tags = Tags(60)
+    clear_drops(sc)
+
+    def lost_run(count, slots=(0,)):
+        jobs = [loss_job(sc, tags(), slots[index % len(slots)]) for index in range(count)]
+        sc.wait_cmd(jobs[-1])
+        sc.read_status_settled()
+        return jobs
+
+    # Four in flight, the fifth pending and named
+    jobs = lost_run(5)
+    sc.passes(jobs[4])
+    sc.send()
+    sc.wait_idle()
+
+    # The seventh admitted job named, then its successor
+    jobs = lost_run(8, slots=(0, 3))
+    sc.passes(jobs[6])
+    sc.passes(jobs[7])
+    sc.send()
+    sc.wait_idle()
+
+    # Twelve lost on three codes, the thirteenth named
+    jobs = lost_run(13, slots=(1, 0, 3, 2))
+    sc.passes(jobs[12])
+    sc.send()
+    sc.wait_idle()
+
+    # Pass 1 and pass 2 of a pending three-read job whose earlier passes are lost
+    for named_read in (1, 2):
+        jobs = lost_run(4, slots=(2,))
+        three = loss_job(sc, tags(), 2, reads=3)
+        last = loss_job(sc, tags(), 2)
+        sc.wait_cmd(last)
+        sc.read_status_settled()
+        for read in range(named_read, 3):
+            sc.item(three, read)
+        sc.passes(last)
+        sc.send()
+        sc.wait_idle()
+
+    # Nine lost, the tenth named, with soft jobs in flight
+    jobs = lost_run(10, slots=(3, 3, 1))
+    sc.passes(jobs[9])
+    sc.send()
+    sc.wait_idle()
+    read_drops(sc)
+
+
 # Commands and tags
 @test
 def invalid_commands(sc):

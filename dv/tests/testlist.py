@@ -55,6 +55,7 @@ TOP_TESTS = [
     "framing_stale_idle",
     "framing_stale_open",
     "framing_lost_runs",
+    "framing_lost_flight",
     "invalid_commands",
     "tag_reuse_cycle",
     "abort_sweep_ok",
