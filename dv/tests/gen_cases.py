@@ -686,6 +686,47 @@ def framing_lost_flight(sc):
     read_drops(sc)
 
 
+@test
+def framing_stray_idle(sc):
+    """Stray beats while no job is admitted, and in the first cycle after reset."""
+    sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+    sc.profile(0, 0, 0, HARD)
+    sc.wait_idle()
+    image = sc.decode_image(0, 0, [0])
+    for gap in (10, 0):
+        sc.knobs(in_gap=gap, out_stall=10, cpl_stall=10)
+        clear_drops(sc)
+        sc.item(None, tag=7, pass_index=0, beats=2, image=image)
+        sc.item(None, tag=7, pass_index=0, beats=3, first=False, image=image)
+        sc.item(None, tag=200, pass_index=2, beats=1, image=image)
+        sc.item(None, tag=0, pass_index=3, beats=4, tlast_at=1, image=image)
+        sc.send()
+        sc.wait_idle()
+        read_drops(sc)
+
+    # After a job has completed, beats naming it and its next pass
+    clear_drops(sc)
+    job = sc.decode(9, 0, 0, 0, [1])
+    sc.wait_idle()
+    sc.item(None, tag=job.tag, pass_index=0, beats=2, image=job.image)
+    sc.item(None, tag=job.tag, pass_index=1, beats=2, image=job.image)
+    sc.send()
+    sc.wait_idle()
+    read_drops(sc)
+
+    # A run of stray beats from the first cycle after reset, with and without a command there
+    for round_index in range(4):
+        cycles = 1 if round_index % 2 == 0 else int(sc.rng.integers(2, 6))
+        if round_index < 2:
+            sc.reset(cycles=cycles, first_read=k.REG_DROP_COUNT,
+                     first_stray=dict(tag=round_index, pass_index=0, beats=3, image=image))
+        else:
+            reset_image = sc.decode_image(RESET.code, RESET.shortening, [2])
+            sc.reset(cycles=cycles, first_read=k.REG_ID, first_beat=True,
+                     first_job_args=dict(tag=round_index, slot=0, reads=1, opcode=k.OP_DECODE, image=reset_image))
+        sc.wait_idle()
+        read_drops(sc)
+
 # Commands and tags
 @test
 def invalid_commands(sc):

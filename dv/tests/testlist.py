@@ -56,6 +56,7 @@ TOP_TESTS = [
     "framing_stale_open",
     "framing_lost_runs",
     "framing_lost_flight",
+    "framing_stray_idle",
     "invalid_commands",
     "tag_reuse_cycle",
     "abort_sweep_ok",
