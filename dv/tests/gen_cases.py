@@ -727,6 +727,131 @@ def framing_stray_idle(sc):
         sc.wait_idle()
         read_drops(sc)
 
+
+# Profiles of the random loss run: (code, shortening, policy), every route on every code
+RANDOM_LOSS_SLOTS = (
+    (0, 0, HARD),
+    (1, 17, HARD | SOFT3),
+    (2, 0, HARD),
+    (0, 5, SOFT1),
+    (1, 0, SOFT3),
+    (2, 300, SOFT1),
+    (1, 0, HARD | SOFT1),
+    (2, 101, SOFT3),
+)
+
+
+@test
+def framing_random_loss(sc, count=320):
+    """Random traffic on every code and route whose passes are lost, cut short, sent late and sent
+    again for closed jobs, with runs of one to eight jobs that lose every pass."""
+    for slot, (code, shortening, policy) in enumerate(RANDOM_LOSS_SLOTS):
+        sc.profile(slot, code, shortening, policy, kmax=3)
+    sc.wait_idle()
+    tags = Tags(0)
+    made = 0
+    since_idle = 0
+
+    def new_job(slot=None, lose=False):
+        nonlocal made
+        slot = int(sc.rng.integers(0, k.NUM_SLOTS)) if slot is None else slot
+        code, shortening, policy = RANDOM_LOSS_SLOTS[slot]
+        made += 1
+        if sc.rng.random() < 0.15:
+            image = sc.encode_image(code, shortening)
+            return sc.command(tags(), slot, opcode=k.OP_ENCODE, image=image, passes=False, send=False)
+        reads = 1
+        if policy & SOFT3 and (policy == SOFT3 or sc.rng.random() < 0.6):
+            reads = 3
+        weights = [int(sc.rng.integers(0, t_max(code) + 2)) for _ in range(reads)]
+        image = sc.decode_image(code, shortening, weights)
+        return sc.command(tags(), slot, reads=reads, image=image, passes=False, send=False)
+
+    def send_passes(job, after_open):
+        """The job's passes, one of them broken now and then. Returns whether the last one is left
+        open or missing, so that only a later first beat can close it."""
+        count = 1 if job.op == k.OP_ENCODE else job.reads
+        beats = sc._pass_beats(job)
+        roll = sc.rng.random()
+        broken = int(sc.rng.integers(0, count)) if roll < 0.3 else -1
+        # Beats without a first beat would be data of a pass left open
+        if not after_open and sc.rng.random() < 0.08:
+            sc.item(None, tag=job.tag, pass_index=0, beats=int(sc.rng.integers(1, 4)), first=False,
+                    image=job.image, gate=job.index)
+        for read in range(count):
+            if read != broken:
+                sc.item(job, read)
+                continue
+            shape = int(sc.rng.integers(0, 5 if beats > 1 else 3))
+            if shape == 0:
+                # Lost
+                if read == count - 1:
+                    return True
+            elif shape == 1:
+                # Late, with or without TLAST on its last beat
+                extra = int(sc.rng.integers(1, 4))
+                sc.item(job, read, beats=beats + extra,
+                        tlast_at=beats + extra - 1 if sc.rng.random() < 0.5 else 0xFFFF)
+            elif shape == 2:
+                sc.item(job, read, tlast_at=0xFFFF)
+            elif shape == 3:
+                sc.item(job, read, tlast_at=int(sc.rng.integers(0, beats - 1)))
+            else:
+                # Cut short by the next first beat
+                sc.item(job, read, beats=int(sc.rng.integers(1, beats)), tlast_at=0xFFFF)
+                if read == count - 1:
+                    return True
+        return False
+
+    while made < count:
+        sc.knobs(in_gap=int(sc.rng.choice([0, 5, 20, 40])), out_stall=int(sc.rng.choice([0, 10, 40, 70])),
+                 cpl_stall=int(sc.rng.choice([0, 10, 40, 70])), cmd_gap=int(sc.rng.integers(0, 20)))
+        episode = []
+        waiting = False
+        for _ in range(int(sc.rng.integers(4, 12))):
+            if sc.rng.random() < 0.1:
+                run = [new_job() for _ in range(int(sc.rng.integers(1, 9)))]
+                episode += run
+                waiting = True
+                continue
+            job = new_job()
+            episode.append(job)
+            waiting = send_passes(job, waiting)
+        if waiting:
+            job = new_job()
+            episode.append(job)
+            sc.passes(job)
+        sc.send()
+        since_idle += len(episode)
+
+        # A pass of a closed job sent again, then its tag taken by a new command
+        if sc.rng.random() < 0.35:
+            stale = episode[int(sc.rng.integers(0, len(episode)))]
+            read = int(sc.rng.integers(0, 1 if stale.op == k.OP_ENCODE else stale.reads))
+            beats = sc._pass_beats(stale)
+            sc.item(None, tag=stale.tag, pass_index=read, beats=int(sc.rng.integers(1, beats + 1)), image=stale.image,
+                    read=read)
+            sc.send()
+            sc.wait_cpl(stale)
+            sc.wait_input(presented=True)
+            slot = int(sc.rng.integers(0, k.NUM_SLOTS))
+            code, shortening, policy = RANDOM_LOSS_SLOTS[slot]
+            reads = 3 if policy == SOFT3 else 1
+            weights = [int(sc.rng.integers(0, t_max(code) + 1)) for _ in range(reads)]
+            sc.command(stale.tag, slot, reads=reads, image=sc.decode_image(code, shortening, weights))
+            made += 1
+        if since_idle > 40 or sc.rng.random() < 0.3:
+            sc.wait_idle()
+            sc.read(k.REG_DROP_COUNT)
+            since_idle = 0
+    sc.wait_idle()
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+    for slot in range(k.NUM_SLOTS):
+        sc.read(k.corrected_addr(slot))
+        sc.read(k.uncorrectable_addr(slot))
+
+
 # Commands and tags
 @test
 def invalid_commands(sc):

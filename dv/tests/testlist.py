@@ -57,6 +57,7 @@ TOP_TESTS = [
     "framing_lost_runs",
     "framing_lost_flight",
     "framing_stray_idle",
+    "framing_random_loss",
     "invalid_commands",
     "tag_reuse_cycle",
     "abort_sweep_ok",
