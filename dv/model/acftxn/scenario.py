@@ -219,7 +219,7 @@ class Scenario(Tracking):
             entry.sent = True
             entry.floor = max(entry.floor, self.admitted_floor, entry.gate)
             if entry.first and entry.epoch == self.epoch:
-                self.sent_first.setdefault(entry.tag, set()).add(entry.job)
+                self.sent_first.setdefault(entry.tag, []).append(entry)
         self.released = last + 1
         self.quiescent = False
 
@@ -315,8 +315,11 @@ class Scenario(Tracking):
         if job.epoch != self.epoch:
             return False
         for other in self.jobs[job.index + 1:]:
-            if other.expects_passes and self.sent_first.get(other.tag, set()) - {job.index}:
-                return True
+            if not other.expects_passes:
+                continue
+            for entry in self.sent_first.get(other.tag, ()):
+                if entry.job != job.index and (entry.ceiling is None or entry.ceiling >= other.index):
+                    return True
         return False
 
     def _known_undispatched(self, job):
