@@ -483,10 +483,11 @@ def loss_setup(sc):
     sc.profile(1, 2, 0, HARD)
     sc.profile(2, 1, 17, HARD | SOFT3)
     sc.profile(3, 0, 0, SOFT1)
+    sc.profile(4, 0, 31, HARD)
     sc.wait_idle()
 
 
-LOSS_CODES = {0: (0, 0), 1: (2, 0), 2: (1, 17), 3: (0, 0)}
+LOSS_CODES = {0: (0, 0), 1: (2, 0), 2: (1, 17), 3: (0, 0), 4: (0, 31)}
 
 
 def loss_job(sc, tag, slot, reads=1, weight=1):
@@ -683,6 +684,15 @@ def framing_lost_flight(sc):
     sc.passes(jobs[9])
     sc.send()
     sc.wait_idle()
+
+    # Four one-beat jobs fill the jobs in flight and close one after another, and the first beat of a
+    # tag 0 job then comes as soon as its command is admitted, before its dispatch
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0)
+    for tag in (1, 2, 3, 4):
+        sc.decode(tag, 4, 0, 31, [1])
+    sc.wait_input()
+    sc.decode(0, 4, 0, 31, [1])
+    sc.wait_idle()
     read_drops(sc)
 
 
@@ -714,16 +724,25 @@ def framing_stray_idle(sc):
     sc.wait_idle()
     read_drops(sc)
 
-    # A run of stray beats from the first cycle after reset, with and without a command there
+    # A run of stray beats from the first cycle after reset, with and without a command there. Each
+    # reset cuts off a three-read job (tag 0x37) that has taken its pass 0 and a job (tag 0x38) that
+    # waits for its pass, and the beats after reset name their next passes.
     for round_index in range(4):
+        sc.profile(2, 0, 0, HARD | SOFT3)
+        waiting = sc.command(0x37, 2, reads=3, image=sc.decode_image(0, 0, [1, 0, 0]), passes=False, send=False)
+        behind = sc.command(0x38, 2, image=sc.decode_image(0, 0, [1]), passes=False, send=False)
+        sc.item(waiting, 0)
+        sc.send()
+        sc.wait_cmd(behind)
+        sc.wait_input()
         cycles = 1 if round_index % 2 == 0 else int(sc.rng.integers(2, 6))
         if round_index < 2:
             sc.reset(cycles=cycles, first_read=k.REG_DROP_COUNT,
-                     first_stray=dict(tag=round_index, pass_index=0, beats=3, image=image))
+                     first_stray=dict(tag=0x37, pass_index=1, beats=3, image=waiting.image, read=1))
         else:
             reset_image = sc.decode_image(RESET.code, RESET.shortening, [2])
             sc.reset(cycles=cycles, first_read=k.REG_ID, first_beat=True,
-                     first_job_args=dict(tag=round_index, slot=0, reads=1, opcode=k.OP_DECODE, image=reset_image))
+                     first_job_args=dict(tag=0x38, slot=0, reads=1, opcode=k.OP_DECODE, image=reset_image))
         sc.wait_idle()
         read_drops(sc)
 

@@ -188,7 +188,7 @@ for _name in ("table_contexts_two", "table_contexts_three"):
     CHECKER_COVER[_name] = ",".join(_points)
 
 # Runs that start the design from a random two-state value in every register
-RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit"]
+RANDOM_START_TESTS = ["mixed_traffic", "reset_traffic", "framing_passes", "profile_second_commit", "framing_stray_idle"]
 
 GENERATED_TESTS = (TOP_TESTS + CORNER_TESTS + COVERAGE_TESTS + PARITY_TESTS + CONTEXT_TESTS + TRACKING_TESTS +
                    TABLE_TESTS)
