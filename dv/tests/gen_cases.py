@@ -476,6 +476,401 @@ def framing_tag_reuse(sc):
         sc.read(k.REG_DROP_COUNT)
 
 
+# Lost and late passes against every job that still expects passes
+def loss_setup(sc):
+    sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+    sc.profile(0, 0, 0, HARD)
+    sc.profile(1, 2, 0, HARD)
+    sc.profile(2, 1, 17, HARD | SOFT3)
+    sc.profile(3, 0, 0, SOFT1)
+    sc.profile(4, 0, 31, HARD)
+    sc.wait_idle()
+
+
+LOSS_CODES = {0: (0, 0), 1: (2, 0), 2: (1, 17), 3: (0, 0), 4: (0, 31)}
+
+
+def loss_job(sc, tag, slot, reads=1, weight=1):
+    code, shortening = LOSS_CODES[slot]
+    weights = [weight] + [int(sc.rng.integers(0, 3)) for _ in range(reads - 1)]
+    image = sc.decode_image(code, shortening, weights)
+    return sc.command(tag, slot, reads=reads, image=image, passes=False, send=False)
+
+
+def late_pass(sc, job, read=0):
+    """A whole copy of one pass of job, sent after the job has closed."""
+    return sc.item(None, tag=job.tag, pass_index=read, beats=sc._pass_beats(job), image=job.image, read=read)
+
+
+def clear_drops(sc):
+    sc.write(k.REG_DROP_COUNT, 0)
+    sc.write(k.REG_IRQ_STATUS, k.IRQ_MASK)
+
+
+def read_drops(sc):
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+
+
+@test
+def framing_stale_idle(sc):
+    """A late pass of a job that closed as missing, sent while no job waits, then its tag reused."""
+    loss_setup(sc)
+    # (slot of X and K, reads of X, pass of X sent late, slot of the new job, input gap)
+    rounds = ((0, 1, 0, 0, 10), (1, 1, 0, 1, 0), (2, 3, 1, 2, 20), (3, 1, 0, 0, 10), (0, 1, 0, 3, 40))
+    for slot, reads, late_read, new_slot, gap in rounds:
+        sc.knobs(in_gap=gap, out_stall=10, cpl_stall=10)
+        clear_drops(sc)
+        stale = loss_job(sc, 205, slot, reads)
+        other = loss_job(sc, 125, slot)
+        sc.item(other, 0)
+        late_pass(sc, stale, late_read)
+        sc.send()
+        sc.wait_cpl(stale)
+        sc.wait_input(presented=True)
+        code, shortening = LOSS_CODES[new_slot]
+        sc.decode(205, new_slot, code, shortening, [0])
+        sc.wait_idle()
+        read_drops(sc)
+
+
+@test
+def framing_stale_open(sc):
+    """A late pass of a closed job whose first beat cuts the open pass of a later job short."""
+    loss_setup(sc)
+    # (slot, reads of J, pass of J left open, beats of it sent, input gap)
+    rounds = ((0, 1, 0, 1, 10), (1, 1, 0, 10, 0), (2, 3, 1, 3, 20), (3, 1, 0, 1, 10), (1, 1, 0, 31, 30))
+    for slot, reads, open_read, sent, gap in rounds:
+        sc.knobs(in_gap=gap, out_stall=10, cpl_stall=10)
+        clear_drops(sc)
+        stale = loss_job(sc, 205, slot)
+        cut = loss_job(sc, 125, slot, reads)
+        for read in range(open_read):
+            sc.item(cut, read)
+        sc.item(cut, open_read, beats=sent, tlast_at=0xFFFF)
+        late_pass(sc, stale)
+        sc.send()
+        sc.wait_cpl(stale)
+        sc.wait_input(presented=True)
+        code, shortening = LOSS_CODES[slot]
+        sc.decode(205, slot, code, shortening, [0])
+        sc.wait_idle()
+        read_drops(sc)
+
+
+def dispatched(sc, jobs):
+    """Wait until every job is admitted and the ones that fit in flight are dispatched."""
+    sc.wait_cmd(jobs[-1])
+    sc.delay(16)
+
+
+@test
+def framing_lost_runs(sc):
+    """Runs of lost passes among dispatched jobs, closed by a first beat several passes on."""
+    loss_setup(sc)
+    tags = Tags(1)
+    clear_drops(sc)
+
+    # A's pass and B's pass 0 lost: B's pass 1 closes both
+    a = loss_job(sc, tags(), 0)
+    b = loss_job(sc, tags(), 0, reads=3)
+    c = loss_job(sc, tags(), 0)
+    dispatched(sc, [a, b, c])
+    sc.item(b, 1)
+    sc.item(b, 2)
+    sc.item(c, 0)
+    sc.send()
+    sc.wait_idle()
+
+    # A and B send nothing, C's pass 0 closes both
+    jobs = [loss_job(sc, tags(), 0) for _ in range(3)]
+    dispatched(sc, jobs)
+    sc.passes(jobs[2])
+    sc.send()
+    sc.wait_idle()
+
+    # The same on (1023,813), whose lost passes are filled with 32 zero words each
+    jobs = [loss_job(sc, tags(), 1) for _ in range(4)]
+    dispatched(sc, jobs)
+    sc.passes(jobs[3])
+    sc.send()
+    sc.wait_idle()
+
+    # An ENCODE and a SOFT1 job lost ahead of a HARD job
+    lost = [sc.command(tags(), 0, opcode=k.OP_ENCODE, image=sc.encode_image(0, 0), passes=False, send=False),
+            loss_job(sc, tags(), 3)]
+    named = loss_job(sc, tags(), 0)
+    dispatched(sc, lost + [named])
+    sc.passes(named)
+    sc.send()
+    sc.wait_idle()
+
+    # A three-read job loses pass 2, and the next three-read job is named at its pass 2
+    first = loss_job(sc, tags(), 2, reads=3)
+    second = loss_job(sc, tags(), 2, reads=3)
+    after = loss_job(sc, tags(), 2)
+    dispatched(sc, [first, second, after])
+    sc.item(first, 0)
+    sc.item(first, 1)
+    sc.item(second, 2)
+    sc.passes(after)
+    sc.send()
+    sc.wait_idle()
+
+    # An open pass cut by a first beat two jobs on
+    jobs = [loss_job(sc, tags(), 1) for _ in range(3)]
+    dispatched(sc, jobs)
+    sc.item(jobs[0], 0, beats=7, tlast_at=0xFFFF)
+    sc.passes(jobs[2])
+    sc.send()
+    sc.wait_idle()
+
+    # The named pass sent as soon as its command is admitted, while the jobs ahead may still be pending
+    jobs = [loss_job(sc, tags(), 0) for _ in range(3)]
+    sc.passes(jobs[2])
+    sc.send()
+    good_jobs(sc, tags, 2, slot=0, code=0)
+    sc.wait_idle()
+    read_drops(sc)
+
+
+@test
+def framing_lost_flight(sc):
+    """Jobs in flight wait for lost passes while the first beat names a job in the pending queue."""
+    loss_setup(sc)
+    tags = Tags(60)
+    clear_drops(sc)
+
+    def lost_run(count, slots=(0,)):
+        jobs = [loss_job(sc, tags(), slots[index % len(slots)]) for index in range(count)]
+        sc.wait_cmd(jobs[-1])
+        sc.read_status_settled()
+        return jobs
+
+    # Four in flight, the fifth pending and named
+    jobs = lost_run(5)
+    sc.passes(jobs[4])
+    sc.send()
+    sc.wait_idle()
+
+    # The seventh admitted job named, then its successor
+    jobs = lost_run(8, slots=(0, 3))
+    sc.passes(jobs[6])
+    sc.passes(jobs[7])
+    sc.send()
+    sc.wait_idle()
+
+    # Twelve lost on three codes, the thirteenth named
+    jobs = lost_run(13, slots=(1, 0, 3, 2))
+    sc.passes(jobs[12])
+    sc.send()
+    sc.wait_idle()
+
+    # Pass 1 and pass 2 of a pending three-read job whose earlier passes are lost
+    for named_read in (1, 2):
+        jobs = lost_run(4, slots=(2,))
+        three = loss_job(sc, tags(), 2, reads=3)
+        last = loss_job(sc, tags(), 2)
+        sc.wait_cmd(last)
+        sc.read_status_settled()
+        for read in range(named_read, 3):
+            sc.item(three, read)
+        sc.passes(last)
+        sc.send()
+        sc.wait_idle()
+
+    # Nine lost, the tenth named, with soft jobs in flight
+    jobs = lost_run(10, slots=(3, 3, 1))
+    sc.passes(jobs[9])
+    sc.send()
+    sc.wait_idle()
+
+    # Four one-beat jobs fill the jobs in flight and close one after another, and the first beat of a
+    # tag 0 job then comes as soon as its command is admitted, before its dispatch
+    sc.knobs(in_gap=0, out_stall=0, cpl_stall=0)
+    for tag in (1, 2, 3, 4):
+        sc.decode(tag, 4, 0, 31, [1])
+    sc.wait_input()
+    sc.decode(0, 4, 0, 31, [1])
+    sc.wait_idle()
+    read_drops(sc)
+
+
+@test
+def framing_stray_idle(sc):
+    """Stray beats while no job is admitted, and in the first cycle after reset."""
+    sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+    sc.profile(0, 0, 0, HARD)
+    sc.wait_idle()
+    image = sc.decode_image(0, 0, [0])
+    for gap in (10, 0):
+        sc.knobs(in_gap=gap, out_stall=10, cpl_stall=10)
+        clear_drops(sc)
+        sc.item(None, tag=7, pass_index=0, beats=2, image=image)
+        sc.item(None, tag=7, pass_index=0, beats=3, first=False, image=image)
+        sc.item(None, tag=200, pass_index=2, beats=1, image=image)
+        sc.item(None, tag=0, pass_index=3, beats=4, tlast_at=1, image=image)
+        sc.send()
+        sc.wait_idle()
+        read_drops(sc)
+
+    # After a job has completed, beats naming it and its next pass
+    clear_drops(sc)
+    job = sc.decode(9, 0, 0, 0, [1])
+    sc.wait_idle()
+    sc.item(None, tag=job.tag, pass_index=0, beats=2, image=job.image)
+    sc.item(None, tag=job.tag, pass_index=1, beats=2, image=job.image)
+    sc.send()
+    sc.wait_idle()
+    read_drops(sc)
+
+    # A run of stray beats from the first cycle after reset, with and without a command there. Each
+    # reset cuts off a three-read job (tag 0x37) that has taken its pass 0 and a job (tag 0x38) that
+    # waits for its pass, and the beats after reset name their next passes.
+    for round_index in range(4):
+        sc.profile(2, 0, 0, HARD | SOFT3)
+        waiting = sc.command(0x37, 2, reads=3, image=sc.decode_image(0, 0, [1, 0, 0]), passes=False, send=False)
+        behind = sc.command(0x38, 2, image=sc.decode_image(0, 0, [1]), passes=False, send=False)
+        sc.item(waiting, 0)
+        sc.send()
+        sc.wait_cmd(behind)
+        sc.wait_input()
+        cycles = 1 if round_index % 2 == 0 else int(sc.rng.integers(2, 6))
+        if round_index < 2:
+            sc.reset(cycles=cycles, first_read=k.REG_DROP_COUNT,
+                     first_stray=dict(tag=0x37, pass_index=1, beats=3, image=waiting.image, read=1))
+        else:
+            reset_image = sc.decode_image(RESET.code, RESET.shortening, [2])
+            sc.reset(cycles=cycles, first_read=k.REG_ID, first_beat=True,
+                     first_job_args=dict(tag=0x38, slot=0, reads=1, opcode=k.OP_DECODE, image=reset_image))
+        sc.wait_idle()
+        read_drops(sc)
+
+
+# Profiles of the random loss run: (code, shortening, policy), every route on every code
+RANDOM_LOSS_SLOTS = (
+    (0, 0, HARD),
+    (1, 17, HARD | SOFT3),
+    (2, 0, HARD),
+    (0, 5, SOFT1),
+    (1, 0, SOFT3),
+    (2, 300, SOFT1),
+    (1, 0, HARD | SOFT1),
+    (2, 101, SOFT3),
+)
+
+
+@test
+def framing_random_loss(sc, count=320):
+    """Random traffic on every code and route whose passes are lost, cut short, sent late and sent
+    again for closed jobs, with runs of one to eight jobs that lose every pass."""
+    for slot, (code, shortening, policy) in enumerate(RANDOM_LOSS_SLOTS):
+        sc.profile(slot, code, shortening, policy, kmax=3)
+    sc.wait_idle()
+    tags = Tags(0)
+    made = 0
+    since_idle = 0
+
+    def new_job(slot=None, lose=False):
+        nonlocal made
+        slot = int(sc.rng.integers(0, k.NUM_SLOTS)) if slot is None else slot
+        code, shortening, policy = RANDOM_LOSS_SLOTS[slot]
+        made += 1
+        if sc.rng.random() < 0.15:
+            image = sc.encode_image(code, shortening)
+            return sc.command(tags(), slot, opcode=k.OP_ENCODE, image=image, passes=False, send=False)
+        reads = 1
+        if policy & SOFT3 and (policy == SOFT3 or sc.rng.random() < 0.6):
+            reads = 3
+        weights = [int(sc.rng.integers(0, t_max(code) + 2)) for _ in range(reads)]
+        image = sc.decode_image(code, shortening, weights)
+        return sc.command(tags(), slot, reads=reads, image=image, passes=False, send=False)
+
+    def send_passes(job, after_open):
+        """The job's passes, one of them broken now and then. Returns whether the last one is left
+        open or missing, so that only a later first beat can close it."""
+        count = 1 if job.op == k.OP_ENCODE else job.reads
+        beats = sc._pass_beats(job)
+        roll = sc.rng.random()
+        broken = int(sc.rng.integers(0, count)) if roll < 0.3 else -1
+        # Beats without a first beat would be data of a pass left open
+        if not after_open and sc.rng.random() < 0.08:
+            sc.item(None, tag=job.tag, pass_index=0, beats=int(sc.rng.integers(1, 4)), first=False,
+                    image=job.image, gate=job.index)
+        for read in range(count):
+            if read != broken:
+                sc.item(job, read)
+                continue
+            shape = int(sc.rng.integers(0, 5 if beats > 1 else 3))
+            if shape == 0:
+                # Lost
+                if read == count - 1:
+                    return True
+            elif shape == 1:
+                # Late, with or without TLAST on its last beat
+                extra = int(sc.rng.integers(1, 4))
+                sc.item(job, read, beats=beats + extra,
+                        tlast_at=beats + extra - 1 if sc.rng.random() < 0.5 else 0xFFFF)
+            elif shape == 2:
+                sc.item(job, read, tlast_at=0xFFFF)
+            elif shape == 3:
+                sc.item(job, read, tlast_at=int(sc.rng.integers(0, beats - 1)))
+            else:
+                # Cut short by the next first beat
+                sc.item(job, read, beats=int(sc.rng.integers(1, beats)), tlast_at=0xFFFF)
+                if read == count - 1:
+                    return True
+        return False
+
+    while made < count:
+        sc.knobs(in_gap=int(sc.rng.choice([0, 5, 20, 40])), out_stall=int(sc.rng.choice([0, 10, 40, 70])),
+                 cpl_stall=int(sc.rng.choice([0, 10, 40, 70])), cmd_gap=int(sc.rng.integers(0, 20)))
+        episode = []
+        waiting = False
+        for _ in range(int(sc.rng.integers(4, 12))):
+            if sc.rng.random() < 0.1:
+                run = [new_job() for _ in range(int(sc.rng.integers(1, 9)))]
+                episode += run
+                waiting = True
+                continue
+            job = new_job()
+            episode.append(job)
+            waiting = send_passes(job, waiting)
+        if waiting:
+            job = new_job()
+            episode.append(job)
+            sc.passes(job)
+        sc.send()
+        since_idle += len(episode)
+
+        # A pass of a closed job sent again, then its tag taken by a new command
+        if sc.rng.random() < 0.35:
+            stale = episode[int(sc.rng.integers(0, len(episode)))]
+            read = int(sc.rng.integers(0, 1 if stale.op == k.OP_ENCODE else stale.reads))
+            beats = sc._pass_beats(stale)
+            sc.item(None, tag=stale.tag, pass_index=read, beats=int(sc.rng.integers(1, beats + 1)), image=stale.image,
+                    read=read)
+            sc.send()
+            sc.wait_cpl(stale)
+            sc.wait_input(presented=True)
+            slot = int(sc.rng.integers(0, k.NUM_SLOTS))
+            code, shortening, policy = RANDOM_LOSS_SLOTS[slot]
+            reads = 3 if policy == SOFT3 else 1
+            weights = [int(sc.rng.integers(0, t_max(code) + 1)) for _ in range(reads)]
+            sc.command(stale.tag, slot, reads=reads, image=sc.decode_image(code, shortening, weights))
+            made += 1
+        if since_idle > 40 or sc.rng.random() < 0.3:
+            sc.wait_idle()
+            sc.read(k.REG_DROP_COUNT)
+            since_idle = 0
+    sc.wait_idle()
+    sc.read(k.REG_DROP_COUNT)
+    sc.read(k.REG_IRQ_STATUS)
+    for slot in range(k.NUM_SLOTS):
+        sc.read(k.corrected_addr(slot))
+        sc.read(k.uncorrectable_addr(slot))
+
+
 # Commands and tags
 @test
 def invalid_commands(sc):
