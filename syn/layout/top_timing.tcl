@@ -40,6 +40,21 @@ report_tns -max -digits 3
 puts "hold total negative slack"
 report_tns -min -digits 3
 
+# Worst hold at an output port by corner
+foreach corner $::env(CORNERS) {
+  set paths [find_timing_paths -path_delay min -to [all_outputs] -scene $corner -group_path_count 1 \
+    -sort_by_slack]
+  if {[llength $paths] == 0} {
+    puts "output hold slack $corner none"
+    continue
+  }
+  set path [lindex $paths 0]
+  puts [format "output hold slack %s %.3f %s from %s" $corner [get_property $path slack] \
+    [get_full_name [get_property $path endpoint]] [get_full_name [get_property $path startpoint]]]
+  report_checks -path_delay min -to [all_outputs] -scenes $corner -group_path_count 1 \
+    -fields {slew capacitance fanout} -format full_clock_expanded -digits 3
+}
+
 # Paths by corner
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
