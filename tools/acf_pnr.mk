@@ -76,6 +76,10 @@ pnr-top:
 	@awk '/^worst slack (max|min) / { seen++; if ($$4 < 0) late = 1 } \
 	  END { exit !(seen == 2 && !late) }' $(PNR_TOP_WORK)/logs/top_timing.log \
 	  || { echo "RESULT pnr-top FAIL: negative or missing worst slack"; exit 1; }
+	@grep "^output hold slack " $(PNR_TOP_WORK)/logs/top_timing.log; \
+	  awk '/^output hold slack / { seen++; if ($$5 == "none" || $$5 < 0) late = 1 } \
+	  END { exit !(seen == 2 && !late) }' $(PNR_TOP_WORK)/logs/top_timing.log \
+	  || { echo "RESULT pnr-top FAIL: negative or missing output hold slack"; exit 1; }
 	@test "$$(cat $(PNR_TOP_WORK)/logs/flow_status.txt)" = 0 \
 	  || { echo "RESULT pnr-top FAIL: the flow ended early, timing is of what it left"; exit 1; }
 	@echo "RESULT pnr-top PASS"
