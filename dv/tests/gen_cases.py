@@ -2128,6 +2128,11 @@ CHECKER_COVER = {
                                 "acf_syn_chk.c_back_to_back",
     "soft_mixed_codes": "c_vnu_pack_next_job,acf_mem_rings_chk.c_back_to_back,c_back_to_back_context,"
                         "c_line_back_to_back,c_bit_back_to_back,c_back_to_back_job,acf_syn_chk.c_back_to_back",
+    # Held first beats, passes closed far behind the named one, and stray beats with no job
+    "framing_stale_idle": "c_stray_no_job",
+    "framing_lost_flight": "c_held_queue_empty,c_close_behind_far",
+    "framing_stray_idle": "c_stray_no_job",
+    "framing_random_loss": "c_held_queue_empty,c_close_behind_far,c_stray_no_job",
 }
 
 # Tests of corner_cases.py, coverage_cases.py, parity_cases.py, context_cases.py, tracking_cases.py and table_cases.py. Each defines CASES = {name: function(sc)} and may
