@@ -7,9 +7,10 @@ the requirements and the plan alone. They worked concrete cases through the plan
 show. A second review of the plan later added three cases, entered below from row 18 on, and the design of the
 iterative path (its rings, phase slots and scheduler) had a review of its own, entered from row 21 on. State parity
 with restart was reviewed the same way before its RTL, by a reviewer who worked cases through its plan where it meets
-the released design, and its findings start at row 25. The third codeword context, read-threshold tracking and the table-based Table I decoder
-were reviewed in the same way, and their findings are in the last three sections. Each row gives the failing case, its severity, the fix now in the design,
-and the test or run that covers it. Tests named ``top_*`` are top-level tests and ``unit_*`` are unit benches, all in
+the released design, and its findings start at row 25. The third codeword context, read-threshold tracking, the
+table-based Table I decoder and the framing of the input against every waiting job were reviewed in the same way, and
+their findings are in the last four sections. Each row gives the failing case, its severity, the fix now in the
+design, and the test or run that covers it. Tests named ``top_*`` are top-level tests and ``unit_*`` are unit benches, all in
 the simulation test list (``make test``).
 
 .. list-table::
@@ -369,3 +370,70 @@ serious fault was found. The three findings below continue the numbering.
      - A unit may take up to two more stages where a stage does not fit the clock, with the same latency in both
        algorithms, and every figure is measured again.
      - ``make iterative-throughput`` at ``CONTEXTS`` 2 and 3 and ``make lone-latency``, in both algorithms
+
+Input framing against every waiting job
+=======================================
+
+Input framing was changed to judge a first beat against every job that still expects passes, the ingress queue and
+the pending jobs that job tracking lists, so that a run of lost passes of any length is closed and a beat that no job
+can take is dropped at once. The plan was reviewed while its RTL was written, by a reviewer who had no part in it,
+read the requirements, the interface specification and the ingress and pending queue RTL, and worked cases through
+it: tag uniqueness across admission, dispatch, abort and completion, the dispatch handshake cycle, runs of lost
+passes behind four jobs in flight and behind INVALID commands, zero fills of hard and encoder passes, reset and a
+start from random state. The six findings below continue the numbering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 39
+     - The ingress queue's entries are not reset, and a pop shifts zeros into the last one. Once ``head_valid``
+       leaves ``s_axis_tready``, a tag 0 first beat sent before its job is dispatched matches the drained head
+       entry, is taken as data and pops an empty queue, whose count wraps, and every later job hangs. From a random
+       start a first beat in the first cycle after reset is held on an unreset entry.
+     - serious
+     - Every queue term is gated by the queue count, the head's by ``head_valid``, which also stays in the data word
+       and the close ahead. The ingress checker asserts that a pop has a head and that the tags of the queue and the
+       waiting list are unique.
+     - ``unit_soft`` (a tag 0 job behind a queue that drained four jobs, and entries forced to ones across a
+       reset), ``top_framing_lost_flight`` (a tag 0 job right after four one-beat jobs), ``top_framing_stray_idle``
+       from a random start
+   * - 40
+     - After a pass closed short by TLAST on the hard path, its zero fill takes up to 31 cycles, and a stray beat
+       presented then waits, against "accepted in the cycle it is presented".
+     - minor
+     - The interface specification states that every beat waits while a pass is filled with zero words.
+     - ``top_framing_random_loss`` (passes cut short by TLAST under random backpressure). Its scoreboard lets a
+       stray beat wait during a fill and checks that every other stray beat is taken in the cycle it is presented,
+       so the wait itself is allowed there, not demanded
+   * - 41
+     - Three checks demanded ``s_axis_tready`` low while no job is dispatched, which the new rules and the first
+       cycle after reset contradict.
+     - minor
+     - Replaced by checks of the new rules: a beat that no job can take is accepted at once, and a beat presented
+       in the first cycle after reset is accepted.
+     - ``top_framing_stray_idle``, ``top_reset_traffic`` and the other reset tests
+   * - 42
+     - Commands said that beats sent for an INVALID command are stray, but an INVALID command with a live tag
+       shares that tag with its owner, which takes a pass it still expects.
+     - minor
+     - The interface specification says that such a beat is judged like any other and taken by the owner, with
+       a row in Where requests meet.
+     - ``top_framing_held_cases``
+   * - 43
+     - A held beat is taken only after the jobs ahead have completed, so a host that stops taking output beats or
+       completions while it holds a beat deadlocks.
+     - minor
+     - The interface specification asks the host to keep taking output and completions while it holds a beat.
+     - ``top_framing_lost_flight`` (the testbench's sink and completion agent keep taking under backpressure)
+   * - 44
+     - Where requests meet had no row for an abort of the job that a held beat names, or for a reset while a beat is
+       held.
+     - minor
+     - Rows added: the aborted job still takes the beat and completes as ABORTED, and after reset the beat is stray.
+     - ``top_framing_held_cases``
