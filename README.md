@@ -1,4 +1,4 @@
-# Acanthus-FEC 1.4
+# Acanthus-FEC 1.4.1
 
 Acanthus-FEC is a codec for the two-fold Euclidean-geometry cyclic codes (63,45), (255,191) and (1023,813), written in
 SystemVerilog for the read path of a NAND mass-memory controller. One instance serves one flash channel on a single
@@ -207,41 +207,52 @@ without which the loss exceeds 0.4 dB.
 
 ## Layout
 
-Synthesis of the whole block gives 1,148,403 cells with the nine macros, 170,860 flip-flops and 18.33 mm2 at the slow
-corner (`make synth`), after the timing repairs of acf_regs and acf_jobq, which took 643 cells and 0.01 mm2 off and
-added 56 flip-flops. Table mode and the exact stale mark added 215,661 cells, 20,416 flip-flops and 2.83 mm2 to
-the last release (933,385 cells, 150,388 flip-flops and 15.51 mm2): the lookups of F and G in acf_line and acf_vnu,
-which grow by about 27,500 and 82,000 cells alone, the six own_phi bits of every line message slot in the three
-contexts' message rings, the index bits and own_phi values in acf_bund's tap register, and the stale marks of the
-job records. That is past the size at which the block is laid out whole, so each unit is laid out on its own at
-full size from one configuration (`syn/layout/config.mk`) and the constraints of synthesis (`syn/acf_top.sdc`, with
-separate minimum and maximum delays on every port, a quarter of the period at most and 0.4 ns at least).
-Interface ports of a unit get the same budgets as the pins of the chip. acf_mem carries all nine SRAM macros, the
-three contexts' rings and the channel ring, on a die grown from 3,900 to 4,240 um for the wider message ring, in
-the ratio of its synthesized area (8.9 to 10.5 mm2). acf_line and acf_vnu take dies sized by their utilization for
-their new cells. The flow is OpenROAD-flow-scripts on IHP SG13G2 with `CORNERS = slow fast` (1.08 V and 1.32 V)
-and a hold margin of 0.2 ns. The table below comes from `make pnr-unit UNIT=name` for each unit and
-`make pnr-report`, which are the two steps of `make pnr`. Every unit was laid out on the final RTL, acf_regs and
-acf_jobq again after their timing repairs, and each met its timing and routing on its first run on its die. acf_mem ran with four cores (`PNR_CORES=4`) and the others
-with two, on a machine shared with other work, so the run times, which are the sums of the flow's step times,
-compare only roughly with each other and with the last release.
+Synthesis of the whole block gives 1,148,528 cells with the nine macros, 170,851 flip-flops and 18.32 mm2 at the slow
+corner (`make synth`). Table mode and the exact stale mark made up most of the growth over the release before it
+(933,385 cells, 150,388 flip-flops and 15.51 mm2): the lookups of F and G in acf_line and acf_vnu, which grow by about
+27,500 and 82,000 cells alone, the six own_phi bits of every line message slot in the three contexts' message rings,
+the index bits and own_phi values in acf_bund's tap register, and the stale marks of the job records. That is past
+the size at which the block is laid out whole, so each unit is laid out on its own at full size from one
+configuration (`syn/layout/config.mk`) and the constraints of synthesis (`syn/acf_top.sdc`).
 
-| Unit | Die (um) | Cells | Util. (%) | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Unrouted nets | Router DRC | Run time (min) |
-|---|---|---|---|---|---|---|---|---|---|---|
-| acf_regs | 747 x 747 | 17,465 | 49.8 | +4.280 | +0.260 | +5.283 | +0.191 | 0 | 0 | 0.7 |
-| acf_jobq | 703 x 703 | 16,457 | 50.5 | +3.685 | +0.231 | +5.044 | +0.193 | 0 | 0 | 0.7 |
-| acf_soft | 627 x 627 | 13,621 | 51.5 | +4.615 | +0.239 | +5.430 | +0.191 | 0 | 0 | 0.6 |
-| acf_enc | 489 x 489 | 7,455 | 47.0 | +6.062 | +0.255 | +7.841 | +0.193 | 0 | 0 | 0.5 |
-| acf_syn | 580 x 580 | 10,096 | 48.7 | +8.124 | +0.248 | +8.726 | +0.192 | 0 | 0 | 0.7 |
-| acf_out | 992 x 992 | 29,535 | 48.0 | +3.391 | +0.276 | +4.917 | +0.190 | 0 | 0 | 1.4 |
-| acf_mlgd | 1163 x 1163 | 42,929 | 49.9 | +5.227 | +0.258 | +5.685 | +0.184 | 0 | 0 | 1.8 |
-| acf_line | 1518 x 1518 | 92,111 | 54.4 | +6.179 | +0.324 | +8.283 | +0.174 | 0 | 0 | 3.2 |
-| acf_bund | 3351 x 3351 | 242,449 | 30.8 | +1.613 | +0.401 | +6.089 | +0.182 | 0 | 0 | 10.3 |
-| acf_vnu | 2583 x 2583 | 289,443 | 51.2 | +5.661 | +0.220 | +7.736 | +0.158 | 0 | 0 | 10.0 |
-| acf_mem | 4240 x 4240 | 764,494 | 69.2 | +0.961 | +0.410 | +5.697 | +0.156 | 0 | 0 | 36.8 |
+The constraints give every port separate minimum and maximum delays. An input may change from 0.4 ns after the clock
+edge at `clk` until a quarter of the period after it. An output must be stable a quarter of the period before the
+next edge and must not change until 0.4 ns after the edge (a minimum output delay of -0.4 ns, so 0.45 ns with the
+hold uncertainty), and every output's hold check is timed against that. For the integrator, the 0.4 ns covers the
+largest D-pin hold time of the PDK's flip-flops, 0.315 ns at the slow corner and 0.161 ns at the fast one (at the
+tables' largest slew, 2.5 ns), and leaves 0.085 ns of clock skew from the block's `clk` pin to a receiving
+flip-flop. A receiver with more skew or a longer hold time needs delay of its own. Interface ports of a unit get the
+same budgets as the pins of the chip. Between two units the hold budget is split, because the sending unit
+guarantees the 0.4 ns that the receiving unit assumes, but the two quarter-period setup budgets overlap, so only the
+whole-block run below times the setup of paths between units.
 
-acf_mem's clock tree has 2.04 ns of skew after routing and its hold repair inserts 98,752 buffers (92,344 after the
-clock tree and 6,408 after global route). As in the last release the skew lies between the macro clock pins, which
+acf_mem carries all nine SRAM macros, the three contexts' rings and the channel ring on a 4,240 um die. The flow is
+OpenROAD-flow-scripts on IHP SG13G2 with `CORNERS = slow fast` (1.08 V and 1.32 V) and a hold margin of 0.2 ns. The
+table below comes from `make pnr-unit UNIT=name` for each unit and `make pnr-report`, which are the two steps of
+`make pnr`. Every unit was laid out on the final RTL with the constraints above, and each met its timing and routing
+on its first run on its die. acf_mem ran with four cores (`PNR_CORES=4`) and the others with two, on a machine shared
+with other work, so the run times, which are the sums of the flow's step times, compare only roughly with each other.
+The two output hold columns are the worst hold slack at an output port.
+
+| Unit | Die (um) | Cells | Util. (%) | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) | Output hold slow (ns) | Output hold fast (ns) | Unrouted nets | Router DRC | Run time (min) |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| acf_regs | 747 x 747 | 17,685 | 50.5 | +4.191 | +0.253 | +5.247 | +0.191 | +0.686 | +0.228 | 0 | 0 | 0.4 |
+| acf_jobq | 699 x 699 | 16,842 | 52.5 | +3.590 | +0.257 | +5.003 | +0.180 | +0.594 | +0.180 | 0 | 0 | 0.3 |
+| acf_soft | 631 x 631 | 14,006 | 53.2 | +3.831 | +0.250 | +5.105 | +0.192 | +0.723 | +0.231 | 0 | 0 | 0.3 |
+| acf_enc | 489 x 489 | 7,553 | 47.6 | +5.523 | +0.253 | +7.614 | +0.194 | +1.185 | +0.246 | 0 | 0 | 0.2 |
+| acf_syn | 580 x 580 | 10,136 | 49.0 | +7.602 | +0.252 | +8.472 | +0.178 | +0.987 | +0.178 | 0 | 0 | 0.2 |
+| acf_out | 992 x 992 | 29,795 | 48.4 | +3.359 | +0.292 | +4.902 | +0.189 | +0.735 | +0.189 | 0 | 0 | 0.8 |
+| acf_mlgd | 1163 x 1163 | 43,010 | 50.0 | +5.228 | +0.258 | +5.685 | +0.173 | +0.607 | +0.213 | 0 | 0 | 0.8 |
+| acf_line | 1518 x 1518 | 92,132 | 54.4 | +6.182 | +0.324 | +8.305 | +0.178 | +0.959 | +0.189 | 0 | 0 | 1.5 |
+| acf_bund | 3349 x 3349 | 242,689 | 30.9 | +2.560 | +0.509 | +6.527 | +0.181 | +1.487 | +0.481 | 0 | 0 | 4.0 |
+| acf_vnu | 2583 x 2583 | 289,443 | 51.2 | +5.661 | +0.220 | +7.736 | +0.158 | +1.059 | +0.244 | 0 | 0 | 5.5 |
+| acf_mem | 4240 x 4240 | 765,852 | 69.2 | +1.096 | +0.228 | +5.574 | +0.155 | +0.714 | +0.271 | 0 | 0 | 14.7 |
+
+In acf_regs hold repair put a delay cell on the input-to-output path from the admission count to `prdata`, the kind
+of path whose output hold check could not fail under the earlier constraints.
+
+acf_mem's clock tree has 2.05 ns of skew after routing and its hold repair inserts 100,429 buffers (92,346 after the
+clock tree and 8,083 after global route). The skew lies between the macro clock pins, which
 are reached first, and the ring flip-flops, and the hold buffers come from the 0.2 ns margin on ring shifts between
 neighbouring flip-flops. Its worst setup paths run from the unit's inputs (`line_msg.valid`) into the message ring
 slots, through hold delay cells that pad the 0.4 ns minimum input delay against the ring flip-flops' late clock.
@@ -249,20 +260,26 @@ acf_bund's worst path has the same form. The last release's attempt with the flo
 acf_mem alone gave no less skew, so the configuration keeps its settings.
 
 The whole `acf_top` was taken at full size with its macros through placement, clock tree and global route
-(`make pnr-top`), and timed on the global routes at both corners, on the final RTL after the timing repairs. It ran on
-the same 6,807 um square die at 44% utilisation, with 9,286 hold buffers inserted after global route, and the flow
-took 63 minutes after synthesis on a machine loaded by CI. Nothing fails, total negative slack is 0 at both checks,
-and 16 antenna violations were repaired with diodes. Its global route leaves 60 gcell edges one track over their
-adjusted capacity (16 in the last release), each with free tracks. Its worst paths:
+(`make pnr-top`), and timed on the global routes at both corners, on the final RTL. It ran on a 6,805 um square die at
+44% utilisation with 1,386,973 cells, 87,152 hold buffers inserted after the clock tree and 9,402 after global route,
+and the flow took 11 minutes after 2.4 minutes of synthesis, on four cores. The clock tree reaches 170,867 sinks with
+3.01 to 3.09 ns of latency. Nothing fails, total negative slack is 0 at both checks, and 12 antenna violations were
+repaired with diodes. Its global route leaves 6 gcell edges one track over their adjusted capacity, each with free
+tracks. The worst hold slack at an output port is +1.086 ns at the slow corner and +0.436 ns at the fast one, both on
+`s_axis_tuser[10]` to `s_axis_tready`. Outputs launched by flip-flops hold far longer, since they launch after the
+3 ns clock tree. Its worst paths:
 
 | Corner and check | Path | Slack |
 |---|---|---|
-| slow, setup | `u_jobq.u_table.job_busy[1]` to `prdata[10]` | +1.324 ns |
-| slow, setup | `cmd_slot[0]` to `cmd_ready` | +1.409 ns |
-| slow, setup | `rst_n` to acf_soft's encoder skid register | +1.437 ns |
-| slow, hold | channel ring slot to a later slot | +0.376 ns |
-| fast, setup | `cmd_slot[0]` to `cmd_ready` | +4.048 ns |
-| fast, hold | acf_bund's totals ring of context 1 | +0.197 ns |
+| slow, setup | `rst_n` to `pslverr`, through five hold delay cells | +1.164 ns |
+| slow, setup | `rst_n` to `pready` | +1.302 ns |
+| slow, setup | `cmd_slot[0]` to `cmd_ready` | +1.337 ns |
+| slow, hold | acf_soft's channel LLR to a channel ring macro's data input | +0.266 ns |
+| fast, setup | `rst_n` to `pslverr` | +3.965 ns |
+| fast, hold | a message ring slot of context 0 to acf_bund's tap register | +0.199 ns |
+
+The setup paths from `rst_n` run through hold delay cells that pad its 0.4 ns minimum input delay against the
+clock tree's latency.
 
 ## Netlist checks
 
@@ -274,17 +291,17 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 
 | Unit | Cells | Result | Time (s) |
 |---|---|---|---|
-| acf_regs | 17,465 | equal | 12 |
-| acf_jobq | 16,456 | equal | 13 |
-| acf_soft | 13,621 | equal | 16 |
-| acf_enc | 7,455 | equal | 17 |
-| acf_syn | 10,096 | equal | 7 |
-| acf_mlgd | 42,928 | equal | 360 |
-| acf_out | 29,529 | equal, the 96 code bits of the offsets and the 64 port bits each a flip-flop of its own | 59 |
-| acf_line | 91,582 | equal | 203 |
-| acf_bund | 239,486 | equal | 104 |
-| acf_vnu | 286,616 | equal, proved directly | 366 |
-| acf_mem | 764,360 | equal | 153 |
+| acf_regs | 17,685 | equal | 8 |
+| acf_jobq | 16,840 | equal | 4 |
+| acf_soft | 14,006 | equal | 6 |
+| acf_enc | 7,553 | equal | 7 |
+| acf_syn | 10,136 | equal | 3 |
+| acf_mlgd | 43,008 | equal | 40 |
+| acf_out | 29,788 | equal, the 96 code bits of the offsets and the 64 port bits each a flip-flop of its own | 21 |
+| acf_line | 91,608 | equal | 160 |
+| acf_bund | 239,797 | equal | 104 |
+| acf_vnu | 286,616 | equal, proved directly | 158 |
+| acf_mem | 765,721 | equal | 75 |
 
 The times were taken on a machine shared with other work, every unit against the final RTL, and none needed the
 two-step proof. acf_out keeps the offsets' protection: each of the 96 stored code bits and each of the 64 port bits is a flip-flop of
