@@ -871,6 +871,95 @@ def framing_random_loss(sc, count=320):
         sc.read(k.uncorrectable_addr(slot))
 
 
+@test
+def framing_held_cases(sc):
+    """A first beat held behind four jobs that wait for lost passes, meeting an abort or a reset, and
+    first beats of a live owner's passes sent for an INVALID command with its tag."""
+    loss_setup(sc)
+    tags = Tags(80)
+
+    def held_run(slots=(0,), named_slot=0, named_reads=1):
+        jobs = [loss_job(sc, tags(), slots[index % len(slots)]) for index in range(4)]
+        jobs.append(loss_job(sc, tags(), named_slot, reads=named_reads))
+        sc.wait_cmd(jobs[-1])
+        sc.read_status_settled()
+        return jobs
+
+    # Aborts while the beat is held. Completions are held from before the beat, so the jobs ahead
+    # cannot free an index and the beat stays held until the release. Only jobs behind the first
+    # of the four are aborted, because its own completion may already be on the port.
+    rounds = (
+        ((0,), 0, 1, (4,), 10),
+        ((0,), 0, 1, (2,), 0),
+        ((1, 0), 2, 3, (1, 4), 20),
+        ((0, 4), 1, 1, (3, 4), 10),
+    )
+    for slots, named_slot, named_reads, aborted, gap in rounds:
+        sc.knobs(in_gap=gap, out_stall=10, cpl_stall=10)
+        clear_drops(sc)
+        jobs = held_run(slots, named_slot, named_reads)
+        sc.pin_completions(True)
+        named = sc.passes(jobs[4])
+        sc.send(through=named[0])
+        sc.wait_input(presented=True)
+        sc.delay(24)
+        for index in aborted:
+            sc.abort(jobs[index].tag)
+        sc.delay(8)
+        sc.pin_completions(False)
+        sc.send()
+        sc.wait_idle()
+        read_drops(sc)
+
+    # Reset while the beat is held. The flash model keeps the same beat on the port through a
+    # one-cycle reset, where it must be taken at once as stray, and the rest of its pass follows.
+    for named_slot in (0, 1):
+        sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+        clear_drops(sc)
+        jobs = held_run(named_slot=named_slot)
+        sc.pin_completions(True)
+        named = jobs[4]
+        held = sc.item(named, 0)
+        sc.send()
+        sc.wait_input(presented=True)
+        sc.delay(16)
+        sc.reset(cycles=1, first_read=k.REG_DROP_COUNT,
+                 first_stray=dict(tag=named.tag, pass_index=0, beats=held.beats, image=named.image, read=0))
+        sc.pin_completions(False)
+        sc.wait_idle()
+        read_drops(sc)
+        loss_setup(sc)
+
+    # First beats of a live owner's passes sent for an INVALID command with the owner's tag. Each
+    # round gives the owner's reads, the reads sent by the owner itself, the read sent for the
+    # INVALID command, and the weights of the owner's reads.
+    code, shortening = LOSS_CODES[2]
+    owner_rounds = (
+        (3, (0, 2), 1, (t_max(code) + 3, 1, 1)),
+        (3, (0, 2), 1, (1, 0, 0)),
+        (1, (), 0, (2,)),
+        (3, (0,), 2, (t_max(code) + 3, 1, 1)),
+        (3, (1, 2), 0, (t_max(code) + 3, 0, 0)),
+    )
+    for reads, own_reads, sent_read, weights in owner_rounds:
+        sc.knobs(in_gap=10, out_stall=10, cpl_stall=10)
+        clear_drops(sc)
+        owner = sc.command(tags(), 2, reads=reads, image=sc.decode_image(code, shortening, list(weights)),
+                           passes=False, send=False)
+        sc.wait_cmd(owner)
+        invalid = sc.command(owner.tag, 0, reads=reads, image=owner.image, passes=False, send=False)
+        for read in sorted(own_reads + (sent_read,)):
+            if read == sent_read:
+                sc.item(None, tag=owner.tag, pass_index=read, beats=sc._pass_beats(owner), image=owner.image,
+                        read=read, gate=invalid.index)
+            else:
+                sc.item(owner, read)
+        sc.send()
+        good_jobs(sc, tags, 1, slot=0, code=0)
+        sc.wait_idle()
+        read_drops(sc)
+
+
 # Commands and tags
 @test
 def invalid_commands(sc):

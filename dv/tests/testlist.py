@@ -58,6 +58,7 @@ TOP_TESTS = [
     "framing_lost_flight",
     "framing_stray_idle",
     "framing_random_loss",
+    "framing_held_cases",
     "invalid_commands",
     "tag_reuse_cycle",
     "abort_sweep_ok",
