@@ -152,23 +152,25 @@ cycle watchdog, not the wall clock, is what ends a hung test.
 | Fixed-point loss of table mode against the float Table I at FER 1e-2, (255,191), lambda 5/8, 5 iterations | at most 0.15 dB | 0.033 dB | `make fixed-point-study` |
 | The same on (1023,813), lambda 6/8 | at most 0.15 dB | 0.054 dB | `make fixed-point-study` |
 | Cost of one restart on a lone (1023,813) codeword at Kmax 5 that decodes OK at its fifth iteration, against the same word without the error, for an error found by the first line phase (channel ring), the line phase of iteration 3 (working LLR ring) and the bit phase of iteration 5 (line message ring) (reported beside the targets) | no target. The test fails above the latency without the error, which a restart stays within because it repeats the stage start, the load and the phases | 155 / 443 / 803 cycles (988 / 1,276 / 1,636 cycles from the last input beat against 833 without the error), each job OK with one restart and the model's data. A word that fails all five iterations gives the same 155 cycles for the first line phase (`top_parity_restart_latency`) | `make sim-test TESTS=top_parity_restart_cost` |
-| State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts | data equal to the model and the restart count, status and error counters the interface specification allows | all 24 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values | `make sim-test GROUP=top` (the `top_parity_*` tests) |
+| State parity of the iterative path: every store of every context and the channel ring corrupted in the phase that reads it, healed flips, speculative phases, limits, aborts, resets, commits and profile flips around restarts, and next-write injections of every bundle past the q of the job that takes them | data equal to the model and the restart count, status and error counters the interface specification allows | all 26 `top_parity_*` tests and `top_context_inject_stores` pass, with the expected restart counts, statuses and counter values. `top_parity_inject_past_q` and `_limit` see no error, restart or STATE interrupt for bundles 9 to 32 of (63,45) and 17 to 32 of (255,191) | `make sim-test GROUP=top` (the `top_parity_*` tests) |
+| Input framing: late passes of closed jobs before and after their tag is reused, stray beats with no job admitted and in the first cycle after reset, runs of lost passes of one to thirteen jobs, also behind four jobs in flight, aborts and a reset while a first beat is held, beats for an INVALID command, and a random run of about 320 jobs on every code and route with lost, short, late and repeated passes under backpressure | every command completes once with the model's status and data, and every stray beat is taken in the cycle it is presented, outside a zero fill | all seven new `top_framing_*` tests pass with the existing four, and the first six fail on the earlier RTL (a stray beat held, a job completing with another job's data, or no completion until the watchdog) | `make sim-test TESTS="top_framing_stale_idle top_framing_stale_open top_framing_lost_runs top_framing_lost_flight top_framing_stray_idle top_framing_random_loss top_framing_held_cases"` |
 | Flip-flops, cells and area of the third context, whole block at the slow corner | | +25,439 flip-flops, +118,187 cells, +2.10 mm2 against state parity's release | `make synth` |
 | Flip-flops, cells and area of the bit update's term-stage register, the launchers' changes and the tail record's late write, whole block at the slow corner | | +3,721 flip-flops, +13,128 cells, +0.29 mm2 (149,195 flip-flops, 923,094 cells, 15.39 mm2) | `make synth` |
 | Flip-flops and cells of the tracker in acf_out alone (offsets with their code bits, the port register, accumulators, write bits and the completion event) | a few hundred flip-flops (the design's plan) | 305 flip-flops, 4,327 cells | `make synth-unit UNIT=acf_out_track` |
 | Flip-flops, cells and area of read-threshold tracking, whole block at the slow corner (the tracker, the `UP` counters, the up counts of the decoders and the remainder engines, and the up count, limit and write bit of every job record) | | +1,193 flip-flops, +10,291 cells, +0.12 mm2 (150,388 flip-flops, 933,385 cells, 15.51 mm2) | `make synth` |
 | Flip-flops, cells and area of table mode and the exact stale mark, whole block at the slow corner (the lookups of F and G in acf_line and acf_vnu, the own_phi field of the message rings, acf_bund's tap register, the algorithm bit of every group and the stale marks of the job records) | | +20,416 flip-flops, +215,661 cells, +2.83 mm2 (170,804 flip-flops, 1,149,046 cells, 18.34 mm2) | `make synth` |
 | Flip-flops and cells of table mode's units alone, before and after | | acf_line 6,813 to 6,909 flip-flops and 46,735 to 74,223 cells, acf_vnu 14,790 to 14,806 and 163,521 to 245,469, acf_bund 21,553 to 23,793 and 133,398 to 148,384 | `make synth-unit UNIT=name` |
-| Slack of the worst paths before repair, whole block, ideal clocks, and the estimate with wires and repair | no negative slack | met: +0.238 ns before repair (acf_bund's bit select into a super-variable register, 43 cells), total negative slack 0. The estimate with wires, clock tree and repair is +0.009 ns, on acf_line's valid delay into a message ring slot of acf_mem. The last release's misses, acf_jobq's soft flags into the soft scheduler's state (-1.948 ns), acf_regs's slot decode into the staging profiles (-0.638 ns) and `pslverr` (-0.144 ns), and the estimate's -0.894 ns on `rst_n` into acf_regs's live counters, were fixed in the RTL without a change in any port's cycle behaviour, which the unit benches, the top-level tests and the proofs of both units check (see the design notes) | `make synth` |
+| Slack of the worst paths before repair, whole block, ideal clocks, and the estimate with wires and repair | no negative slack | met: +0.258 ns before repair (acf_line's minimum search, 34 cells), total negative slack 0. The estimate with wires, clock tree and repair is +0.100 ns, on acf_bund's tap group register into a super value | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,000 jobs in six parts over 833,225 cycles, 1,222,557 checks, no error: 4,479 table-mode and 4,285 min-sum decodes, 31 restarts, 5 STATE_ERROR completions, 17 `CONTEXTS` writes timed against an event of a job, all on time, and 91 refused `CONTEXTS` writes. The run in the test list (`top_random_long`, 508 jobs) passes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.68% of lines (631 of 633) and 98.02% of branches (889 of 907) from the 50 listed top-level tests and 8 unit benches on Verilator, the table-mode arms of acf_line, acf_bund and acf_vnu all reached, every cover point reached by a test that demands it: the algorithm switches of the line unit, acf_bund, the bit update and the ring controller and the job tracking's table-mode points by the interleaved and AWGN table-mode tests, the table-mode restart by `top_table_parity_between_taps`, the stale mark's points by `top_track_rewrite_live`, and three checker points demanded by unit benches alone (the clamp of t, see the known issues, and two job tracking points) | `make coverage` |
 | Formal properties | proved | 424 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles, and the algorithm of every phase start equal to its job's latched field), the bank-drain tasks and the tracker's task (95: the offsets within the bound, one step per completion in the direction of the sum, the accumulator after every update, the stale rule, the TRACK pulse, no change without a cause, the port equal to the store, the ranges, the single-bit correction of the code), the algorithm across restarts under the other restart assertions (2), covers reached at shallow depths, the restart properties checked from reset only (13 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues. 14 tasks passed in the CI run | `make formal` |
 | Planted faults | every row killed or proved, at most two waived | 102 rows: 86 named tests, 15 proved equivalent, 1 waived (M17). Table mode and the exact stale mark added M103 to M116, ten drawn on their own lines (five in control logic) and four written by hand for the line unit's algorithm select, the clamp of t and the algorithm's way through job tracking. Twelve of them are killed by their tests, and M103 and M104 are proved equivalent. The rows before M103 were not run again on the tree with table mode | `make mutants` |
-| Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing | no negative slack | all positive on the final RTL, lowest setup +0.961 ns (acf_mem) and lowest hold +0.156 ns (acf_mem, fast), see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
+| Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing, with separate minimum and maximum delays on every port | no negative slack | all positive on the final RTL, lowest setup +1.096 ns (acf_mem) and lowest hold +0.155 ns (acf_mem, fast), see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
+| Hold slack at the output ports, every unit and the whole block, outputs held 0.4 ns after the clock edge | no negative slack | all positive, lowest +0.178 ns (acf_syn, fast) over the units and +0.436 ns (`s_axis_tuser[10]` to `s_axis_tready`, fast) on the whole block through global route | `make pnr-report`, `make pnr-top` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units on the final RTL | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Routed netlists equal to their RTL | every unit | all eleven proved directly against the final RTL, and acf_out's routed netlist keeps every stored code bit of the offsets as a flip-flop of its own | `make equiv-unit UNIT=name` for each unit |
-| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short`, `track_short` and `table_short` | pass | all pass (10,119, 685, 588, 284, 165 and 540 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short table_short"` |
+| Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short`, `track_short`, `table_short` and `framing_stray_idle` | pass | all pass (10,119, 685, 588, 284, 165, 540 and 516 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short table_short framing_stray_idle"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset in both runs, 2,000 idle cycles and then `hard_decode_63` (3,389 cycles checked) or `table_short` (2,540 cycles), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
 
 CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the tree before the last commits and gave
@@ -306,14 +308,17 @@ project's SRAM model, without the bound checkers, which reach inside the RTL (`m
 The times were taken on a machine shared with other work, every unit against the final RTL, and none needed the
 two-step proof. acf_out keeps the offsets' protection: each of the 96 stored code bits and each of the 64 port bits is a flip-flop of
 its own, found by their names among the netlist's flip-flops, and a keep attribute stops synthesis from joining the
-code's data bits with the port register that loads the same value. The gate-level runs below used a netlist
-that `make synth` made from the final RTL, after the timing repairs of acf_regs and acf_jobq. The synthesized netlist of the whole block passes
+code's data bits with the port register that loads the same value (96 flip-flops named `u_track.offset_code_q` and
+64 named `u_track.offset` in acf_out's routed netlist). The gate-level runs below used a netlist that `make synth`
+made from the final RTL. The synthesized netlist of the whole block passes
 `hard_decode_1023` (10,119 cycles), `awgn_short` (685 cycles), `parity_restart_short` (588 cycles, one (63,45) job
 that restarts once and completes OK), `context_short` (284 cycles, three (63,45) jobs iterating in the three
 contexts), `track_short` (165 cycles, eight (63,45) jobs on a tracked slot whose offset steps up to +2 and then
 down to -2 through the closed loop) and `table_short` (540 cycles, three (63,45) jobs iterating at once with a
-min-sum job between two table-mode ones, then a table-mode word that fails all eight iterations) with
-`make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short table_short"`.
+min-sum job between two table-mode ones, then a table-mode word that fails all eight iterations) and
+`framing_stray_idle` (516 cycles, stray beats with no job admitted, beats in the first cycle after resets and three
+OK jobs among them) with `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short
+track_short table_short framing_stray_idle"`.
 The testbench leaves out its force of a stored offset bit for a netlist, which has no such register name, so
 `track_offset_upset` runs on the RTL only.
 
