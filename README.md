@@ -336,10 +336,13 @@ None of these is data corruption or a hang.
 | Issue | Reason |
 |---|---|
 | The iterative figure at `CONTEXTS` = 2 (360.2 cycles per codeword against 400) rests on the present timing of the bit phase and the load. The bit update's sixth stage alone took it from 362.2 to 396.4, and it came back to 360.2 only when the context table took a phase's done into readiness in its own cycle. | With two contexts the two jobs end close together, and the second context waits for the shared channel ring, which turns round in its first line phase and a load, about 145 cycles. The non-speculative first line phase of the loaded job then keeps the two contexts in step. A second channel ring, or a second loaded job waiting, would remove the wait. Any change to the bit path or the loader must be checked with `make iterative-throughput`. |
-| The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 60 gcell edges one track over their adjusted capacity. | Detailed routing of 1.4 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
+| The whole `acf_top` is laid out through global route only, and timed on global-route wires rather than extracted ones. Its global route leaves 6 gcell edges one track over their adjusted capacity. | Detailed routing of 1.4 million cells was not attempted on our machines. Every unit is routed in full on its own, and a full route of the whole block may find DRC violations where the global route is over capacity. |
 | No sign-off DRC or layout-versus-schematic check has been run on any unit. | Only the router's own checks (no open net, no DRC violation, no antenna violation) are clean. |
-| Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.156 ns (acf_mem). | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.04 ns of clock skew lies between the macros and the flip-flops. acf_vnu's fast-corner hold is +0.158 ns after its new layout (+0.185 ns before table mode). |
-| The synthesis estimate with wires and repair meets the clock by only +0.009 ns, on acf_line's valid delay into a message ring slot of acf_mem. | The path crosses from acf_line into the rings over the block's longest wires. acf_mem laid out alone has +0.961 ns and the whole block through global route has its worst setup paths elsewhere (see Layout), so the estimate is the tighter figure. No attempt at more margin was made. |
+| Hold slack ends under the 0.2 ns hold margin in every unit at the fast corner, lowest +0.155 ns (acf_mem), and at +0.199 ns on the whole block through global route. | Repair stops near the margin before the final extraction. Every figure is positive. acf_mem's 2.05 ns of clock skew lies between the macros and the flip-flops. acf_bund's hold repair after the clock tree stopped at its buffer limit (38,335 buffers) at +0.148 ns and ends at +0.181 ns after routing. |
+| The output hold guarantee of 0.4 ns after the clock edge leaves the integrator 0.085 ns of clock skew to a receiving flip-flop at the PDK's largest hold time (0.315 ns, slow corner, 2.5 ns slew). Between two units of the block it leaves none, since the sender guarantees exactly the 0.4 ns that the receiver assumes. | The figure matches the 0.4 ns minimum input delay that the block assumes of its own senders. At slews up to 0.52 ns the flip-flops' hold times are 0.10 ns (slow) and 0.06 ns (fast), which leaves about 0.3 ns. Paths between units are timed with the real clock tree only in the whole-block run, through global route, where every hold slack is positive. |
+| The synthesis estimate with wires and repair meets the clock by only +0.100 ns, on acf_bund's tap group register into a super value. | The estimate's worst path moves between runs (acf_line's valid delay into a message ring slot had +0.009 ns in the release before). acf_bund laid out alone has +2.560 ns and the whole block through global route +1.164 ns, so the estimate is the tighter figure. No attempt at more margin was made. |
+| The ingress tells a pass by its tag and pass index only. A late pass of a closed job that is presented after a later command with the same tag has been admitted is taken as that job's pass. | The interface specification makes it a rule for the host to send every beat of the earlier job before the new command's handshake. `top_framing_stale_idle` and `top_framing_stale_open` check that such a beat is dropped before the handshake. |
+| `top_framing_random_loss` runs one seed, and about half of its jobs end as FRAMING_ERROR. The scoreboard lets a stray beat wait while a pass may still be filled with zero words, with no limit on the wait. | The rule that every beat waits during a fill is in the interface specification, but the test allows the wait rather than measuring it. |
 | acf_bund is laid out alone at 31% utilisation. | Its 26,355 interface pins, 3,900 more than before table mode, need a die that large (3,351 um). This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
 | Three branches added by the timing repairs read zero on Verilator in the CI run: the profile read register's two forwards of a parity injection in acf_regs, and the decrement arm of the restart's copy of the tail count (`tail_prior_next`) in acf_jobq. The CI run's branch figure, 98.02%, also counts the register's forward of a commit's copy as unreached, which the corrected `top_profile_flip_access` now takes (52 times in its Verilator run). | The injection forwards can only be taken when a setup phase falls in the access phase of a write to `PARITY_INJECT`, which APB never does, so they keep the register exact for any input but no test reaches them. `top_profile_flip_access` had read the bank that stayed live, since its first commit flips at once and the pending one fills the holder's bank; it now reads the filled bank, and a copy of the RTL without the forward fails it and the register checker. The copy of the tail count repeats the register's own decrement, whose arm a coverage exclusion already takes out as unreachable (a tail is made with its drain at zero). The copy has no such exclusion, and the register could take its next value from the copy rather than repeat it; that RTL change was not made in this release. |
