@@ -162,10 +162,10 @@ cycle watchdog, not the wall clock, is what ends a hung test.
 | Flip-flops and cells of table mode's units alone, before and after | | acf_line 6,813 to 6,909 flip-flops and 46,735 to 74,223 cells, acf_vnu 14,790 to 14,806 and 163,521 to 245,469, acf_bund 21,553 to 23,793 and 133,398 to 148,384 | `make synth-unit UNIT=name` |
 | Slack of the worst paths before repair, whole block, ideal clocks, and the estimate with wires and repair | no negative slack | met: +0.258 ns before repair (acf_line's minimum search, 34 cells), total negative slack 0. The estimate with wires, clock tree and repair is +0.100 ns, on acf_bund's tap group register into a super value | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
-| Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,000 jobs in six parts over 833,225 cycles, 1,222,557 checks, no error: 4,479 table-mode and 4,285 min-sum decodes, 31 restarts, 5 STATE_ERROR completions, 17 `CONTEXTS` writes timed against an event of a job, all on time, and 91 refused `CONTEXTS` writes. The run in the test list (`top_random_long`, 508 jobs) passes | `make random-long JOBS=10000` |
+| Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,000 jobs in six parts over 833,261 cycles, 1,222,837 checks, no error, on the final RTL and testbench: 4,479 table-mode and 4,285 min-sum decodes, 31 restarts, 5 STATE_ERROR completions, 17 `CONTEXTS` writes timed against an event of a job, all on time, and 91 refused `CONTEXTS` writes. The run in the test list (`top_random_long`, 508 jobs) passes | `make random-long JOBS=10000` |
 | Line and branch coverage of the RTL | at least 90% each | 99.68% of lines (631 of 633) and 98.02% of branches (889 of 907) from the 50 listed top-level tests and 8 unit benches on Verilator, the table-mode arms of acf_line, acf_bund and acf_vnu all reached, every cover point reached by a test that demands it: the algorithm switches of the line unit, acf_bund, the bit update and the ring controller and the job tracking's table-mode points by the interleaved and AWGN table-mode tests, the table-mode restart by `top_table_parity_between_taps`, the stale mark's points by `top_track_rewrite_live`, and three checker points demanded by unit benches alone (the clamp of t, see the known issues, and two job tracking points) | `make coverage` |
-| Formal properties | proved | 424 assertions proved by k-induction over the job tracking tasks (three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles, and the algorithm of every phase start equal to its job's latched field), the bank-drain tasks and the tracker's task (95: the offsets within the bound, one step per completion in the direction of the sum, the accumulator after every update, the stale rule, the TRACK pulse, no change without a cause, the port equal to the store, the ranges, the single-bit correction of the code), the algorithm across restarts under the other restart assertions (2), covers reached at shallow depths, the restart properties checked from reset only (13 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues. 14 tasks passed in the CI run | `make formal` |
-| Planted faults | every row killed or proved, at most two waived | 102 rows: 86 named tests, 15 proved equivalent, 1 waived (M17). Table mode and the exact stale mark added M103 to M116, ten drawn on their own lines (five in control logic) and four written by hand for the line unit's algorithm select, the clamp of t and the algorithm's way through job tracking. Twelve of them are killed by their tests, and M103 and M104 are proved equivalent. The rows before M103 were not run again on the tree with table mode | `make mutants` |
+| Formal properties | proved | 426 assertions proved by k-induction over the job tracking tasks (the offered job in the pending jobs' waiting list and every owned tag named once, three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles, and the algorithm of every phase start equal to its job's latched field), the bank-drain tasks and the tracker's task (95: the offsets within the bound, one step per completion in the direction of the sum, the accumulator after every update, the stale rule, the TRACK pulse, no change without a cause, the port equal to the store, the ranges, the single-bit correction of the code), the algorithm across restarts under the other restart assertions (2), covers reached at shallow depths, the restart properties checked from reset only (13 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues. 14 tasks passed and the 2 known issues were reported in the CI run | `make formal` |
+| Planted faults | every row killed or proved, at most two waived | 107 rows: 91 named tests, 15 proved equivalent, 1 waived (M17), all decided in the CI run. The framing change took M12 out (its line went with the upcoming job) and added M117 to M122, drawn on the lines that the framing change and the bundle injection gate added (three in control logic), all six killed by the ingress and job tracking benches. The draw picked no line of the gate, whose three faults tried by hand were caught by `top_parity_inject_past_q` and `_limit` but are not in the table | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing, with separate minimum and maximum delays on every port | no negative slack | all positive on the final RTL, lowest setup +1.096 ns (acf_mem) and lowest hold +0.155 ns (acf_mem, fast), see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
 | Hold slack at the output ports, every unit and the whole block, outputs held 0.4 ns after the clock edge | no negative slack | all positive, lowest +0.178 ns (acf_syn, fast) over the units and +0.436 ns (`s_axis_tuser[10]` to `s_axis_tready`, fast) on the whole block through global route | `make pnr-report`, `make pnr-top` |
 | Every net routed and no router DRC violation, each unit | yes | yes, all eleven units on the final RTL | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
