@@ -163,7 +163,7 @@ cycle watchdog, not the wall clock, is what ends a hung test.
 | Slack of the worst paths before repair, whole block, ideal clocks, and the estimate with wires and repair | no negative slack | met: +0.258 ns before repair (acf_line's minimum search, 34 cells), total negative slack 0. The estimate with wires, clock tree and repair is +0.100 ns, on acf_bund's tap group register into a super value | `make synth` |
 | Idle input cycles caused by commits that flip at once, back-to-back (1023,813) jobs | none | 0 (a second commit before the drain: 103, as allowed) | `make sim-test TESTS=top_commit_traffic` |
 | Long random run, seed 1 (mixed codes, shortening, policies and read counts, commits and second commits, parity flips on bound banks, aborts, framing errors, resets in mid-traffic, RESTART_LIMIT and `CONTEXTS` writes, state parity injections in every context, backpressure) | every result equal to the model | 10,000 jobs in six parts over 833,261 cycles, 1,222,837 checks, no error, on the final RTL and testbench: 4,479 table-mode and 4,285 min-sum decodes, 31 restarts, 5 STATE_ERROR completions, 17 `CONTEXTS` writes timed against an event of a job, all on time, and 91 refused `CONTEXTS` writes. The run in the test list (`top_random_long`, 508 jobs) passes | `make random-long JOBS=10000` |
-| Line and branch coverage of the RTL | at least 90% each | 99.68% of lines (631 of 633) and 98.02% of branches (889 of 907) from the 50 listed top-level tests and 8 unit benches on Verilator, the table-mode arms of acf_line, acf_bund and acf_vnu all reached, every cover point reached by a test that demands it: the algorithm switches of the line unit, acf_bund, the bit update and the ring controller and the job tracking's table-mode points by the interleaved and AWGN table-mode tests, the table-mode restart by `top_table_parity_between_taps`, the stale mark's points by `top_track_rewrite_live`, and three checker points demanded by unit benches alone (the clamp of t, see the known issues, and two job tracking points) | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each | 99.68% of lines (627 of 629) and 98.12% of branches (886 of 903) from the 59 top-level tests and 9 unit benches run on Verilator in CI, every part of acf_soft at 100%, every cover point reached by a test that demands it (100 of 103, among them the ingress's held beat with an empty queue, the close far behind a held beat and the stray beat with no job, by the framing tests), and three checker points demanded by unit benches alone (the clamp of t, see the known issues, and two job tracking points) | `make coverage` |
 | Formal properties | proved | 426 assertions proved by k-induction over the job tracking tasks (the offered job in the pending jobs' waiting list and every owned tag named once, three contexts, the shared channel ring, bindings under `CONTEXTS`, release of parked contexts, progress of released contexts and waiting jobs within 18 cycles, and the algorithm of every phase start equal to its job's latched field), the bank-drain tasks and the tracker's task (95: the offsets within the bound, one step per completion in the direction of the sum, the accumulator after every update, the stale rule, the TRACK pulse, no change without a cause, the port equal to the store, the ranges, the single-bit correction of the code), the algorithm across restarts under the other restart assertions (2), covers reached at shallow depths, the restart properties checked from reset only (13 assertions to 15 cycles, 3 to 28 cycles), and two restart tasks listed as known issues. 14 tasks passed and the 2 known issues were reported in the CI run | `make formal` |
 | Planted faults | every row killed or proved, at most two waived | 107 rows: 91 named tests, 15 proved equivalent, 1 waived (M17), all decided in the CI run. The framing change took M12 out (its line went with the upcoming job) and added M117 to M122, drawn on the lines that the framing change and the bundle injection gate added (three in control logic), all six killed by the ingress and job tracking benches. The draw picked no line of the gate, whose three faults tried by hand were caught by `top_parity_inject_past_q` and `_limit` but are not in the table | `make mutants` |
 | Setup and hold slack of every unit at the slow and fast corners, 12.5 ns, after routing, with separate minimum and maximum delays on every port | no negative slack | all positive on the final RTL, lowest setup +1.096 ns (acf_mem) and lowest hold +0.155 ns (acf_mem, fast), see the layout table | `make pnr-unit UNIT=name` for each unit, then `make pnr-report` |
@@ -173,35 +173,25 @@ cycle watchdog, not the wall clock, is what ends a hung test.
 | Synthesized `acf_top` in the simulator, `hard_decode_1023`, `awgn_short`, `parity_restart_short`, `context_short`, `track_short`, `table_short` and `framing_stray_idle` | pass | all pass (10,119, 685, 588, 284, 165, 540 and 516 cycles) | `make gate-test GATE_TESTS="hard_decode_1023 awgn_short parity_restart_short context_short track_short table_short framing_stray_idle"` |
 | Synthesized `acf_top` started from X | every control output known after reset | known from the first cycle after reset in both runs, 2,000 idle cycles and then `hard_decode_63` (3,389 cycles checked) or `table_short` (2,540 cycles), `read_offset` known in every cycle and `cpl_up` watched with the completions | `make gate-x` |
 
-CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the tree before the last commits and gave
-584 passed and 0 failed in 2,377 s (40 minutes) of its own wall time on our 8-core machine, against an aim of half
-an hour, while the whole-block layout (`make pnr-top`, four cores) ran beside it. Its steps took:
+CI (`bash .ci/run`) ran from a fresh clone with an empty HOME on the tree before the README's last commit and gave
+630 passed and 0 failed in 1,430 s (24 minutes) of its own wall time on our 8-core machine, with nothing else
+running. Its steps took:
 
 | Step | Wall (s) | CPU (s) |
 |---|---|---|
-| lint-verilator | 304 | 135 |
-| model-check, model-test | 226, 211 | 53, 48 |
-| formal (14 tasks, 2 known issues) | 1,629 | 1,951 |
-| sim-test (161 tests) | 2,372 | 8,363 |
-| verilator-units, verilator-build | 900, 1,117 | 714, 1,654 |
-| verilator-test (50 top-level tests, 8 unit benches) | 1,256 | 1,278 |
-| mutants (102 rows) | 1,908 | 3,811 |
-| the whole run | 2,377 | 17,304 |
+| lint-verilator, lint-slang | 206, 11 | 95, 3 |
+| model-check, model-test | 131, 99 | 31, 26 |
+| formal (14 tasks, 2 known issues) | 1,100 | 1,480 |
+| sim-test (171 tests) | 1,426 | 4,873 |
+| verilator-units, verilator-build | 602, 718 | 530, 1,187 |
+| verilator-test (59 top-level tests, 9 unit benches) | 710 | 900 |
+| mutants (107 rows) | 1,254 | 2,687 |
+| the whole run | 1,430 | 11,285 |
 
-The count is lower than the last release's 660 because Verilator now runs the 50 top-level tests of its list (see
-the coverage notes) instead of all of them, and every test still runs in the simulator. The run before this one,
-on the same tree but for three unit benches, was stopped once its Verilator runs of `unit_core`, `unit_line` and
-`unit_vnu` had failed: a phase-noise function shared by the three benches, which set the phase fields through a
-virtual interface, kept Verilator's builds of them from starting any phase, while the simulator passed them. The
-benches write the noise out again, as before, and pass in both. An earlier CI run of the tree with table mode had failed
-on three Verilator runs that ran past the 600 s per-test limit of that time on a loaded machine
-(`top_table_abort_interleaved_1023` and the early and late parts of `top_soft_abort_interleaved_1023`, which pass in
-411 to 509 s when given the time). The package installation before the run is not counted. The commits after the run change the README, the planted-fault
-notes, the bank that `top_profile_flip_access` reads at the flip and the testbench's release of a held completion in a
-timed clear and in a timed write after a completion. `top_profile_flip_access`, `top_counters_irq` and `top_drop_count`
-were run again after them and pass in both simulators, and `top_parity_timed_steps`, `top_parity_llr_after_taps`,
-`top_track_write_meets_step` and `top_random_long` pass in the simulator; a later full CI run had not ended when this
-README was written.
+The Verilator lane runs the 50 top-level tests of its list and the nine top-level tests that the list has not ranked
+yet (the new framing and injection tests among them), and every test runs in the simulator. The package
+installation before the run is not counted. A run on the tree before the last test and the README's figures gave
+628 passed and 0 failed in 1,571 s, part of it beside the whole-block layout.
 
 The fixed-point study ran 1,750 to 30,000 frames per Eb/N0 point and interpolates the frame error rate in the log
 domain. Its working LLRs carry two fractional bits below the channel LLR's unit (`LLR_FRAC_BITS` in the package),
@@ -345,7 +335,7 @@ None of these is data corruption or a hang.
 | `top_framing_random_loss` runs one seed, and about half of its jobs end as FRAMING_ERROR. The scoreboard lets a stray beat wait while a pass may still be filled with zero words, with no limit on the wait. | The rule that every beat waits during a fill is in the interface specification, but the test allows the wait rather than measuring it. |
 | acf_bund is laid out alone at 31% utilisation. | Its 26,355 interface pins, 3,900 more than before table mode, need a die that large (3,351 um). This only concerns the layout of the unit alone, not the block. |
 | At Kmax 8 a lone (1023,813) codeword takes 1,272 to 1,344 cycles from its last input beat. | The 1,000-cycle target is met at Kmax 5, where the requirements set the iterative figures. Eight iterations take sixteen phases. |
-| Three branches added by the timing repairs read zero on Verilator in the CI run: the profile read register's two forwards of a parity injection in acf_regs, and the decrement arm of the restart's copy of the tail count (`tail_prior_next`) in acf_jobq. The CI run's branch figure, 98.02%, also counts the register's forward of a commit's copy as unreached, which the corrected `top_profile_flip_access` now takes (52 times in its Verilator run). | The injection forwards can only be taken when a setup phase falls in the access phase of a write to `PARITY_INJECT`, which APB never does, so they keep the register exact for any input but no test reaches them. `top_profile_flip_access` had read the bank that stayed live, since its first commit flips at once and the pending one fills the holder's bank; it now reads the filled bank, and a copy of the RTL without the forward fails it and the register checker. The copy of the tail count repeats the register's own decrement, whose arm a coverage exclusion already takes out as unreachable (a tail is made with its drain at zero). The copy has no such exclusion, and the register could take its next value from the copy rather than repeat it; that RTL change was not made in this release. |
+| Three branches added by the timing repairs read zero on Verilator in the CI run: the profile read register's two forwards of a parity injection in acf_regs, and the decrement arm of the restart's copy of the tail count (`tail_prior_next`) in acf_jobq. | The injection forwards can only be taken when a setup phase falls in the access phase of a write to `PARITY_INJECT`, which APB never does, so they keep the register exact for any input but no test reaches them. The copy of the tail count repeats the register's own decrement, whose arm a coverage exclusion already takes out as unreachable (a tail is made with its drain at zero). The copy has no such exclusion, and the register could take its next value from the copy rather than repeat it; that RTL change was not made. |
 | The 32-bit counters' saturation in acf_out_regs is not reached by any test, so one line and one branch stay uncovered. Lines of acf_jobq's flag and restart logic stay unreached at the top level: two reports of one job in one cycle, the held speculative error, an abort timed at the restart station's read cycle and an error found by the bit phase of iteration Kmax. | The counter takes 2^32 counts, and no register can preload it. The job tracking bench reaches the held speculative error, the stale-attempt flag and the restart drop at the load stage. Two branches that cannot be reached are excluded with their reasons. |
 | The drift study's figures for read-threshold tracking are marginal. At the recommended limits (12 and 40), seed 1 meets both plan figures for both codes, but (255,191) misses the 20% on its seed 2 (1.217 times) and (1023,813) the 2 steps on its seed 3 (2.14 steps). | The study is the reference model's (`make drift-study`), and the plan's figures are model figures: the block's offsets depend on completion timing and are never compared with a timing-free run. Half and twice the limits do worse. A smaller step of the sequencer's DAC, or a limit per code chosen with the customer's channel data, would give margin. |
 | The tracker's proof (`make formal`, task `acf_out_track_prove`) has no upset in it. | The correction of a flipped stored bit is proved on the decoder alone and checked in simulation by the tracker's unit bench (`unit_track`, which holds each of the 12 stored bits of a slot wrong under traffic) and `top_track_offset_upset`. The proof now covers the step's direction, the accumulator's value after every update, the stale rule and the timing of the TRACK pulse. |
@@ -367,4 +357,3 @@ None of these is data corruption or a hang.
 | `top_table_max_shortening` allows one word in ten to differ from the floating-point Table I. | At higher error weights 10 to 15% of maximally shortened words decode differently in fixed point from rounding alone, so the test leaves out words where the fixed-point model and the floating-point Table I disagree, counts them and fails above one in ten. None disagreed at the weights it uses. |
 | The proof that every phase start of a restarted job carries its latched algorithm (`make formal`, task `acf_jobq_parity_algorithm`) takes the other restart assertions as assumptions. | Those are the assertions of the `parity` task, whose induction does not close (see above). The `acf_jobq_soft` task proves the algorithm of every phase start without restarts by induction. |
 | The 10,000-job random run (`make random-long JOBS=10000`) has passed on seed 1 only. The test list runs the first 500 jobs of the same seed, which is the same case in every CI run. | A run takes 10 to 35 minutes on our machine, depending on its load. The three faults of the testbench and the case writer that the first 10,000-job run on the tree with table mode found also showed at 600 jobs on seeds 6 and 10, so short runs on other seeds are a cheap way to look for more. |
-| CI takes 40 minutes on our 8-core machine (2,377 s, with the whole-block layout running beside it), against an aim of half an hour. | This is the second attempt. The first split the seven longest tests and rebalanced the lanes (63 minutes). The second runs on Verilator only the 50 top-level tests that its list names (every test still runs in the simulator), builds the unit benches at -O0, ends each planted fault's run at its first error, starts the planted faults' tests first in the simulator lane, and starts proofs in process groups rather than sessions, which had starved the rest of CI. The run needs 17,304 CPU seconds, of which the simulation tests take 8,363, so on eight cores it cannot end much under 36 minutes without fewer or shorter tests. |
