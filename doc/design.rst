@@ -750,7 +750,7 @@ acf_bund gets a larger die than its cells need.
 
 Unit layouts cannot see the wires between units, the ring taps and the ring move enables above all. The whole
 block is therefore also placed with its macros, given a clock tree and globally routed, then timed at both corners
-on the global routes. On that run (``make pnr-top``) the tightest register paths are acf_bund's super values (+2.0 ns at the slow
-corner) and the paths into the message rings (+2.5 ns), so the move enables and taps need neither copies nor an
-extra register. Detailed routing and sign-off design-rule and layout-versus-schematic checks of the whole block are
+on the global routes. On that run (``make pnr-top``) the worst setup paths run from input ports to output ports
+(+1.16 ns at the slow corner), so every register path between units, the move enables and taps included, has more
+and needs neither copies nor an extra register. Detailed routing and sign-off design-rule and layout-versus-schematic checks of the whole block are
 not practical on our machines. The figures of each run are in the README.
